@@ -1,0 +1,777 @@
+Alenquer-L2 interface specification
+===================================
+
+Alenquer-L2 is an inclusive, 16-way, 2 MiB second-level cache shared by eight
+cores. Each core's first-level cache (L1) connects through a coherent port of
+five credit-controlled channels. Memory is reached through two 256-bit AXI4
+masters, DMA engines reach the cache through one 128-bit AXI4 slave, and
+software controls the block through an APB4 port. The cache is split into four
+banks by an address hash. Each bank is the ordering point for its lines and
+holds the MESI directory in its tag entries, so a snoop goes only to the L1s
+that the directory names.
+
+This chapter specifies what is seen at the ports and registers. It is the
+reference for the testbench and its reference model.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock
+     - one clock, ``clk_i``, 480 MHz
+   * - Reset
+     - ``rst_ni``, asynchronous assertion, active low
+   * - Physical address
+     - 48 bits
+   * - Line
+     - 64 bytes, two 256-bit beats
+   * - Capacity
+     - 2 MiB in four banks of 512 sets and 16 ways
+   * - Coherent ports
+     - 8
+   * - Outstanding misses
+     - 48 per bank, 192 in all
+   * - Memory masters
+     - 2, AXI4, 256-bit data, 7-bit ID
+   * - I/O slave
+     - 1, AXI4, 128-bit data, 6-bit ID, I/O class in AxUSER
+   * - Control
+     - APB4, 16-bit address, 32-bit data, one interrupt
+
+The package ``alq_pkg`` defines every encoding named below.
+
+Clock and reset
+---------------
+
+The block has one clock and one reset domain. ``rst_ni`` may be asserted at
+any time. Deassertion is synchronized inside the block, and the bank state
+arrays are then cleared by an initialisation walk of 256 cycles. Until that walk
+has finished in every bank, the block returns no credit on any coherent port,
+holds ``AWREADY``, ``WREADY`` and ``ARREADY`` of the I/O slave low, and accepts
+nothing from the memory masters' response channels because it has issued
+nothing. APB transfers complete normally during initialisation.
+
+A reset under traffic discards every transaction in flight and the whole cache
+contents, dirty lines included. The L1s, the DMA engines and the memory behind
+the AXI masters must be reset with the block. After reset the first transfer
+the block accepts on each coherent port is any request sent with the first
+credit it returns.
+
+Ports
+-----
+
+Coherent port fields are packed arrays over the eight ports, so a field of
+width ``W`` is a vector of ``8*W`` bits and port ``p`` occupies bits
+``[p*W +: W]``.
+
+.. list-table:: Global signals
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, active high
+
+.. list-table:: Coherent port, per port
+   :header-rows: 1
+
+   * - Channel
+     - Signal
+     - Dir
+     - Width
+   * - req
+     - ``l1_l2_req_valid_i``
+     - in
+     - 1
+   * -
+     - ``l1_l2_req_opcode_i``
+     - in
+     - 3
+   * -
+     - ``l1_l2_req_addr_i``
+     - in
+     - 48
+   * -
+     - ``l1_l2_req_txn_i``
+     - in
+     - 5
+   * -
+     - ``l1_l2_req_amo_op_i``
+     - in
+     - 4
+   * -
+     - ``l1_l2_req_amo_size64_i``
+     - in
+     - 1
+   * -
+     - ``l1_l2_req_operand_i``
+     - in
+     - 64
+   * -
+     - ``l1_l2_req_compare_i``
+     - in
+     - 64
+   * -
+     - ``l2_l1_req_credit_o``
+     - out
+     - 1
+   * - rsp
+     - ``l2_l1_rsp_valid_o``
+     - out
+     - 1
+   * -
+     - ``l2_l1_rsp_opcode_o``
+     - out
+     - 3
+   * -
+     - ``l2_l1_rsp_txn_o``
+     - out
+     - 5
+   * -
+     - ``l2_l1_rsp_id_o``
+     - out
+     - 8
+   * -
+     - ``l2_l1_rsp_status_o``
+     - out
+     - 2
+   * -
+     - ``l2_l1_rsp_data_o``
+     - out
+     - 64
+   * -
+     - ``l1_l2_rsp_credit_i``
+     - in
+     - 1
+   * - dat
+     - ``l2_l1_dat_valid_o``
+     - out
+     - 1
+   * -
+     - ``l2_l1_dat_opcode_o``
+     - out
+     - 2
+   * -
+     - ``l2_l1_dat_txn_o``
+     - out
+     - 5
+   * -
+     - ``l2_l1_dat_id_o``
+     - out
+     - 8
+   * -
+     - ``l2_l1_dat_beat_o``
+     - out
+     - 1
+   * -
+     - ``l2_l1_dat_status_o``
+     - out
+     - 2
+   * -
+     - ``l2_l1_dat_poison_o``
+     - out
+     - 4
+   * -
+     - ``l2_l1_dat_data_o``
+     - out
+     - 256
+   * -
+     - ``l1_l2_dat_credit_i``
+     - in
+     - 1
+   * - snp
+     - ``l2_l1_snp_valid_o``
+     - out
+     - 1
+   * -
+     - ``l2_l1_snp_opcode_o``
+     - out
+     - 2
+   * -
+     - ``l2_l1_snp_addr_o``
+     - out
+     - 48
+   * -
+     - ``l2_l1_snp_id_o``
+     - out
+     - 8
+   * -
+     - ``l1_l2_snp_credit_i``
+     - in
+     - 1
+   * - srsp
+     - ``l1_l2_srsp_valid_i``
+     - in
+     - 1
+   * -
+     - ``l1_l2_srsp_opcode_i``
+     - in
+     - 2
+   * -
+     - ``l1_l2_srsp_id_i``
+     - in
+     - 8
+   * -
+     - ``l1_l2_srsp_beat_i``
+     - in
+     - 1
+   * -
+     - ``l1_l2_srsp_dirty_i``
+     - in
+     - 1
+   * -
+     - ``l1_l2_srsp_keep_shared_i``
+     - in
+     - 1
+   * -
+     - ``l1_l2_srsp_poison_i``
+     - in
+     - 4
+   * -
+     - ``l1_l2_srsp_data_i``
+     - in
+     - 256
+   * -
+     - ``l2_l1_srsp_credit_o``
+     - out
+     - 1
+
+The memory masters use the AMBA AXI4 signal names behind the prefixes
+``m0_axi_`` and ``m1_axi_``. Master 0 serves banks 0 and 1, master 1 banks 2 and
+3.
+
+.. list-table:: Memory master (each)
+   :header-rows: 1
+
+   * - Channel
+     - Signals and widths
+   * - AW
+     - ``awid`` 7, ``awaddr`` 48, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2,
+       ``awlock`` 1, ``awcache`` 4, ``awprot`` 3, ``awqos`` 4, ``awvalid``,
+       ``awready``
+   * - W
+     - ``wdata`` 256, ``wstrb`` 32, ``wlast``, ``wuser`` 4, ``wvalid``, ``wready``
+   * - B
+     - ``bid`` 7, ``bresp`` 2, ``bvalid``, ``bready``
+   * - AR
+     - ``arid`` 7, ``araddr`` 48, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2,
+       ``arlock`` 1, ``arcache`` 4, ``arprot`` 3, ``arqos`` 4, ``arvalid``,
+       ``arready``
+   * - R
+     - ``rid`` 7, ``rdata`` 256, ``rresp`` 2, ``rlast``, ``ruser`` 4, ``rvalid``,
+       ``rready``
+
+.. list-table:: I/O slave, prefix ``s_io_axi_``
+   :header-rows: 1
+
+   * - Channel
+     - Signals and widths
+   * - AW
+     - ``awid`` 6, ``awaddr`` 48, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2,
+       ``awlock`` 1, ``awcache`` 4, ``awprot`` 3, ``awqos`` 4, ``awuser`` 2,
+       ``awvalid``, ``awready``
+   * - W
+     - ``wdata`` 128, ``wstrb`` 16, ``wlast``, ``wvalid``, ``wready``
+   * - B
+     - ``bid`` 6, ``bresp`` 2, ``bvalid``, ``bready``
+   * - AR
+     - ``arid`` 6, ``araddr`` 48, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2,
+       ``arlock`` 1, ``arcache`` 4, ``arprot`` 3, ``arqos`` 4, ``aruser`` 2,
+       ``arvalid``, ``arready``
+   * - R
+     - ``rid`` 6, ``rdata`` 128, ``rresp`` 2, ``rlast``, ``rvalid``, ``rready``
+
+.. list-table:: Control port, prefix ``s_apb_``
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+   * - ``paddr``
+     - in
+     - 16
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+   * - ``pwdata``
+     - in
+     - 32
+   * - ``pstrb``
+     - in
+     - 4
+   * - ``pprot``
+     - in
+     - 3
+   * - ``prdata``
+     - out
+     - 32
+   * - ``pready``, ``pslverr``
+     - out
+     - 1 each
+
+Addresses and banks
+-------------------
+
+A line address is byte address bits 47:6. The bank of a line is the XOR of
+the six two-bit fields of line-address bits 11:0 (``alq_pkg::bank_of``). Within a
+bank, line-address bits 10:2 select the set and bits 41:11 form the tag. Set
+bit 0 selects one of the bank's two lookup pipes. The mapping is fixed and is
+not visible to software except through performance.
+
+Coherent port
+-------------
+
+Channels and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Direction
+     - Unit of transfer
+     - Carries
+   * - req
+     - L1 to L2
+     - one message
+     - ReadShared, ReadUnique, Upgrade, WriteBack, Evict, Atomic
+   * - rsp
+     - L2 to L1
+     - one message
+     - GrantM without data, WriteBackGo, WriteBackAck, EvictAck, atomic result
+   * - dat
+     - L2 to L1
+     - one beat
+     - GrantS, GrantE, GrantM, two beats each
+   * - snp
+     - L2 to L1
+     - one message
+     - SnpInv, SnpDown, SnpFwd
+   * - srsp
+     - L1 to L2
+     - one flit
+     - snoop responses, completion acknowledgments, writeback data
+
+A transfer happens in every cycle in which ``valid`` is high. There is no
+ready signal. The sender holds a credit counter for the channel, which starts
+at zero, and may send only while it holds a credit. Each transfer costs one
+credit. The receiver returns a credit by a one-cycle pulse on the channel's
+credit signal, at most one per cycle.
+
+The L2 grants each L1 8 req credits and 8 srsp credits (``L2ReqCredits``,
+``L2SrspCredits``). It returns them one per cycle once its reset and
+initialisation have finished. An L1 may grant the L2 between 1 and 15 credits
+on each of rsp, dat and snp (``MaxL1Credits``). It must return those initial
+credits only after it has received its first req credit from the L2, because
+credits returned while the L2 is still in reset are lost.
+
+Each channel delivers its transfers in the order they were sent. Nothing
+orders one channel against another, so for example an rsp message sent after a
+snp message may arrive first. The two beats of a grant are sent beat 0 first,
+but beats of different grants may interleave on dat. The two flits of a data
+response on srsp are sent beat 0 first, with no other srsp flit of that port
+between them.
+
+Messages
+~~~~~~~~
+
+.. list-table:: req
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``opcode``
+     - ``ReqReadShared`` 0, ``ReqReadUnique`` 1, ``ReqUpgrade`` 2,
+       ``ReqWriteBack`` 3, ``ReqEvict`` 4, ``ReqAtomic`` 5; other values are
+       protocol errors
+   * - ``addr``
+     - byte address; bits 5:0 are ignored except by Atomic, whose address is
+       aligned to its size
+   * - ``txn``
+     - the L1's tag, returned in every rsp and dat message that answers the
+       request
+   * - ``amo_op``
+     - ``AmoSwap`` 0, ``AmoAdd`` 1, ``AmoAnd`` 2, ``AmoOr`` 3, ``AmoXor`` 4,
+       ``AmoMin`` 5, ``AmoMax`` 6, ``AmoMinu`` 7, ``AmoMaxu`` 8, ``AmoCas`` 9
+   * - ``amo_size64``
+     - 1 for a 64-bit operation, 0 for 32-bit
+   * - ``operand``, ``compare``
+     - operand and compare value of an Atomic, in bits 31:0 for 32-bit
+
+.. list-table:: rsp
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``opcode``
+     - ``RspGrantMNoData`` 0, ``RspWriteBackGo`` 1, ``RspWriteBackAck`` 2,
+       ``RspEvictAck`` 3, ``RspAtomicResult`` 4
+   * - ``txn``
+     - tag of the request answered
+   * - ``id``
+     - grant id for ``RspGrantMNoData``, writeback id for ``RspWriteBackGo``,
+       zero otherwise
+   * - ``status``
+     - ``StatusOk`` 0, ``StatusBusError`` 1, ``StatusPoisoned`` 2,
+       ``StatusUnsupported`` 3
+   * - ``data``
+     - old memory value of an atomic result
+
+.. list-table:: dat
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``opcode``
+     - ``DatGrantS`` 0, ``DatGrantE`` 1, ``DatGrantM`` 2
+   * - ``txn``
+     - tag of the request answered
+   * - ``id``
+     - grant id, bank in bits 7:6
+   * - ``beat``
+     - 0 for bytes 31:0 of the line, 1 for bytes 63:32
+   * - ``status``
+     - ``StatusOk``, or ``StatusBusError`` when memory returned an error; the
+       L1 must not install the line
+   * - ``poison``
+     - bit w marks 64-bit word w of the beat as poisoned
+   * - ``data``
+     - line data, little-endian
+
+.. list-table:: snp
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``opcode``
+     - ``SnpInv`` 0, ``SnpDown`` 1, ``SnpFwd`` 2
+   * - ``addr``
+     - line-aligned byte address
+   * - ``id``
+     - snoop id, returned in the response; bank in bits 7:6
+
+.. list-table:: srsp
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``opcode``
+     - ``SrspSnpAck`` 0 (snoop response without data, one flit),
+       ``SrspSnpData`` 1 (snoop response with data, two flits),
+       ``SrspCompAck`` 2 (completion acknowledgment, one flit),
+       ``SrspWbData`` 3 (writeback data, two flits)
+   * - ``id``
+     - snoop id, grant id or writeback id
+   * - ``beat``
+     - beat of a two-flit message
+   * - ``dirty``
+     - the data differs from what the L2 supplied (the L1 held the line in M)
+   * - ``keep_shared``
+     - the L1 keeps the line in S after this snoop
+   * - ``poison``, ``data``
+     - as on dat; an L1 returns the poison it received for every word it did
+       not overwrite
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+ReadShared asks for a readable copy and is granted S or E. ReadUnique asks for
+a writable copy and is granted M with data. Upgrade asks an S holder's copy to
+become M. It is granted M without data on rsp when the requester is still a
+sharer when the request is ordered, and M with data on dat otherwise (the
+upgrade lost a race and has become a read-exclusive). An L1 may change E to M
+on a store without telling the L2.
+
+Every grant, on dat or as ``RspGrantMNoData``, carries a grant id. The L1
+returns it in ``SrspCompAck`` as soon as the whole grant has arrived, whatever
+its eviction or credit state. The bank keeps the line's transaction open until
+that acknowledgment, so no later snoop of that L1 for that line can overtake
+the grant. A grant with ``StatusBusError`` is acknowledged like any other.
+
+WriteBack returns an M line. The L2 answers ``RspWriteBackGo`` when it takes
+the data, and the L1 then sends two ``SrspWbData`` flits with the writeback id
+and ``dirty`` set. The L2 answers ``RspWriteBackAck`` when the WriteBack is
+stale, and the L1 drops the data. Evict returns an S or E line and is answered
+with ``RspEvictAck``.
+
+Atomic asks the L2 to perform a read-modify-write on its own copy after
+invalidating every L1 copy, including the requester's. The result is
+``RspAtomicResult`` with the old value. The atomic unit is not built yet, so an
+Atomic is answered with ``StatusUnsupported`` and has no effect.
+
+Snoops
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Snoop
+     - Final state of the holder
+     - Data returned
+   * - SnpInv
+     - I
+     - when the line was M
+   * - SnpDown
+     - S
+     - when the line was M
+   * - SnpFwd
+     - I
+     - when the line was M or E, or a WriteBack of it is outstanding
+
+A holder with a WriteBack of the line outstanding answers every snoop with the
+data it is writing back, ``dirty`` set and final state I. A holder with an
+Upgrade outstanding answers as an S holder. An L1 that does not hold the line
+answers ``SrspSnpAck`` with final state I. Dirty data returned by a snoop is
+always installed in the L2, marked dirty, before the transaction that sent the
+snoop completes.
+
+L1 obligations
+~~~~~~~~~~~~~~
+
+An L1 connected to a coherent port must behave as follows. The testbench's L1
+models implement exactly these rules.
+
+* It has at most one request outstanding per line, and sends no request for a
+  line while its WriteBack or Evict of that line is unanswered.
+* It never drops a line silently. S and E lines leave with Evict and M lines
+  with WriteBack.
+* It answers every snoop from its current state, without waiting for any of
+  its own requests, as the snoop table gives.
+* It acknowledges every grant as soon as the grant has fully arrived.
+* It always sinks rsp, dat and snp, and returns their credits.
+* It returns on srsp the poison it received.
+* It returns its initial rsp, dat and snp credits only after its first req
+  credit has arrived.
+
+Directory and transactions
+--------------------------
+
+Each bank keeps, per way, a valid bit, a dirty bit (the L2 copy differs from
+memory), an 8-bit sharer vector, and an owner. An owner is an L1 that may hold
+the line in E or M, and is then the only sharer. A line's serial order is the
+order in which its operations are decided at the bank. One transaction per line
+is active at a time. Later requests to that line wait in arrival order and are
+decided when the earlier transaction completes. A grant is sent only after every
+snoop of its transaction has been answered.
+
+.. list-table:: Requests from port p
+   :header-rows: 1
+
+   * - Request
+     - Directory state
+     - Snoops
+     - Answer
+     - Data from
+     - New state
+   * - ReadShared
+     - no holder
+     - none
+     - GrantE
+     - L2, or memory on a miss
+     - owner p
+   * - ReadShared
+     - sharers only
+     - none
+     - GrantS
+     - L2
+     - sharers plus p
+   * - ReadShared
+     - owner q
+     - SnpDown to q
+     - GrantS
+     - q when it returned data, else L2
+     - sharers p, and q if it kept the line
+   * - ReadUnique
+     - no holder
+     - none
+     - GrantM
+     - L2, or memory on a miss
+     - owner p
+   * - ReadUnique
+     - sharers
+     - SnpInv to every sharer but p
+     - GrantM
+     - L2
+     - owner p
+   * - ReadUnique
+     - owner q
+     - SnpFwd to q
+     - GrantM
+     - q when it returned data, else L2
+     - owner p
+   * - Upgrade
+     - p is a sharer
+     - SnpInv to every other sharer
+     - RspGrantMNoData
+     - none
+     - owner p
+   * - Upgrade
+     - p is not a sharer
+     - as ReadUnique
+     - GrantM
+     - as ReadUnique
+     - owner p
+   * - Atomic
+     - any
+     - SnpInv to every holder
+     - RspAtomicResult
+     - L2 after the operation
+     - no holder, dirty
+   * - Evict
+     - any
+     - none
+     - EvictAck
+     - none
+     - p removed
+   * - WriteBack
+     - see below
+     - none
+     - WriteBackGo or WriteBackAck
+     - none
+     - see below
+
+A miss allocates a way in the set under the requester's way mask, choosing an
+invalid way first and otherwise the pseudo-LRU way among the allowed ways that
+no transaction holds. When the victim line has L1 holders, every holder is sent
+SnpInv (back-invalidation) and the victim line stays locked until the last
+response. Dirty victim data, from the L2 copy or from a snoop response, is
+written to memory. A request to the victim line waits until the lock is
+released and then misses.
+
+WriteBack and Evict never wait behind another transaction. Evict removes p from
+the directory when it is decided, whatever else is in progress on the line. A
+WriteBack from p is decided as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line state when the WriteBack is decided
+     - Outcome
+   * - no transaction active, p is the recorded owner
+     - taken: WriteBackGo, data installed dirty, p removed; the line is held
+       until the data has been installed
+   * - p is not recorded as the owner
+     - stale: WriteBackAck
+   * - held by p's own grant awaiting p's acknowledgment
+     - decided again after the acknowledgment
+   * - held by another transaction, or locked as a victim, that has sent or
+       has yet to send a snoop to p
+     - decided again after p's response to that snoop, and is then stale
+
+The last row ensures that WriteBackAck never reaches p before the snoop that
+needs p's data has been answered, because rsp and snp are not ordered.
+
+Meeting on one address or resource
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - requests from two ports to one line
+     - decided in the bank's serial order; which comes first is free
+   * - requests from one port to different lines
+     - completion order is free
+   * - requests to different banks
+     - no order between them
+   * - an Upgrade ordered after another port's ReadUnique of the line
+     - becomes a read-exclusive, GrantM with data
+   * - a snoop that meets the holder's WriteBack in flight
+     - the holder answers with the data, the WriteBack is then stale
+   * - a SnpFwd that meets the holder's Evict
+     - the holder answers without data and the grant carries the L2 copy
+   * - a request to a line being back-invalidated
+     - waits for the last back-invalidation response, then misses
+   * - memory accesses to one line
+     - issued in the line's serial order; a read or write of a line with a
+       memory write outstanding is held until that write's B response,
+       including a write still waiting in the victim buffer
+   * - requests that find no free tracker, victim entry or allowed way
+     - retried in age order once a resource is freed; never dropped
+   * - requests competing for a lookup pipe
+     - the oldest first by arrival cycle; same-cycle arrivals in a free order
+   * - a way-mask write while requests are in flight
+     - applies to allocations decided after the write; a line is never moved
+   * - an ECC injection while traffic runs
+     - applies to the bank's next data-array write, whichever line that is
+
+Every accepted request completes exactly once. With every L1 returning credits
+within 100 cycles and memory answering within 1,000 cycles, a request completes
+within 20,000 cycles of its acceptance, which is the testbench's watchdog bound.
+
+Memory masters
+--------------
+
+Every memory access is a line-aligned INCR burst of two 32-byte beats
+(``AxLEN`` 1, ``AxSIZE`` 5), with ``AxCACHE`` 3, ``AxPROT`` 0, ``AxLOCK`` 0
+and ``AxQOS`` 0. ``ARID`` is the bank's low bit above the 6-bit tracker entry.
+Write IDs come from a pool of 96. ``WSTRB`` is all ones. Up to 96 reads and 96
+writes are outstanding per master. ``RREADY`` and ``BREADY`` are always high.
+Read data may return in any order between IDs.
+
+``WUSER`` and ``RUSER`` bit w marks 64-bit word w of the beat as poisoned. The
+memory must return on ``RUSER`` the poison it was written with.
+
+I/O slave
+---------
+
+The I/O-coherent port is not built yet. The slave answers every write burst
+with one B response of ``DECERR`` and every read burst with ``ARLEN`` + 1 beats
+of ``DECERR``, the last with ``RLAST``.
+
+When built, the port will split INCR and WRAP bursts into line requests,
+invalidate every L1 copy before a write commits, commit the writes of one ID in
+order and return reads in order per ID. The following rules are fixed now. A
+write is sent to its bank only after the previous write of its ID has been
+accepted there. A write to a line with an older I/O write in flight waits in the
+port. An I/O write never waits for a way or a victim entry. When a woken request
+is retried for lack of a way, the first I/O write waiting behind it on that line
+proceeds, to avoid a deadlock between the per-ID commit order and the way
+allocation. Exclusive accesses get ``OKAY``.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - single-bit data error
+     - corrected data used, the line rewritten corrected, counted
+   * - double-bit error on a read for an L1
+     - poison set on the affected words, logged, interrupt
+   * - double-bit error on a dirty victim
+     - written to memory with ``WUSER`` poison, logged, interrupt
+   * - poisoned data from an L1 or from memory
+     - installed and passed on poisoned, never given fresh check bits
+   * - memory read error (``RRESP`` SLVERR or DECERR)
+     - grant with ``StatusBusError``, line not allocated, logged, interrupt
+   * - memory write error (``BRESP`` not OKAY)
+     - logged, interrupt
+   * - undefined request opcode, or a message for an idle transaction
+     - logged as a protocol error and dropped
+   * - all-zero way-mask write
+     - refused, mask unchanged, logged, interrupt
+
+Registers
+---------
+
+.. include:: registers.rst
