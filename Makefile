@@ -1,0 +1,138 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := ci
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+VENV_PYTHON := $(ROOT)/.venv/bin/python
+PYTHON ?= $(if $(wildcard $(VENV_PYTHON)),$(VENV_PYTHON),python3)
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+export TMPDIR := /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+RUMUR ?= rumur
+
+WAIVERS := rtl/verilator_waivers.vlt
+SRAM_LIBS := $(sort $(wildcard $(ASAP7_LIB)/fakeram7_*.lib) $(wildcard $(ASAP7_LIB)/fakeregfile_*.lib))
+RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
+
+# lint builds, each top:sources:parameters, with sources as file lists (.f) or
+# files joined by + and parameters as NAME=VALUE,NAME=VALUE
+COMMON_TOPS := \
+	alq_fifo:: \
+	alq_fifo::DEPTH=3,WIDTH=1,FALL_THROUGH=1 \
+	alq_fifo::DEPTH=1 \
+	alq_sram_sp::DEPTH=256,WIDTH=496 \
+	alq_sram_sp::DEPTH=2048,WIDTH=288 \
+	alq_rf_1r1w::DEPTH=256,WIDTH=239,WRITE_MASK=1 \
+	alq_rf_1r1w::DEPTH=48,WIDTH=20 \
+	alq_credit_tx:: \
+	alq_credit_rx::CREDITS=8,FREE_PORTS=2 \
+	alq_arb_age::N=10,GRANTS=2 \
+	alq_arb_age::N=3 \
+	alq_arb_rr::N=10 \
+	alq_reset_sync:: \
+	alq_secded_enc:: \
+	alq_secded_dec:: \
+	alq_plru::WAYS=16 \
+	alq_plru::WAYS=2
+
+LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS))
+
+# elaboration tops from the synthesis view, same format; read_slang turns a
+# latch inferred in always_comb into a feedback mux, which scc then reports
+ELAB_TOPS := $(subst ::,:rtl/alq_syn.f:,$(COMMON_TOPS))
+
+PYTEST_ARGS ?= -n auto
+MODELS = $(wildcard dv/model/*.m)
+MODEL_DIR := build/model
+
+.PHONY: ci lint elab test model mutants mutants-ci format format-check tools clean
+
+ci: lint elab test mutants-ci
+
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(VERIBLE_FORMAT); do \
+	  command -v $$tool >/dev/null || { echo "error: $$tool not found on PATH" >&2; exit 1; }; \
+	done
+
+lint: tools
+	@for entry in $(LINT_TOPS); do \
+	  IFS=: read -r top filelist params <<< "$$entry"; \
+	  overrides=(); \
+	  for param in $${params//,/ }; do overrides+=("-G$$param"); done; \
+	  sources=(); \
+	  for item in $${filelist//+/ }; do \
+	    if [[ $$item == *.f ]]; then sources+=(-f "$$item"); else sources+=("$$item"); fi; \
+	  done; \
+	  echo "lint $$top $$filelist $$params"; \
+	  $(VERILATOR) --lint-only -Wall --quiet --top-module $$top "$${overrides[@]}" $(WAIVERS) "$${sources[@]}"; \
+	  $(SLANG) -q -Werror --top $$top "$${overrides[@]}" "$${sources[@]}"; \
+	done
+	@echo "lint passed: $(words $(LINT_TOPS)) builds"
+
+elab: tools
+	@test -n "$(SRAM_LIBS)" || { echo "error: no ASAP7 macro Liberty files under $(ASAP7_LIB)" >&2; exit 1; }
+	@mkdir -p build/elab
+	@for entry in $(ELAB_TOPS); do \
+	  IFS=: read -r top filelist params <<< "$$entry"; \
+	  overrides=""; \
+	  for param in $${params//,/ }; do overrides+=" -G $$param"; done; \
+	  log=build/elab/$$top$${params:+_$${params//[=,]/_}}.log; \
+	  { \
+	    for lib in $(SRAM_LIBS); do echo "read_liberty -lib $$lib"; done; \
+	    echo "read_slang -f $$filelist --top $$top$$overrides"; \
+	    echo "hierarchy -check -top $$top"; \
+	    echo "proc"; \
+	    echo "flatten"; \
+	    echo "opt_clean"; \
+	    echo "tee -o $$log.latch select -count t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
+	    echo "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
+	    echo "scc -expect 0"; \
+	    echo "check -assert"; \
+	    echo "tee -o $$log.stat stat"; \
+	  } > $$log.ys; \
+	  if ! $(YOSYS) -q -l $$log -s $$log.ys > /dev/null; then \
+	    echo "elab $$top $$params failed, see $$log" >&2; grep -iE "error|warning" $$log >&2 || true; exit 1; \
+	  fi; \
+	  macros=$$(awk '$$2 ~ /^fake(ram7|regfile)_/ {n += $$1} END {print n + 0}' $$log.stat); \
+	  echo "elab $$top $$params: no latch cell, no logic loop, no undriven or multiply driven net, $$macros macros"; \
+	done
+
+test:
+	$(PYTHON) -m pytest $(PYTEST_ARGS) -o cache_dir=build/.pytest_cache dv/tests
+
+model:
+	@command -v $(RUMUR) >/dev/null || { echo "error: rumur not found (apt-get install rumur)" >&2; exit 1; }
+	@test -n "$(MODELS)" || { echo "error: no model in dv/model" >&2; exit 1; }
+	@mkdir -p $(MODEL_DIR)
+	@for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  echo "model $$name"; \
+	  $(RUMUR) --output $(MODEL_DIR)/$$name.c $$model; \
+	  cc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
+	  $(MODEL_DIR)/$$name | tee $(MODEL_DIR)/$$name.log | tail -n 5; \
+	  grep -q "No error found" $(MODEL_DIR)/$$name.log || { echo "model $$name failed" >&2; exit 1; }; \
+	done
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --ci
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace $(RTL_SOURCES)
+
+format-check:
+	@status=0; \
+	for file in $(RTL_SOURCES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf build

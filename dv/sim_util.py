@@ -1,0 +1,155 @@
+import inspect
+import os
+import shutil
+import sys
+from pathlib import Path
+from xml.etree import ElementTree
+
+from cocotb_tools.runner import get_runner
+
+REPO_ROOT = Path(__file__).resolve().parent.parent
+PACKAGE = "rtl/alq_pkg.sv"
+COMMON_LIST = "rtl/common.f"
+WAIVERS = "rtl/verilator_waivers.vlt"
+
+# build settings shared by every test; warnings stay fatal
+BUILD_ARGS = [
+    "--assert",
+    "--x-initial",
+    "unique",
+    "--x-assign",
+    "unique",
+]
+
+
+class SimFailure(AssertionError):
+    pass
+
+
+class BuildFailure(RuntimeError):
+    pass
+
+
+def repo_path(path: str) -> Path:
+    return (REPO_ROOT / path).resolve()
+
+
+def _check_build_dir(build_dir: str) -> Path:
+    relative = Path(build_dir)
+    if relative.is_absolute() or not relative.parts or relative.parts[0] != "build":
+        raise ValueError(f"build_dir must be repo-relative under build/: {build_dir}")
+    return repo_path(build_dir)
+
+
+def _read_results(results: Path) -> tuple[int, list[str]]:
+    if not results.is_file():
+        raise SimFailure(f"no results file {results}: the simulation did not finish")
+    tests = 0
+    failed = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        tests += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed.append(case.get("name", "?"))
+    return tests, failed
+
+
+def run_sim(
+    toplevel: str,
+    test_module: str,
+    build_dir: str,
+    sources: list[str] = (),
+    filelists: list[str] = (),
+    parameters: dict | None = None,
+    defines: dict | None = None,
+    extra_build_args: list[str] = (),
+    plusargs: list[str] = (),
+    seed: int = 1,
+    timescale=("1ns", "1ps"),
+    test_dir: str | None = None,
+    waves: bool = False,
+    common_list: bool = True,
+) -> None:
+    build_path = _check_build_dir(build_dir)
+    build_path.mkdir(parents=True, exist_ok=True)
+
+    # the cocotb module sits beside the pytest file that calls us
+    if test_dir is None:
+        module_dir = Path(inspect.stack()[1].filename).resolve().parent
+    else:
+        module_dir = repo_path(test_dir)
+
+    # package first, then the common list, then the caller's lists and files
+    package = repo_path(PACKAGE)
+    build_args = list(BUILD_ARGS)
+    if package.is_file():
+        build_args.append(PACKAGE)
+    # a test of a synthesis view leaves out the simulation models in the common list
+    for filelist in [COMMON_LIST] * common_list + list(filelists):
+        if not repo_path(filelist).is_file():
+            raise FileNotFoundError(filelist)
+        build_args += ["-f", filelist]
+    source_files = [str(repo_path(source)) for source in sources]
+    for source in source_files:
+        if not Path(source).is_file():
+            raise FileNotFoundError(source)
+    build_args += list(extra_build_args)
+
+    if repo_path(WAIVERS).is_file():
+        build_args.append(WAIVERS)
+
+    # many builds share the Verilator runtime objects, so a compiler cache pays off
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build/ccache"))
+
+    runner = get_runner("verilator")
+    try:
+        runner.build(
+            sources=source_files,
+            hdl_toplevel=toplevel,
+            build_args=build_args,
+            parameters=dict(parameters or {}),
+            defines=dict(defines or {}),
+            build_dir=build_path,
+            cwd=REPO_ROOT,
+            timescale=tuple(timescale),
+            waves=waves,
+            always=True,
+        )
+    except (SystemExit, RuntimeError) as error:
+        raise BuildFailure(f"{toplevel}: build failed ({error})") from None
+
+    results = build_path / "results.xml"
+    if results.exists():
+        results.unlink()
+
+    # the runner hands its own sys.path to the simulator as PYTHONPATH
+    added = [str(module_dir), str(REPO_ROOT / "dv")]
+    sys.path[:0] = added
+    exit_code = 0
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            build_dir=build_path,
+            test_dir=build_path,
+            results_xml=str(results),
+            waves=waves,
+        )
+    except SystemExit as exit_status:
+        exit_code = exit_status.code if isinstance(exit_status.code, int) else 1
+    except RuntimeError as error:
+        exit_code = str(error)
+    finally:
+        del sys.path[: len(added)]
+
+    tests, failed = _read_results(results)
+    if failed:
+        raise SimFailure(f"{test_module}: {len(failed)} of {tests} failed: {', '.join(failed)}")
+    if exit_code:
+        raise SimFailure(f"{test_module}: simulator failed ({exit_code})")
+    if tests == 0:
+        raise SimFailure(f"{test_module}: no cocotb test ran")

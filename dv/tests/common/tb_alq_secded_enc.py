@@ -1,0 +1,1 @@
+from tb_alq_secded import encoder  # noqa: F401

@@ -1,0 +1,42 @@
+module alq_arb_rr_chk #(
+    parameter int unsigned N = 4
+) (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic [N-1:0] request_i,
+    input logic [N-1:0] grant_o
+);
+
+  // checks start at the first reset, not in the random power-up state
+  logic armed;
+  logic active;
+
+  initial begin
+    armed = 1'b0;
+  end
+
+  always @(negedge rst_ni) begin
+    armed <= 1'b1;
+  end
+
+  assign active = armed && rst_ni;
+
+  grant_one_hot :
+  assert property (@(posedge clk_i) disable iff (!active) $onehot0(grant_o));
+
+  grant_only_to_requester :
+  assert property (@(posedge clk_i) disable iff (!active) (grant_o & ~request_i) == '0);
+
+  grant_when_requested :
+  assert property (@(posedge clk_i) disable iff (!active) request_i != '0 |-> grant_o != '0);
+
+endmodule
+
+bind alq_arb_rr alq_arb_rr_chk #(
+    .N(N)
+) u_alq_arb_rr_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .request_i(request_i),
+    .grant_o(grant_o)
+);

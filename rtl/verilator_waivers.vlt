@@ -1,0 +1,10 @@
+`verilator_config
+
+// the package serves every unit, and each build uses only part of it
+lint_off -rule UNUSEDPARAM -file "*rtl/alq_pkg.sv"
+
+// the bank hash folds only the low line-address bits of its argument
+lint_off -rule UNUSEDSIGNAL -file "*rtl/alq_pkg.sv" -match "*'line'*"
+
+// checkers name the reset in disable iff, which counts as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
