@@ -1,0 +1,554 @@
+module alq_bank
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Sets = NumSets,
+    parameter int unsigned Ways = NumWays,
+    parameter int unsigned Trackers = NumTrackers,
+    parameter int unsigned Victims = NumVictims,
+    parameter logic [BankW-1:0] BankId = '0
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic bank_init_done_o,
+
+    // request queue heads, one per source and pipe (index Ports is the i/o port, Ports+1 the prefetcher)
+    input logic [Ports+1:0][NumPipes-1:0] ing_bank_req_valid_i,
+    input bank_req_t [Ports+1:0][NumPipes-1:0] ing_bank_req_i,
+    output logic [Ports+1:0][NumPipes-1:0] bank_ing_req_pop_o,
+
+    // snoop responses, acknowledgments and writeback data
+    input logic [Ports-1:0] ing_bank_srsp_valid_i,
+    input srsp_msg_t [Ports-1:0] ing_bank_srsp_i,
+    output logic [Ports-1:0] bank_ing_srsp_ready_o,
+
+    // toward the port egresses
+    output logic bank_egr_rsp_valid_o,
+    output bank_rsp_t bank_egr_rsp_o,
+    input logic egr_bank_rsp_ready_i,
+    output logic [NumPipes-1:0] bank_egr_dat_valid_o,
+    output bank_dat_t [NumPipes-1:0] bank_egr_dat_o,
+    input logic [NumPipes-1:0] egr_bank_dat_ready_i,
+    output logic [Ports-1:0] bank_egr_snp_valid_o,
+    output snp_msg_t bank_egr_snp_o,
+    input logic [Ports-1:0] egr_bank_snp_ready_i,
+
+    // memory interface
+    output logic bank_mem_rd_valid_o,
+    output mem_rd_req_t bank_mem_rd_o,
+    input logic mem_bank_rd_ready_i,
+    input logic mem_bank_rdat_valid_i,
+    input mem_rd_dat_t mem_bank_rdat_i,
+    output logic bank_mem_wr_valid_o,
+    output mem_wr_req_t bank_mem_wr_o,
+    input logic mem_bank_wr_ready_i,
+    output logic bank_mem_wdat_valid_o,
+    output mem_wr_dat_t bank_mem_wdat_o,
+    input logic mem_bank_wdat_ready_i,
+    input logic mem_bank_wr_done_valid_i,
+    input mem_wr_done_t mem_bank_wr_done_i,
+
+    // control
+    input way_mask_t [Ports-1:0] ctrl_bank_port_mask_i,
+    input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
+    input ecc_inject_t ctrl_bank_inject_i,
+    output bank_events_t bank_ctrl_events_o,
+    output logic bank_ctrl_err_valid_o,
+    output err_report_t bank_ctrl_err_o
+);
+
+  localparam int unsigned Sources = Ports + 2;
+  localparam int unsigned RspDepth = 8;
+  localparam int unsigned RecentCycles = 4;
+  localparam int unsigned FreeCountW = $clog2(Trackers + 1);
+  localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+
+  // arbiters and pipes
+  logic [NumPipes-1:0][Sources-1:0] arb_req_valid;
+  bank_req_t [NumPipes-1:0][Sources-1:0] arb_req;
+  logic [NumPipes-1:0][Sources-1:0] arb_pop;
+  logic [NumPipes-1:0] arb_pipe_valid;
+  bank_req_t [NumPipes-1:0] arb_pipe_req;
+  logic [NumPipes-1:0] pipe_arb_take;
+  logic [NumPipes-1:0] pipe_arb_replay_valid;
+  replay_t [NumPipes-1:0] pipe_arb_replay;
+  logic [NumPipes-1:0][2:0] pipe_request_count;
+  logic [NumPipes-1:0][2:0] pipe_op_count;
+  logic [NumPipes-1:0] pipe_init_done;
+  logic [NumPipes-1:0] issue_allow;
+  logic init_done_q;
+
+  // tracker
+  logic [NumPipes-1:0] trk_pipe_valid;
+  pipe_op_t [NumPipes-1:0] trk_pipe_op;
+  logic [NumPipes-1:0] pipe_trk_take;
+  trk_cmd_t [NumPipes-1:0] pipe_trk_cmd;
+  line_addr_t [Trackers-1:0] trk_line;
+  logic [Trackers-1:0] trk_tail;
+  logic [Trackers-1:0] trk_vlock;
+  line_addr_t [Trackers-1:0] trk_vline;
+  logic [Trackers-1:0] trk_hold;
+  logic [Trackers-1:0][WayW-1:0] trk_way;
+  logic [Trackers-1:0] trk_release;
+  logic [Trackers-1:0] trk_prefetch;
+  logic [NumPipes-1:0] trk_alloc_valid;
+  logic [NumPipes-1:0][EntryW-1:0] trk_alloc_entry;
+  logic [FreeCountW-1:0] trk_free_count;
+  logic trk_free_event;
+  logic trk_err_valid;
+
+  // snoops and srsp
+  logic [NumPipes-1:0] pipe_snp_valid;
+  snp_req_t [NumPipes-1:0] pipe_snp;
+  logic snp_trk_done_valid;
+  logic [EntryW-1:0] snp_trk_done_entry;
+  logic snp_trk_done_back_invalidate;
+  snp_result_t [Trackers-1:0] snp_trk_result;
+  port_vec_t [Trackers-1:0] snp_trk_targets;
+  logic trk_data_vb_release_valid;
+  logic [3:0] trk_data_vb_release;
+  logic snp_sent;
+  logic snp_err_valid;
+  logic srsp_data_valid;
+  srsp_msg_t srsp_data;
+  logic data_srsp_ready;
+  logic [Ports-1:0] srsp_trk_ack_valid;
+  logic [Ports-1:0][EntryW-1:0] srsp_trk_ack_entry;
+  logic [Ports-1:0] srsp_snp_valid;
+  srsp_event_t [Ports-1:0] srsp_snp;
+  logic srsp_err_valid;
+
+  // data path
+  logic [NumPipes-1:0] pipe_data_cmd_valid;
+  darr_cmd_t [NumPipes-1:0] pipe_data_cmd;
+  logic [NumSubbanks-1:0] data_pipe_credit;
+  logic [NumPipes-1:0] pipe_data_slot_clear_valid;
+  logic [NumPipes-1:0][EntryW-1:0] pipe_data_slot_clear_entry;
+  logic [2:0] data_trk_event_valid;
+  slot_event_t [2:0] data_trk_event;
+  logic [NumPipes-1:0] data_pipe_vb_free_valid;
+  logic [NumPipes-1:0][3:0] data_pipe_vb_free_idx;
+  logic [NumPipes-1:0] pipe_data_vb_alloc_valid;
+  vb_alloc_t [NumPipes-1:0] pipe_data_vb_alloc;
+  logic [Victims-1:0] data_pipe_vb_valid;
+  logic [Victims-1:0] data_pipe_vb_matchable;
+  line_addr_t [Victims-1:0] data_pipe_vb_line;
+  logic [NumPipes-1:0] pipe_data_vb_refill_valid;
+  vb_refill_t [NumPipes-1:0] pipe_data_vb_refill;
+  logic data_pipe_vb_freed;
+  logic [NumPipes-1:0] data_ctrl_ecc_corrected;
+  logic [NumPipes-1:0] data_ctrl_ecc_uncorrected;
+  logic data_ctrl_err_valid;
+  err_report_t data_ctrl_err;
+
+  // rsp queues
+  logic [NumPipes-1:0] pipe_rsp_valid;
+  bank_rsp_t [NumPipes-1:0] pipe_rsp;
+  logic [NumPipes-1:0] rsp_queue_valid;
+  bank_rsp_t [NumPipes-1:0] rsp_queue;
+  logic [NumPipes-1:0] rsp_queue_pop;
+  logic [NumPipes-1:0] rsp_queue_ready;
+  logic [NumPipes-1:0][RspCountW-1:0] rsp_queue_count;
+  logic [NumPipes-1:0] rsp_pick;
+  logic [NumPipes-1:0] rsp_grant;
+  logic [NumPipes-1:0] rsp_held_q;
+  logic rsp_hold_q;
+
+  // events
+  logic [NumPipes-1:0] pipe_lookup;
+  logic [NumPipes-1:0] pipe_hit;
+  logic [NumPipes-1:0] pipe_miss;
+  logic [NumPipes-1:0] pipe_writeback;
+  logic [NumPipes-1:0] pipe_back_invalidate;
+  logic [NumPipes-1:0] pipe_victim_hit;
+  logic [NumPipes-1:0] pipe_err_valid;
+  err_kind_e [NumPipes-1:0] pipe_err_kind;
+  line_addr_t [NumPipes-1:0] pipe_err_line;
+  wait_vec_t wait_events;
+  wait_vec_t wait_recent;
+  wait_vec_t [RecentCycles-1:0] wait_history_q;
+  bank_events_t events;
+
+  // initialisation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= &pipe_init_done;
+    end
+  end
+
+  assign bank_init_done_o = init_done_q;
+
+  // events that can clear a replay cause
+  always_comb begin
+    wait_events = '0;
+    wait_events[WaitTracker] = trk_free_event;
+    wait_events[WaitVictim] = data_pipe_vb_freed;
+    wait_events[WaitUnlock] = snp_trk_done_valid && snp_trk_done_back_invalidate;
+    wait_events[WaitCredit] = data_pipe_credit != '0;
+  end
+
+  // A cause seen at P3 can be cleared by an event a few cycles older than the
+  // replay, so recent events count as already seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_history_q <= '0;
+    end else begin
+      wait_history_q[0] <= wait_events;
+      for (int unsigned cycle = 1; cycle < RecentCycles; cycle++) begin
+        wait_history_q[cycle] <= wait_history_q[cycle-1];
+      end
+    end
+  end
+
+  always_comb begin
+    wait_recent = wait_events;
+    for (int unsigned cycle = 0; cycle < RecentCycles; cycle++) begin
+      wait_recent = wait_recent | wait_history_q[cycle];
+    end
+  end
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+    for (genvar source = 0; source < Sources; source++) begin : g_source
+      assign arb_req_valid[pipe][source] = ing_bank_req_valid_i[source][pipe];
+      assign arb_req[pipe][source] = ing_bank_req_i[source][pipe];
+      assign bank_ing_req_pop_o[source][pipe] = arb_pop[pipe][source];
+    end
+
+    // every operation in flight may still add one rsp message
+    assign issue_allow[pipe] = init_done_q
+        && (32'(rsp_queue_count[pipe]) + 32'(pipe_op_count[pipe])) < RspDepth;
+
+    alq_bank_arb #(
+        .Ports(Ports)
+    ) u_arb (
+        .clk_i                  (clk_i),
+        .rst_ni                 (rst_ni),
+        .ing_bank_req_valid_i   (arb_req_valid[pipe]),
+        .ing_bank_req_i         (arb_req[pipe]),
+        .bank_ing_req_pop_o     (arb_pop[pipe]),
+        .pipe_arb_replay_valid_i(pipe_arb_replay_valid[pipe]),
+        .pipe_arb_replay_i      (pipe_arb_replay[pipe]),
+        .wait_events_i          (wait_events),
+        .wait_recent_i          (wait_recent),
+        .pipe_request_count_i   (pipe_request_count[pipe]),
+        .arb_pipe_valid_o       (arb_pipe_valid[pipe]),
+        .arb_pipe_req_o         (arb_pipe_req[pipe]),
+        .pipe_arb_take_i        (pipe_arb_take[pipe])
+    );
+
+    alq_bank_pipe #(
+        .Ports   (Ports),
+        .Sets    (Sets),
+        .Ways    (Ways),
+        .Trackers(Trackers),
+        .Victims (Victims),
+        .BankId  (BankId),
+        .Pipe    (1'(pipe))
+    ) u_pipe (
+        .clk_i                       (clk_i),
+        .rst_ni                      (rst_ni),
+        .pipe_init_done_o            (pipe_init_done[pipe]),
+        .arb_pipe_valid_i            (arb_pipe_valid[pipe]),
+        .arb_pipe_req_i              (arb_pipe_req[pipe]),
+        .pipe_arb_take_o             (pipe_arb_take[pipe]),
+        .trk_pipe_valid_i            (trk_pipe_valid[pipe]),
+        .trk_pipe_op_i               (trk_pipe_op[pipe]),
+        .pipe_trk_take_o             (pipe_trk_take[pipe]),
+        .issue_allow_i               (issue_allow[pipe]),
+        .pipe_request_count_o        (pipe_request_count[pipe]),
+        .pipe_op_count_o             (pipe_op_count[pipe]),
+        .trk_line_i                  (trk_line),
+        .trk_tail_i                  (trk_tail),
+        .trk_vlock_i                 (trk_vlock),
+        .trk_vline_i                 (trk_vline),
+        .trk_hold_i                  (trk_hold),
+        .trk_way_i                   (trk_way),
+        .trk_release_i               (trk_release),
+        .trk_prefetch_i              (trk_prefetch),
+        .trk_alloc_valid_i           (trk_alloc_valid[pipe]),
+        .trk_alloc_entry_i           (trk_alloc_entry[pipe]),
+        .trk_free_count_i            (trk_free_count),
+        .data_pipe_vb_valid_i        (data_pipe_vb_valid),
+        .data_pipe_vb_matchable_i    (data_pipe_vb_matchable),
+        .data_pipe_vb_line_i         (data_pipe_vb_line),
+        .data_pipe_vb_free_valid_i   (data_pipe_vb_free_valid[pipe]),
+        .data_pipe_vb_free_idx_i     (data_pipe_vb_free_idx[pipe]),
+        .data_pipe_credit_i          (data_pipe_credit),
+        .ctrl_bank_port_mask_i       (ctrl_bank_port_mask_i),
+        .ctrl_bank_io_mask_i         (ctrl_bank_io_mask_i),
+        .pipe_trk_cmd_o              (pipe_trk_cmd[pipe]),
+        .pipe_snp_valid_o            (pipe_snp_valid[pipe]),
+        .pipe_snp_o                  (pipe_snp[pipe]),
+        .pipe_data_cmd_valid_o       (pipe_data_cmd_valid[pipe]),
+        .pipe_data_cmd_o             (pipe_data_cmd[pipe]),
+        .pipe_data_vb_alloc_valid_o  (pipe_data_vb_alloc_valid[pipe]),
+        .pipe_data_vb_alloc_o        (pipe_data_vb_alloc[pipe]),
+        .pipe_data_vb_refill_valid_o (pipe_data_vb_refill_valid[pipe]),
+        .pipe_data_vb_refill_o       (pipe_data_vb_refill[pipe]),
+        .pipe_data_slot_clear_valid_o(pipe_data_slot_clear_valid[pipe]),
+        .pipe_data_slot_clear_entry_o(pipe_data_slot_clear_entry[pipe]),
+        .pipe_arb_replay_valid_o     (pipe_arb_replay_valid[pipe]),
+        .pipe_arb_replay_o           (pipe_arb_replay[pipe]),
+        .pipe_rsp_valid_o            (pipe_rsp_valid[pipe]),
+        .pipe_rsp_o                  (pipe_rsp[pipe]),
+        .pipe_lookup_o               (pipe_lookup[pipe]),
+        .pipe_hit_o                  (pipe_hit[pipe]),
+        .pipe_miss_o                 (pipe_miss[pipe]),
+        .pipe_writeback_o            (pipe_writeback[pipe]),
+        .pipe_back_invalidate_o      (pipe_back_invalidate[pipe]),
+        .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
+        .pipe_err_valid_o            (pipe_err_valid[pipe]),
+        .pipe_err_kind_o             (pipe_err_kind[pipe]),
+        .pipe_err_line_o             (pipe_err_line[pipe])
+    );
+
+    // rsp messages, sized for every operation in flight
+    alq_fifo #(
+        .DEPTH(RspDepth),
+        .WIDTH($bits(bank_rsp_t))
+    ) u_rsp_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(pipe_rsp_valid[pipe]),
+        .push_ready_o(rsp_queue_ready[pipe]),
+        .push_data_i (pipe_rsp[pipe]),
+        .pop_valid_o (rsp_queue_valid[pipe]),
+        .pop_ready_i (rsp_queue_pop[pipe]),
+        .pop_data_o  (rsp_queue[pipe]),
+        .count_o     (rsp_queue_count[pipe])
+    );
+  end
+
+  // rsp output, one message a cycle, held until accepted
+  alq_arb_rr #(
+      .N(NumPipes)
+  ) u_rsp_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(rsp_queue_valid),
+      .grant_o  (rsp_grant),
+      .accept_i (egr_bank_rsp_ready_i && !rsp_hold_q)
+  );
+
+  assign rsp_pick = rsp_hold_q ? rsp_held_q : rsp_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_hold_q <= 1'b0;
+      rsp_held_q <= '0;
+    end else begin
+      rsp_hold_q <= bank_egr_rsp_valid_o && !egr_bank_rsp_ready_i;
+      rsp_held_q <= rsp_pick;
+    end
+  end
+
+  assign bank_egr_rsp_valid_o = rsp_pick != '0;
+  assign bank_egr_rsp_o = rsp_pick[1] ? rsp_queue[1] : rsp_queue[0];
+  assign rsp_queue_pop = egr_bank_rsp_ready_i ? rsp_pick : '0;
+
+  alq_tracker #(
+      .Ports   (Ports),
+      .Trackers(Trackers)
+  ) u_tracker (
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .pipe_trk_cmd_i                (pipe_trk_cmd),
+      .trk_pipe_valid_o              (trk_pipe_valid),
+      .trk_pipe_op_o                 (trk_pipe_op),
+      .pipe_trk_take_i               (pipe_trk_take),
+      .trk_line_o                    (trk_line),
+      .trk_tail_o                    (trk_tail),
+      .trk_vlock_o                   (trk_vlock),
+      .trk_vline_o                   (trk_vline),
+      .trk_hold_o                    (trk_hold),
+      .trk_way_o                     (trk_way),
+      .trk_release_o                 (trk_release),
+      .trk_prefetch_o                (trk_prefetch),
+      .trk_alloc_valid_o             (trk_alloc_valid),
+      .trk_alloc_entry_o             (trk_alloc_entry),
+      .trk_free_count_o              (trk_free_count),
+      .srsp_trk_ack_valid_i          (srsp_trk_ack_valid),
+      .srsp_trk_ack_entry_i          (srsp_trk_ack_entry),
+      .snp_trk_done_valid_i          (snp_trk_done_valid),
+      .snp_trk_done_entry_i          (snp_trk_done_entry),
+      .snp_trk_done_back_invalidate_i(snp_trk_done_back_invalidate),
+      .snp_trk_result_i              (snp_trk_result),
+      .snp_trk_targets_i             (snp_trk_targets),
+      .data_trk_event_valid_i        (data_trk_event_valid),
+      .data_trk_event_i              (data_trk_event),
+      .data_pipe_credit_i            (data_pipe_credit),
+      .wait_events_i                 (wait_events),
+      .wait_recent_i                 (wait_recent),
+      .bank_mem_rd_valid_o           (bank_mem_rd_valid_o),
+      .bank_mem_rd_o                 (bank_mem_rd_o),
+      .mem_bank_rd_ready_i           (mem_bank_rd_ready_i),
+      .trk_free_event_o              (trk_free_event),
+      .trk_err_valid_o               (trk_err_valid)
+  );
+
+  alq_snoop_engine #(
+      .Ports   (Ports),
+      .Trackers(Trackers),
+      .Victims (Victims),
+      .BankId  (BankId)
+  ) u_snoop (
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .pipe_snp_valid_i              (pipe_snp_valid),
+      .pipe_snp_i                    (pipe_snp),
+      .bank_egr_snp_valid_o          (bank_egr_snp_valid_o),
+      .bank_egr_snp_o                (bank_egr_snp_o),
+      .egr_bank_snp_ready_i          (egr_bank_snp_ready_i),
+      .srsp_snp_valid_i              (srsp_snp_valid),
+      .srsp_snp_i                    (srsp_snp),
+      .snp_trk_done_valid_o          (snp_trk_done_valid),
+      .snp_trk_done_entry_o          (snp_trk_done_entry),
+      .snp_trk_done_back_invalidate_o(snp_trk_done_back_invalidate),
+      .snp_trk_result_o              (snp_trk_result),
+      .snp_trk_targets_o             (snp_trk_targets),
+      .trk_data_vb_release_valid_o   (trk_data_vb_release_valid),
+      .trk_data_vb_release_o         (trk_data_vb_release),
+      .snp_sent_o                    (snp_sent),
+      .snp_err_valid_o               (snp_err_valid)
+  );
+
+  alq_bank_srsp #(
+      .Ports (Ports),
+      .BankId(BankId)
+  ) u_srsp (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .ing_bank_srsp_valid_i(ing_bank_srsp_valid_i),
+      .ing_bank_srsp_i      (ing_bank_srsp_i),
+      .bank_ing_srsp_ready_o(bank_ing_srsp_ready_o),
+      .srsp_data_valid_o    (srsp_data_valid),
+      .srsp_data_o          (srsp_data),
+      .data_srsp_ready_i    (data_srsp_ready),
+      .srsp_trk_ack_valid_o (srsp_trk_ack_valid),
+      .srsp_trk_ack_entry_o (srsp_trk_ack_entry),
+      .srsp_snp_valid_o     (srsp_snp_valid),
+      .srsp_snp_o           (srsp_snp),
+      .srsp_err_valid_o     (srsp_err_valid)
+  );
+
+  alq_bank_data #(
+      .Ports   (Ports),
+      .Sets    (Sets),
+      .Ways    (Ways),
+      .Trackers(Trackers),
+      .Victims (Victims),
+      .BankId  (BankId)
+  ) u_data (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .pipe_data_cmd_valid_i      (pipe_data_cmd_valid),
+      .pipe_data_cmd_i            (pipe_data_cmd),
+      .data_pipe_credit_o         (data_pipe_credit),
+      .trk_data_slot_clear_valid_i(pipe_data_slot_clear_valid),
+      .trk_data_slot_clear_entry_i(pipe_data_slot_clear_entry),
+      .srsp_data_valid_i          (srsp_data_valid),
+      .srsp_data_i                (srsp_data),
+      .data_srsp_ready_o          (data_srsp_ready),
+      .mem_bank_rdat_valid_i      (mem_bank_rdat_valid_i),
+      .mem_bank_rdat_i            (mem_bank_rdat_i),
+      .data_trk_event_valid_o     (data_trk_event_valid),
+      .data_trk_event_o           (data_trk_event),
+      .data_pipe_vb_free_valid_o  (data_pipe_vb_free_valid),
+      .data_pipe_vb_free_idx_o    (data_pipe_vb_free_idx),
+      .pipe_data_vb_alloc_valid_i (pipe_data_vb_alloc_valid),
+      .pipe_data_vb_alloc_i       (pipe_data_vb_alloc),
+      .data_pipe_vb_valid_o       (data_pipe_vb_valid),
+      .data_pipe_vb_matchable_o   (data_pipe_vb_matchable),
+      .data_pipe_vb_line_o        (data_pipe_vb_line),
+      .pipe_data_vb_refill_valid_i(pipe_data_vb_refill_valid),
+      .pipe_data_vb_refill_i      (pipe_data_vb_refill),
+      .trk_data_vb_release_valid_i(trk_data_vb_release_valid),
+      .trk_data_vb_release_i      (trk_data_vb_release),
+      .data_pipe_vb_freed_o       (data_pipe_vb_freed),
+      .bank_mem_wr_valid_o        (bank_mem_wr_valid_o),
+      .bank_mem_wr_o              (bank_mem_wr_o),
+      .mem_bank_wr_ready_i        (mem_bank_wr_ready_i),
+      .bank_mem_wdat_valid_o      (bank_mem_wdat_valid_o),
+      .bank_mem_wdat_o            (bank_mem_wdat_o),
+      .mem_bank_wdat_ready_i      (mem_bank_wdat_ready_i),
+      .mem_bank_wr_done_valid_i   (mem_bank_wr_done_valid_i),
+      .mem_bank_wr_done_i         (mem_bank_wr_done_i),
+      .bank_egr_dat_valid_o       (bank_egr_dat_valid_o),
+      .bank_egr_dat_o             (bank_egr_dat_o),
+      .egr_bank_dat_ready_i       (egr_bank_dat_ready_i),
+      .ctrl_bank_inject_i         (ctrl_bank_inject_i),
+      .data_ctrl_ecc_corrected_o  (data_ctrl_ecc_corrected),
+      .data_ctrl_ecc_uncorrected_o(data_ctrl_ecc_uncorrected),
+      .data_ctrl_err_valid_o      (data_ctrl_err_valid),
+      .data_ctrl_err_o            (data_ctrl_err)
+  );
+
+  // event pulses
+  always_comb begin
+    events = '0;
+    events.lookup = pipe_lookup;
+    events.hit = pipe_hit;
+    events.miss = pipe_miss;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (pipe_arb_replay_valid[pipe]) begin
+        events.replay[pipe_arb_replay[pipe].cause] = 1'b1;
+      end
+    end
+    events.snoop = snp_sent;
+    events.back_invalidate = pipe_back_invalidate != '0;
+    events.writeback = pipe_writeback != '0;
+    events.victim_hit = pipe_victim_hit != '0;
+    events.ecc_corrected = data_ctrl_ecc_corrected;
+    events.ecc_uncorrected = data_ctrl_ecc_uncorrected;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_ctrl_events_o <= '0;
+    end else begin
+      bank_ctrl_events_o <= events;
+    end
+  end
+
+  // error report, the data path first and one control error held behind it
+  logic control_error;
+  logic control_pending_q;
+  err_report_t control_report;
+  err_report_t control_report_q;
+
+  assign control_error = pipe_err_valid != '0 || trk_err_valid || snp_err_valid || srsp_err_valid;
+
+  always_comb begin
+    control_report = '0;
+    control_report.kind = ErrProtocol;
+    for (int pipe = NumPipes - 1; pipe >= 0; pipe--) begin
+      if (pipe_err_valid[pipe]) begin
+        control_report.kind = pipe_err_kind[pipe];
+        control_report.line = pipe_err_line[pipe];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_pending_q <= 1'b0;
+      control_report_q  <= '0;
+    end else if (control_error) begin
+      control_pending_q <= 1'b1;
+      control_report_q  <= control_report;
+    end else if (!data_ctrl_err_valid) begin
+      control_pending_q <= 1'b0;
+    end
+  end
+
+  assign bank_ctrl_err_valid_o = data_ctrl_err_valid || control_pending_q;
+  assign bank_ctrl_err_o = data_ctrl_err_valid ? data_ctrl_err : control_report_q;
+
+  logic unused;
+  assign unused = ^{rsp_queue_ready};
+
+endmodule
+

@@ -1,0 +1,537 @@
+module alq_bank_decide
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Trackers = NumTrackers,
+    parameter logic [BankW-1:0] BankId = '0,
+    localparam int unsigned FreeCountW = $clog2(Trackers + 1),
+    localparam int unsigned Reserve = (PrefetchReserve < Trackers) ? PrefetchReserve : Trackers - 1
+) (
+    input pipe_op_t op_i,
+    input logic [SetW-1:0] set_i,
+    input logic set_conflict_i,
+
+    // lookup result
+    input logic hit_i,
+    input logic [WayW-1:0] hit_way_i,
+    input dir_entry_t hit_dir_i,
+    input dir_entry_t op_way_dir_i,
+    input logic victim_valid_i,
+    input logic [WayW-1:0] victim_way_i,
+    input dir_entry_t victim_dir_i,
+    input line_addr_t victim_line_i,
+
+    // line status
+    input logic tail_valid_i,
+    input logic [EntryW-1:0] tail_entry_i,
+    input logic tail_prefetch_i,
+    input logic victim_locked_i,
+    input logic vb_refill_i,
+    input logic [3:0] vb_refill_victim_i,
+    input logic vb_drain_i,
+
+    // resources
+    input logic alloc_valid_i,
+    input logic [EntryW-1:0] alloc_entry_i,
+    input logic [FreeCountW-1:0] free_count_i,
+    input logic vb_free_valid_i,
+    input logic [3:0] vb_free_victim_i,
+    input logic credit_ok_i,
+    input logic [DrainCountW-1:0] queue_used_i,
+
+    // directory row update
+    output logic row_write_o,
+    output logic [WayW-1:0] row_way_o,
+    output dir_entry_t row_dir_o,
+    output logic plru_touch_o,
+    output logic tag_write_o,
+
+    output trk_cmd_t trk_cmd_o,
+    output logic snp_valid_o,
+    output snp_req_t snp_o,
+    output logic data_valid_o,
+    output darr_cmd_t data_o,
+    output logic vb_alloc_valid_o,
+    output vb_alloc_t vb_alloc_o,
+    output logic vb_refill_valid_o,
+    output vb_refill_t vb_refill_o,
+    output logic slot_clear_valid_o,
+    output logic [EntryW-1:0] slot_clear_entry_o,
+    output logic replay_valid_o,
+    output replay_cause_e replay_cause_o,
+    output wait_e replay_wait_o,
+    output logic rsp_valid_o,
+    output bank_rsp_t rsp_o,
+
+    output logic lookup_o,
+    output logic hit_o,
+    output logic miss_o,
+    output logic writeback_o,
+    output logic back_invalidate_o,
+    output logic victim_hit_o,
+    output logic protocol_error_o,
+    output logic read_error_o
+);
+
+  logic from_port;
+  logic [PortW-1:0] port;
+  port_vec_t requester;
+  port_vec_t others;
+  logic owner_other;
+  logic requester_owns;
+  logic is_prefetch;
+  logic alloc_ok;
+  logic [EntryW-1:0] entry;
+  bank_op_e opcode;
+  logic retry;
+  replay_cause_e retry_cause;
+  wait_e retry_wait;
+  logic victim_needs_buffer;
+  logic victim_has_holders;
+  port_vec_t resume_drop;
+  grant_hdr_t grant;
+
+  // requester
+  assign from_port = (op_i.req.src < SrcW'(Ports));
+  assign port = op_i.req.src[PortW-1:0];
+  assign requester = from_port ? (port_vec_t'(1) << port) : '0;
+  assign others = hit_dir_i.sharers & ~requester;
+  assign owner_other = hit_dir_i.owner_valid && (hit_dir_i.owner != port || !from_port);
+  assign requester_owns = from_port && hit_i && hit_dir_i.owner_valid && hit_dir_i.owner == port;
+  assign is_prefetch = (op_i.req.src == SrcPrefetch) || (op_i.req.opcode == OpPrefetch);
+  assign alloc_ok = alloc_valid_i && (!is_prefetch || free_count_i > FreeCountW'(Reserve));
+  assign entry = (op_i.kind == KindRequest) ? alloc_entry_i : op_i.entry;
+
+  // an upgrade that lost its shared copy is served as a read for ownership
+  always_comb begin
+    opcode = op_i.req.opcode;
+    if (opcode == OpUpgrade && op_i.kind inside {KindRequest, KindWake}
+        && !(hit_i && (hit_dir_i.sharers & requester) != '0)) begin
+      opcode = OpReadUnique;
+    end
+  end
+
+  assign victim_has_holders = victim_dir_i.valid && victim_dir_i.sharers != '0;
+  assign victim_needs_buffer = victim_dir_i.valid
+      && (victim_dir_i.dirty || victim_dir_i.owner_valid);
+  assign resume_drop = op_i.snoop_targets & ~op_i.snoop_keep;
+
+  always_comb begin
+    grant = '0;
+    grant.dst = port;
+    grant.txn = op_i.req.txn;
+    grant.id = {BankId, entry};
+    grant.status = StatusOk;
+    grant.opcode = (opcode == OpReadShared) ? DatGrantS : DatGrantM;
+  end
+
+  always_comb begin
+    row_write_o = 1'b0;
+    row_way_o = op_i.way;
+    row_dir_o = op_way_dir_i;
+    plru_touch_o = 1'b0;
+    tag_write_o = 1'b0;
+    trk_cmd_o = '0;
+    trk_cmd_o.entry = entry;
+    trk_cmd_o.line = op_i.req.line;
+    trk_cmd_o.opcode = opcode;
+    trk_cmd_o.src = op_i.req.src;
+    trk_cmd_o.txn = op_i.req.txn;
+    trk_cmd_o.way = op_i.way;
+    trk_cmd_o.way_valid = op_i.way_valid;
+    trk_cmd_o.subbank = set_i[SubbankW-1:0];
+    snp_valid_o = 1'b0;
+    snp_o = '0;
+    snp_o.entry = entry;
+    snp_o.line = op_i.req.line;
+    data_valid_o = 1'b0;
+    data_o = '0;
+    data_o.set = set_i;
+    data_o.entry = entry;
+    data_o.line = op_i.req.line;
+    data_o.grant = grant;
+    vb_alloc_valid_o = 1'b0;
+    vb_alloc_o = '0;
+    vb_refill_valid_o = 1'b0;
+    vb_refill_o = '0;
+    slot_clear_valid_o = 1'b0;
+    slot_clear_entry_o = entry;
+    retry = 1'b0;
+    retry_cause = ReplaySetAlloc;
+    retry_wait = WaitNone;
+    rsp_valid_o = 1'b0;
+    rsp_o = '0;
+    rsp_o.dst = port;
+    rsp_o.msg.txn = op_i.req.txn;
+    rsp_o.msg.id = {BankId, entry};
+    rsp_o.msg.status = StatusOk;
+    lookup_o = 1'b0;
+    hit_o = 1'b0;
+    miss_o = 1'b0;
+    writeback_o = 1'b0;
+    back_invalidate_o = 1'b0;
+    victim_hit_o = 1'b0;
+    protocol_error_o = 1'b0;
+    read_error_o = 1'b0;
+
+    unique case (op_i.kind)
+      KindRequest, KindWake: begin
+        if (op_i.kind == KindRequest && op_i.req.opcode == OpAtomic) begin
+          // no atomic unit yet, answered without effect
+          rsp_valid_o = 1'b1;
+          rsp_o.msg.opcode = RspAtomicResult;
+          rsp_o.msg.status = StatusUnsupported;
+        end else if (set_conflict_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySetAlloc;
+        end else if (op_i.kind == KindRequest && op_i.req.opcode == OpEvict) begin
+          rsp_valid_o = 1'b1;
+          rsp_o.msg.opcode = RspEvictAck;
+          if (hit_i) begin
+            row_write_o = 1'b1;
+            row_way_o = hit_way_i;
+            row_dir_o = hit_dir_i;
+            row_dir_o.sharers = hit_dir_i.sharers & ~requester;
+            row_dir_o.owner_valid = hit_dir_i.owner_valid && !requester_owns;
+          end
+        end else if (op_i.kind == KindRequest && op_i.req.opcode == OpWriteBack) begin
+          if (victim_locked_i || (tail_valid_i && requester_owns)) begin
+            // the line's snoop or grant acknowledgment from this port is still due
+            retry = 1'b1;
+            retry_cause = ReplayWaysBusy;
+            retry_wait = victim_locked_i ? WaitUnlock : WaitTracker;
+          end else if (!tail_valid_i && requester_owns) begin
+            if (!alloc_ok) begin
+              retry = 1'b1;
+              retry_cause = ReplayNoTracker;
+              retry_wait = WaitTracker;
+            end else begin
+              writeback_o = 1'b1;
+              rsp_valid_o = 1'b1;
+              rsp_o.msg.opcode = RspWriteBackGo;
+              row_write_o = 1'b1;
+              row_way_o = hit_way_i;
+              row_dir_o = hit_dir_i;
+              row_dir_o.sharers = hit_dir_i.sharers & ~requester;
+              row_dir_o.owner_valid = 1'b0;
+              slot_clear_valid_o = 1'b1;
+              trk_cmd_o.valid = 1'b1;
+              trk_cmd_o.alloc = 1'b1;
+              trk_cmd_o.phase = PhaseWbData;
+              trk_cmd_o.way_valid = 1'b1;
+              trk_cmd_o.way = hit_way_i;
+            end
+          end else begin
+            rsp_valid_o = 1'b1;
+            rsp_o.msg.opcode = RspWriteBackAck;
+            if (hit_i && !tail_valid_i) begin
+              row_write_o = 1'b1;
+              row_way_o = hit_way_i;
+              row_dir_o = hit_dir_i;
+              row_dir_o.sharers = hit_dir_i.sharers & ~requester;
+              row_dir_o.owner_valid = hit_dir_i.owner_valid && !requester_owns;
+            end
+          end
+        end else if (op_i.kind == KindRequest && !(opcode inside {OpReadShared, OpReadUnique,
+                                                                  OpUpgrade, OpPrefetch})) begin
+          // i/o and maintenance operations have no path through this bank yet
+          protocol_error_o = 1'b1;
+        end else if (op_i.kind == KindRequest && is_prefetch && (hit_i || tail_valid_i
+                                                                  || victim_locked_i)) begin
+          // a prefetch that hits or meets a busy line is dropped
+        end else if (victim_locked_i) begin
+          retry = 1'b1;
+          retry_cause = ReplayWaysBusy;
+          retry_wait = WaitUnlock;
+        end else if (op_i.kind == KindRequest && tail_valid_i && tail_prefetch_i && from_port) begin
+          // a demand takes over a prefetch whose data has not arrived yet
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.entry = tail_entry_i;
+          trk_cmd_o.takeover = 1'b1;
+          trk_cmd_o.phase = PhaseFill;
+          trk_cmd_o.opcode = (opcode == OpUpgrade) ? OpReadUnique : opcode;
+        end else if (op_i.kind == KindRequest && tail_valid_i) begin
+          // chain behind the last transaction of the line
+          if (!alloc_ok) begin
+            retry = 1'b1;
+            retry_cause = ReplayNoTracker;
+            retry_wait = WaitTracker;
+          end else begin
+            slot_clear_valid_o = 1'b1;
+            trk_cmd_o.valid = 1'b1;
+            trk_cmd_o.alloc = 1'b1;
+            trk_cmd_o.phase = PhaseChained;
+            trk_cmd_o.opcode = op_i.req.opcode;
+            trk_cmd_o.way_valid = 1'b0;
+            trk_cmd_o.chain = 1'b1;
+            trk_cmd_o.prev = tail_entry_i;
+          end
+        end else if (op_i.kind == KindRequest && !alloc_ok) begin
+          retry = 1'b1;
+          retry_cause = ReplayNoTracker;
+          retry_wait = WaitTracker;
+        end else if (hit_i) begin
+          // hit at the head of the line
+          if ((opcode == OpReadShared && owner_other) || (opcode != OpReadShared && others != '0))
+          begin
+            lookup_o = 1'b1;
+            hit_o = 1'b1;
+            snp_valid_o = 1'b1;
+            snp_o.opcode = (opcode == OpReadShared) ? SnpDown : (owner_other ? SnpFwd : SnpInv);
+            snp_o.targets = (opcode == OpReadShared || owner_other) ?
+                (port_vec_t'(1) << hit_dir_i.owner) : others;
+            plru_touch_o = 1'b1;
+            row_way_o = hit_way_i;
+            row_dir_o = hit_dir_i;
+            row_write_o = 1'b1;
+            slot_clear_valid_o = (op_i.kind == KindRequest);
+            trk_cmd_o.valid = 1'b1;
+            trk_cmd_o.alloc = (op_i.kind == KindRequest);
+            trk_cmd_o.phase = PhaseSnoop;
+            trk_cmd_o.way_valid = 1'b1;
+            trk_cmd_o.way = hit_way_i;
+          end else if (opcode != OpUpgrade && !credit_ok_i) begin
+            retry = 1'b1;
+            retry_cause = ReplaySubbankFull;
+            retry_wait = WaitCredit;
+          end else begin
+            lookup_o = 1'b1;
+            hit_o = 1'b1;
+            plru_touch_o = 1'b1;
+            row_write_o = 1'b1;
+            row_way_o = hit_way_i;
+            row_dir_o = hit_dir_i;
+            slot_clear_valid_o = (op_i.kind == KindRequest);
+            trk_cmd_o.valid = 1'b1;
+            trk_cmd_o.alloc = (op_i.kind == KindRequest);
+            trk_cmd_o.phase = PhaseAck;
+            trk_cmd_o.way_valid = 1'b1;
+            trk_cmd_o.way = hit_way_i;
+            if (opcode == OpUpgrade) begin
+              rsp_valid_o = 1'b1;
+              rsp_o.msg.opcode = RspGrantMNoData;
+              row_dir_o.sharers = requester;
+              row_dir_o.owner_valid = 1'b1;
+              row_dir_o.owner = port;
+            end else begin
+              data_valid_o = 1'b1;
+              data_o.opcode = DaReadGrant;
+              data_o.way = hit_way_i;
+              data_o.grant_valid = 1'b1;
+              if (opcode == OpReadShared && others != '0) begin
+                row_dir_o.sharers = hit_dir_i.sharers | requester;
+                row_dir_o.owner_valid = 1'b0;
+              end else begin
+                data_o.grant.opcode = (opcode == OpReadShared) ? DatGrantE : DatGrantM;
+                row_dir_o.sharers = requester;
+                row_dir_o.owner_valid = 1'b1;
+                row_dir_o.owner = port;
+              end
+            end
+          end
+        end else if (vb_drain_i) begin
+          // the line is still draining from a victim entry, hold its memory read
+          retry = 1'b1;
+          retry_cause = ReplayVictimDrain;
+          retry_wait = WaitVictim;
+        end else if (!victim_valid_i) begin
+          retry = 1'b1;
+          retry_cause = ReplayWaysBusy;
+          retry_wait = WaitTracker;
+        end else if (victim_needs_buffer && !vb_free_valid_i) begin
+          retry = 1'b1;
+          retry_cause = ReplayNoVictim;
+          retry_wait = WaitVictim;
+        end else if (victim_dir_i.valid && victim_dir_i.dirty && !credit_ok_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySubbankFull;
+          retry_wait = WaitCredit;
+        end else begin
+          // miss: retag the victim way and fetch the line
+          lookup_o = 1'b1;
+          miss_o = 1'b1;
+          tag_write_o = 1'b1;
+          plru_touch_o = 1'b1;
+          row_write_o = 1'b1;
+          row_way_o = victim_way_i;
+          row_dir_o = '0;
+          slot_clear_valid_o = (op_i.kind == KindRequest);
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.alloc = (op_i.kind == KindRequest);
+          trk_cmd_o.phase = PhaseFill;
+          trk_cmd_o.way_valid = 1'b1;
+          trk_cmd_o.way = victim_way_i;
+          trk_cmd_o.mem_read = !vb_refill_i;
+          vb_refill_valid_o = vb_refill_i;
+          vb_refill_o.victim = vb_refill_victim_i;
+          vb_refill_o.entry = entry;
+          victim_hit_o = vb_refill_i;
+          if (victim_needs_buffer) begin
+            vb_alloc_valid_o = 1'b1;
+            vb_alloc_o.victim = vb_free_victim_i;
+            vb_alloc_o.line = victim_line_i;
+            vb_alloc_o.l2_dirty = victim_dir_i.dirty;
+            vb_alloc_o.read_array = victim_dir_i.dirty;
+            vb_alloc_o.back_invalidate = victim_has_holders;
+          end
+          if (victim_dir_i.valid && victim_dir_i.dirty) begin
+            data_valid_o = 1'b1;
+            data_o.opcode = DaReadVictim;
+            data_o.way = victim_way_i;
+            data_o.entry = EntryW'(vb_free_victim_i);
+            data_o.line = victim_line_i;
+            data_o.grant_valid = 1'b0;
+          end
+          if (victim_has_holders) begin
+            back_invalidate_o = 1'b1;
+            snp_valid_o = 1'b1;
+            snp_o.back_invalidate = 1'b1;
+            snp_o.victim_valid = victim_needs_buffer;
+            snp_o.victim = vb_free_victim_i;
+            snp_o.opcode = SnpInv;
+            snp_o.targets = victim_dir_i.sharers;
+            snp_o.line = victim_line_i;
+            trk_cmd_o.victim_lock = 1'b1;
+            trk_cmd_o.victim_line = victim_line_i;
+          end
+        end
+      end
+
+      KindResume: begin
+        if (opcode != OpUpgrade && !credit_ok_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySubbankFull;
+          retry_wait = WaitCredit;
+        end else begin
+          row_write_o = 1'b1;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseAck;
+          row_dir_o.dirty = op_way_dir_i.dirty || op_i.snoop_dirty;
+          if (opcode == OpReadShared) begin
+            row_dir_o.sharers = (op_way_dir_i.sharers & ~resume_drop) | requester;
+            row_dir_o.owner_valid = 1'b0;
+          end else begin
+            row_dir_o.sharers = requester;
+            row_dir_o.owner_valid = 1'b1;
+            row_dir_o.owner = port;
+          end
+          if (opcode == OpUpgrade) begin
+            rsp_valid_o = 1'b1;
+            rsp_o.msg.opcode = RspGrantMNoData;
+          end else begin
+            data_valid_o = 1'b1;
+            data_o.opcode = op_i.snoop_dirty ? DaWriteSlot : DaReadGrant;
+            data_o.way = op_i.way;
+            data_o.grant_valid = 1'b1;
+          end
+        end
+      end
+
+      KindFill: begin
+        if (!credit_ok_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySubbankFull;
+          retry_wait = WaitCredit;
+        end else begin
+          data_valid_o = 1'b1;
+          data_o.way = op_i.way;
+          trk_cmd_o.valid = 1'b1;
+          if (is_prefetch) begin
+            // a prefetch fills with no holder and frees its entry once the slot is read
+            data_o.opcode = DaWriteSlot;
+            data_o.grant_valid = 1'b0;
+            trk_cmd_o.phase = PhaseDrain;
+            trk_cmd_o.release_line = 1'b1;
+            trk_cmd_o.drain_count = queue_used_i + 1'b1;
+            if (!op_i.fill_error) begin
+              row_write_o = 1'b1;
+              row_dir_o = '0;
+              row_dir_o.valid = 1'b1;
+            end
+          end else if (op_i.fill_error) begin
+            read_error_o = 1'b1;
+            data_o.opcode = DaSlotGrant;
+            data_o.grant_valid = 1'b1;
+            data_o.grant.status = StatusBusError;
+            trk_cmd_o.phase = PhaseAck;
+          end else begin
+            data_o.opcode = DaWriteSlot;
+            data_o.grant_valid = 1'b1;
+            data_o.grant.opcode = (opcode == OpReadShared) ? DatGrantE : DatGrantM;
+            trk_cmd_o.phase = PhaseAck;
+            row_write_o = 1'b1;
+            row_dir_o = '0;
+            row_dir_o.valid = 1'b1;
+            row_dir_o.sharers = requester;
+            row_dir_o.owner_valid = 1'b1;
+            row_dir_o.owner = port;
+          end
+        end
+      end
+
+      KindWbInstall: begin
+        if (!credit_ok_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySubbankFull;
+          retry_wait = WaitCredit;
+        end else begin
+          data_valid_o = 1'b1;
+          data_o.opcode = DaWriteSlot;
+          data_o.way = op_i.way;
+          data_o.grant_valid = 1'b0;
+          row_write_o = 1'b1;
+          row_dir_o.valid = 1'b1;
+          row_dir_o.dirty = 1'b1;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseDrain;
+          trk_cmd_o.release_line = 1'b1;
+          trk_cmd_o.drain_count = queue_used_i + 1'b1;
+        end
+      end
+
+      default: begin
+        protocol_error_o = 1'b1;
+      end
+    endcase
+
+    // a retried request goes back to the arbiter, a retried completion back to its entry
+    if (retry) begin
+      row_write_o = 1'b0;
+      plru_touch_o = 1'b0;
+      tag_write_o = 1'b0;
+      snp_valid_o = 1'b0;
+      data_valid_o = 1'b0;
+      vb_alloc_valid_o = 1'b0;
+      vb_refill_valid_o = 1'b0;
+      slot_clear_valid_o = 1'b0;
+      rsp_valid_o = 1'b0;
+      trk_cmd_o = '0;
+      trk_cmd_o.entry = op_i.entry;
+      lookup_o = 1'b0;
+      hit_o = 1'b0;
+      miss_o = 1'b0;
+      writeback_o = 1'b0;
+      back_invalidate_o = 1'b0;
+      victim_hit_o = 1'b0;
+      read_error_o = 1'b0;
+      if (op_i.kind != KindRequest) begin
+        trk_cmd_o.valid = 1'b1;
+        trk_cmd_o.phase = (op_i.kind == KindWake) ? PhaseChained :
+            (op_i.kind == KindResume) ? PhaseSnoop :
+            (op_i.kind == KindFill) ? PhaseFill : PhaseWbData;
+        trk_cmd_o.repost = 1'b1;
+        trk_cmd_o.repost_kind = op_i.kind;
+        trk_cmd_o.repost_wait = retry_wait;
+      end
+    end
+  end
+
+  assign replay_valid_o = retry && (op_i.kind == KindRequest);
+
+  logic unused;
+  assign unused = ^{op_i.snoop_data, victim_dir_i.owner};
+  assign replay_cause_o = retry_cause;
+  assign replay_wait_o = retry_wait;
+
+endmodule

@@ -1,0 +1,676 @@
+module alq_bank_pipe
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Sets = NumSets,
+    parameter int unsigned Ways = NumWays,
+    parameter int unsigned Trackers = NumTrackers,
+    parameter int unsigned Victims = NumVictims,
+    parameter logic [BankW-1:0] BankId = '0,
+    parameter bit Pipe = 1'b0,
+    localparam int unsigned SetBits = $clog2(Sets),
+    localparam int unsigned RowBits = (SetBits > 1) ? SetBits - 1 : 1,
+    localparam int unsigned WayBits = (Ways > 1) ? $clog2(Ways) : 1,
+    localparam int unsigned TagW = LineW - 2 - SetBits,
+    localparam int unsigned PlruW = Ways - 1,
+    localparam int unsigned FreeCountW = $clog2(Trackers + 1),
+    localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic pipe_init_done_o,
+
+    // issue
+    input logic arb_pipe_valid_i,
+    input bank_req_t arb_pipe_req_i,
+    output logic pipe_arb_take_o,
+    input logic trk_pipe_valid_i,
+    input pipe_op_t trk_pipe_op_i,
+    output logic pipe_trk_take_o,
+    input logic issue_allow_i,
+    output logic [2:0] pipe_request_count_o,
+    output logic [2:0] pipe_op_count_o,
+
+    // tracker view
+    input line_addr_t [Trackers-1:0] trk_line_i,
+    input logic [Trackers-1:0] trk_tail_i,
+    input logic [Trackers-1:0] trk_vlock_i,
+    input line_addr_t [Trackers-1:0] trk_vline_i,
+    input logic [Trackers-1:0] trk_hold_i,
+    input logic [Trackers-1:0][WayW-1:0] trk_way_i,
+    input logic [Trackers-1:0] trk_release_i,
+    input logic [Trackers-1:0] trk_prefetch_i,
+    input logic trk_alloc_valid_i,
+    input logic [EntryW-1:0] trk_alloc_entry_i,
+    input logic [FreeCountW-1:0] trk_free_count_i,
+
+    // victim buffer view
+    input logic [Victims-1:0] data_pipe_vb_valid_i,
+    input logic [Victims-1:0] data_pipe_vb_matchable_i,
+    input line_addr_t [Victims-1:0] data_pipe_vb_line_i,
+    input logic data_pipe_vb_free_valid_i,
+    input logic [3:0] data_pipe_vb_free_idx_i,
+    input logic [NumSubbanks-1:0] data_pipe_credit_i,
+
+    input way_mask_t [Ports-1:0] ctrl_bank_port_mask_i,
+    input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
+
+    // P3 results
+    output trk_cmd_t pipe_trk_cmd_o,
+    output logic pipe_snp_valid_o,
+    output snp_req_t pipe_snp_o,
+    output logic pipe_data_cmd_valid_o,
+    output darr_cmd_t pipe_data_cmd_o,
+    output logic pipe_data_vb_alloc_valid_o,
+    output vb_alloc_t pipe_data_vb_alloc_o,
+    output logic pipe_data_vb_refill_valid_o,
+    output vb_refill_t pipe_data_vb_refill_o,
+    output logic pipe_data_slot_clear_valid_o,
+    output logic [EntryW-1:0] pipe_data_slot_clear_entry_o,
+    output logic pipe_arb_replay_valid_o,
+    output replay_t pipe_arb_replay_o,
+    output logic pipe_rsp_valid_o,
+    output bank_rsp_t pipe_rsp_o,
+
+    // events
+    output logic pipe_lookup_o,
+    output logic pipe_hit_o,
+    output logic pipe_miss_o,
+    output logic pipe_writeback_o,
+    output logic pipe_back_invalidate_o,
+    output logic pipe_victim_hit_o,
+    output logic pipe_err_valid_o,
+    output err_kind_e pipe_err_kind_o,
+    output line_addr_t pipe_err_line_o
+);
+
+  // state rows written at P3 reach reads issued four or more cycles later, and
+  // a tag write lands in the same window, so four writes are kept for merging.
+  localparam int unsigned HistDepth = 4;
+
+  typedef logic [Ways-1:0][TagW-1:0] tag_row_t;
+
+  typedef struct packed {
+    logic [PlruW-1:0] plru;
+    dir_entry_t [Ways-1:0] dir;
+  } state_row_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [RowBits-1:0] row;
+    state_row_t data;
+  } state_hist_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [RowBits-1:0] row;
+  } alloc_hist_t;
+
+  // the helpers take whole line addresses and use a field of each
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SetBits-1:0] set_of(line_addr_t line);
+    return line[2+:SetBits];
+  endfunction
+
+  function automatic logic [RowBits-1:0] row_of(line_addr_t line);
+    return (SetBits > 1) ? line[3+:RowBits] : '0;
+  endfunction
+
+  function automatic logic [TagW-1:0] tag_of(line_addr_t line);
+    return line[LineW-1-:TagW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // issue
+  logic init_done;
+  logic tag_write_q;
+  logic can_issue;
+  logic issue_valid;
+  pipe_op_t issue_op;
+
+  // stage registers
+  logic p0_valid_q;
+  logic p1_valid_q;
+  logic p2_valid_q;
+  logic p3_valid_q;
+  pipe_op_t p0_op_q;
+  pipe_op_t p1_op_q;
+  pipe_op_t p2_op_q;
+  pipe_op_t p3_op_q;
+
+  // arrays
+  tag_row_t tag_row;
+  state_row_t state_row;
+  logic state_write;
+  state_row_t state_write_row;
+  logic [RowBits-1:0] tag_write_row_q;
+  logic [WayBits-1:0] tag_write_way_q;
+  logic [TagW-1:0] tag_write_tag_q;
+  tag_row_t tag_write_old_q;
+
+  // P1
+  logic [Ways-1:0] p1_busy;
+  logic [Ways-1:0] p2_busy_q;
+
+  // P2
+  logic [Ways-1:0] p2_tag_match;
+  logic [Ways-1:0] p2_valid_ways;
+  logic [Ways-1:0] p2_allowed;
+  logic [Ways-1:0] p2_ahead_ways;
+  logic [Ways-1:0] p2_victim_onehot;
+  logic [WayBits-1:0] p2_victim_way;
+  logic p2_victim_none;
+  logic [PlruW-1:0] p2_plru_unused;
+  logic [Trackers-1:0] p2_tail_match;
+  logic [Trackers-1:0] p2_vlock_match;
+  logic [EntryW-1:0] p2_tail_entry;
+  logic [Victims-1:0] p2_vb_refill_match;
+  logic [Victims-1:0] p2_vb_drain_match;
+  logic [3:0] p2_vb_refill_idx;
+  way_mask_t p2_mask;
+
+  // P3 registers
+  tag_row_t p3_tag_row_q;
+  state_row_t p3_state_row_q;
+  logic [Ways-1:0] p3_tag_match_q;
+  logic p3_victim_valid_q;
+  logic [WayBits-1:0] p3_victim_way_q;
+  logic p3_tail_valid_q;
+  logic [EntryW-1:0] p3_tail_entry_q;
+  logic p3_vlock_q;
+  logic p3_vb_refill_q;
+  logic [3:0] p3_vb_refill_idx_q;
+  logic p3_vb_drain_q;
+  logic p3_same_line_q;
+
+  // P3 decision
+  state_hist_t [HistDepth-1:0] state_hist_q;
+  alloc_hist_t [HistDepth-1:0] alloc_hist_q;
+  state_row_t p3_row;
+  logic p3_set_conflict;
+  logic [Ways-1:0] p3_hit_ways;
+  logic p3_hit;
+  logic [WayBits-1:0] p3_hit_way;
+  dir_entry_t p3_hit_dir;
+  dir_entry_t p3_op_dir;
+  dir_entry_t p3_victim_dir;
+  line_addr_t p3_victim_line;
+  logic p3_tail_valid;
+  logic [EntryW-1:0] p3_tail_entry;
+  logic p3_tail_prefetch;
+  logic [SetW-1:0] p3_set;
+  logic [SubbankW-1:0] p3_subbank;
+  logic [NumSubbanks-1:0][2:0] credit_q;
+  logic p3_credit_ok;
+  logic [DrainCountW-1:0] p3_queue_used;
+
+  logic row_write;
+  logic [WayW-1:0] row_way;
+  dir_entry_t row_dir;
+  logic plru_touch;
+  logic tag_write;
+  trk_cmd_t trk_cmd;
+  logic replay_valid;
+  replay_cause_e replay_cause;
+  wait_e replay_wait;
+  logic protocol_error;
+  logic read_error;
+  logic decide_snp_valid;
+  logic decide_data_valid;
+  logic decide_vb_alloc_valid;
+  logic decide_vb_refill_valid;
+  logic decide_slot_clear_valid;
+  logic decide_rsp_valid;
+  logic decide_lookup;
+  logic decide_hit;
+  logic decide_miss;
+  logic decide_writeback;
+  logic decide_back_invalidate;
+  logic decide_victim_hit;
+  logic [PlruW-1:0] plru_next;
+  logic [Ways-1:0] plru_victim_unused;
+  logic [WayBits-1:0] plru_way_unused;
+  logic plru_none_unused;
+
+  // registers of the operation that left P3 last cycle
+  logic ahead_alloc_valid_q;
+  logic [EntryW-1:0] ahead_alloc_entry_q;
+  logic ahead_hold_valid_q;
+  logic [RowBits-1:0] ahead_hold_row_q;
+  logic [WayBits-1:0] ahead_hold_way_q;
+
+  // issue, completions first
+  assign can_issue = init_done && !tag_write_q && issue_allow_i;
+  assign pipe_trk_take_o = can_issue && trk_pipe_valid_i;
+  assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && arb_pipe_valid_i;
+  assign issue_valid = pipe_trk_take_o || pipe_arb_take_o;
+
+  always_comb begin
+    issue_op = trk_pipe_op_i;
+    if (!trk_pipe_valid_i) begin
+      issue_op = '0;
+      issue_op.kind = KindRequest;
+      issue_op.req = arb_pipe_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+    end else begin
+      p0_valid_q <= issue_valid;
+      p1_valid_q <= p0_valid_q;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      p0_op_q <= issue_op;
+    end
+    if (p0_valid_q) begin
+      p1_op_q <= p0_op_q;
+    end
+    if (p1_valid_q) begin
+      p2_op_q <= p1_op_q;
+    end
+    if (p2_valid_q) begin
+      p3_op_q <= p2_op_q;
+    end
+  end
+
+  always_comb begin
+    pipe_request_count_o = '0;
+    pipe_op_count_o = 3'(p0_valid_q) + 3'(p1_valid_q) + 3'(p2_valid_q) + 3'(p3_valid_q);
+    if (p0_valid_q && p0_op_q.kind == KindRequest) pipe_request_count_o += 1'b1;
+    if (p1_valid_q && p1_op_q.kind == KindRequest) pipe_request_count_o += 1'b1;
+    if (p2_valid_q && p2_op_q.kind == KindRequest) pipe_request_count_o += 1'b1;
+    if (p3_valid_q && p3_op_q.kind == KindRequest) pipe_request_count_o += 1'b1;
+  end
+
+  // arrays
+  alq_tag_array #(
+      .Sets(Sets),
+      .Ways(Ways)
+  ) u_tag_array (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pipe_tag_read_i     (issue_valid),
+      .pipe_tag_read_row_i (row_of(issue_op.req.line)),
+      .pipe_tag_write_i    (tag_write_q),
+      .pipe_tag_write_row_i(tag_write_row_q),
+      .pipe_tag_write_way_i(tag_write_way_q),
+      .pipe_tag_write_tag_i(tag_write_tag_q),
+      .pipe_tag_write_old_i(tag_write_old_q),
+      .tag_pipe_row_o      (tag_row)
+  );
+
+  alq_state_array #(
+      .Sets(Sets),
+      .Ways(Ways)
+  ) u_state_array (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .state_pipe_init_done_o (init_done),
+      .pipe_state_read_i      (issue_valid),
+      .pipe_state_read_row_i  (row_of(issue_op.req.line)),
+      .state_pipe_row_o       (state_row),
+      .pipe_state_write_i     (state_write),
+      .pipe_state_write_row_i (row_of(p3_op_q.req.line)),
+      .pipe_state_write_data_i(state_write_row)
+  );
+
+  assign pipe_init_done_o = init_done;
+
+  // P1: ways held by tracker entries of this set
+  always_comb begin
+    p1_busy = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      if (trk_hold_i[entry] && set_of(trk_line_i[entry]) == set_of(p1_op_q.req.line)) begin
+        p1_busy[trk_way_i[entry][WayBits-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      p2_busy_q <= p1_busy;
+    end
+  end
+
+  // P2: tag compare
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      p2_tag_match[way]  = (tag_row[way] == tag_of(p2_op_q.req.line));
+      p2_valid_ways[way] = state_row.dir[way].valid;
+    end
+  end
+
+  // P2: victim choice, excluding ways held by the operations ahead
+  assign p2_mask = (p2_op_q.req.src < SrcW'(Ports)) ?
+      ctrl_bank_port_mask_i[p2_op_q.req.src[PortW-1:0]] : ctrl_bank_io_mask_i[0];
+
+  always_comb begin
+    p2_ahead_ways = '0;
+    if (p3_valid_q && row_of(p3_op_q.req.line) == row_of(p2_op_q.req.line)) begin
+      p2_ahead_ways = p3_tag_match_q;
+      if (p3_victim_valid_q) begin
+        p2_ahead_ways[p3_victim_way_q] = 1'b1;
+      end
+      if (p3_op_q.way_valid) begin
+        p2_ahead_ways[p3_op_q.way[WayBits-1:0]] = 1'b1;
+      end
+    end
+    if (ahead_hold_valid_q && ahead_hold_row_q == row_of(p2_op_q.req.line)) begin
+      p2_ahead_ways[ahead_hold_way_q] = 1'b1;
+    end
+  end
+
+  assign p2_allowed = p2_mask[Ways-1:0] & ~p2_busy_q & ~p2_ahead_ways;
+
+  alq_plru #(
+      .WAYS(Ways)
+  ) u_victim (
+      .state_i     (state_row.plru),
+      .valid_i     (p2_valid_ways),
+      .mask_i      (p2_allowed),
+      .victim_o    (p2_victim_onehot),
+      .victim_way_o(p2_victim_way),
+      .none_o      (p2_victim_none),
+      .touch_way_i ('0),
+      .state_o     (p2_plru_unused)
+  );
+
+  // P2: line against tracker entries and victim buffer
+  always_comb begin
+    p2_tail_entry = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      p2_tail_match[entry]  = trk_tail_i[entry] && trk_line_i[entry] == p2_op_q.req.line;
+      p2_vlock_match[entry] = trk_vlock_i[entry] && trk_vline_i[entry] == p2_op_q.req.line;
+      if (p2_tail_match[entry]) begin
+        p2_tail_entry = p2_tail_entry | EntryW'(entry);
+      end
+    end
+  end
+
+  always_comb begin
+    p2_vb_refill_idx = '0;
+    for (int unsigned victim = 0; victim < Victims; victim++) begin
+      p2_vb_refill_match[victim] = data_pipe_vb_valid_i[victim] && data_pipe_vb_matchable_i[victim]
+          && data_pipe_vb_line_i[victim] == p2_op_q.req.line;
+      p2_vb_drain_match[victim] = data_pipe_vb_valid_i[victim] && !data_pipe_vb_matchable_i[victim]
+          && data_pipe_vb_line_i[victim] == p2_op_q.req.line;
+      if (p2_vb_refill_match[victim]) begin
+        p2_vb_refill_idx = p2_vb_refill_idx | 4'(victim);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q) begin
+      p3_tag_row_q <= tag_row;
+      p3_state_row_q <= state_row;
+      p3_tag_match_q <= p2_tag_match;
+      p3_victim_valid_q <= !p2_victim_none && p2_victim_onehot != '0;
+      p3_victim_way_q <= p2_victim_way;
+      p3_tail_valid_q <= p2_tail_match != '0;
+      p3_tail_entry_q <= p2_tail_entry;
+      p3_vlock_q <= p2_vlock_match != '0;
+      p3_vb_refill_q <= p2_vb_refill_match != '0;
+      p3_vb_refill_idx_q <= p2_vb_refill_idx;
+      p3_vb_drain_q <= p2_vb_drain_match != '0;
+      p3_same_line_q <= p3_valid_q && p3_op_q.req.line == p2_op_q.req.line;
+    end
+  end
+
+  // P3: newest state row written since this operation read the array
+  always_comb begin
+    p3_row = p3_state_row_q;
+    for (int k = HistDepth - 1; k >= 0; k--) begin
+      if (state_hist_q[k].valid && state_hist_q[k].row == row_of(p3_op_q.req.line)) begin
+        p3_row = state_hist_q[k].data;
+      end
+    end
+  end
+
+  always_comb begin
+    p3_set_conflict = 1'b0;
+    for (int unsigned k = 0; k < HistDepth; k++) begin
+      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == row_of(p3_op_q.req.line)) begin
+        p3_set_conflict = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    p3_hit_way = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      p3_hit_ways[way] = p3_tag_match_q[way] && p3_row.dir[way].valid;
+      if (p3_hit_ways[way]) begin
+        p3_hit_way = p3_hit_way | WayBits'(way);
+      end
+    end
+  end
+
+  assign p3_hit = p3_hit_ways != '0;
+  assign p3_hit_dir = p3_row.dir[p3_hit_way];
+  assign p3_op_dir = p3_row.dir[p3_op_q.way[WayBits-1:0]];
+  assign p3_victim_dir = p3_row.dir[p3_victim_way_q];
+  assign p3_set = SetW'(set_of(p3_op_q.req.line));
+  assign p3_victim_line = line_of(
+      {p3_tag_row_q[p3_victim_way_q], set_of(p3_op_q.req.line)}, BankId
+  );
+
+  // P3: the line's last transaction, counting the one allocated just ahead
+  always_comb begin
+    p3_tail_valid = p3_tail_valid_q && trk_tail_i[p3_tail_entry_q[IndexW-1:0]]
+        && !trk_release_i[p3_tail_entry_q[IndexW-1:0]];
+    p3_tail_entry = p3_tail_entry_q;
+    if (p3_same_line_q && ahead_alloc_valid_q) begin
+      p3_tail_valid = 1'b1;
+      p3_tail_entry = ahead_alloc_entry_q;
+    end
+  end
+
+  assign p3_tail_prefetch = trk_prefetch_i[p3_tail_entry[IndexW-1:0]];
+
+  // sub-bank credits
+  assign p3_subbank = p3_set[SubbankW-1:0];
+  assign p3_credit_ok = credit_q[p3_subbank] != '0;
+  assign p3_queue_used = DrainCountW'(SubbankQueueDepth) - DrainCountW'(credit_q[p3_subbank]);
+
+  for (genvar subbank = 0; subbank < NumSubbanks; subbank++) begin : g_credit
+    if ((subbank % 2) == int'(Pipe)) begin : g_own
+      logic take;
+
+      assign take = pipe_data_cmd_valid_o && p3_subbank == SubbankW'(subbank);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          credit_q[subbank] <= 3'(SubbankQueueDepth);
+        end else if (take != data_pipe_credit_i[subbank]) begin
+          credit_q[subbank] <= take ? credit_q[subbank] - 1'b1 : credit_q[subbank] + 1'b1;
+        end
+      end
+    end else begin : g_other
+      assign credit_q[subbank] = '0;
+    end
+  end
+
+  alq_bank_decide #(
+      .Ports   (Ports),
+      .Trackers(Trackers),
+      .BankId  (BankId)
+  ) u_decide (
+      .op_i              (p3_op_q),
+      .set_i             (p3_set),
+      .set_conflict_i    (p3_set_conflict),
+      .hit_i             (p3_hit),
+      .hit_way_i         (WayW'(p3_hit_way)),
+      .hit_dir_i         (p3_hit_dir),
+      .op_way_dir_i      (p3_op_dir),
+      .victim_valid_i    (p3_victim_valid_q),
+      .victim_way_i      (WayW'(p3_victim_way_q)),
+      .victim_dir_i      (p3_victim_dir),
+      .victim_line_i     (p3_victim_line),
+      .tail_valid_i      (p3_tail_valid),
+      .tail_entry_i      (p3_tail_entry),
+      .tail_prefetch_i   (p3_tail_prefetch),
+      .victim_locked_i   (p3_vlock_q),
+      .vb_refill_i       (p3_vb_refill_q),
+      .vb_refill_victim_i(p3_vb_refill_idx_q),
+      .vb_drain_i        (p3_vb_drain_q),
+      .alloc_valid_i     (trk_alloc_valid_i),
+      .alloc_entry_i     (trk_alloc_entry_i),
+      .free_count_i      (trk_free_count_i),
+      .vb_free_valid_i   (data_pipe_vb_free_valid_i),
+      .vb_free_victim_i  (data_pipe_vb_free_idx_i),
+      .credit_ok_i       (p3_credit_ok),
+      .queue_used_i      (p3_queue_used),
+      .row_write_o       (row_write),
+      .row_way_o         (row_way),
+      .row_dir_o         (row_dir),
+      .plru_touch_o      (plru_touch),
+      .tag_write_o       (tag_write),
+      .trk_cmd_o         (trk_cmd),
+      .snp_valid_o       (decide_snp_valid),
+      .snp_o             (pipe_snp_o),
+      .data_valid_o      (decide_data_valid),
+      .data_o            (pipe_data_cmd_o),
+      .vb_alloc_valid_o  (decide_vb_alloc_valid),
+      .vb_alloc_o        (pipe_data_vb_alloc_o),
+      .vb_refill_valid_o (decide_vb_refill_valid),
+      .vb_refill_o       (pipe_data_vb_refill_o),
+      .slot_clear_valid_o(decide_slot_clear_valid),
+      .slot_clear_entry_o(pipe_data_slot_clear_entry_o),
+      .replay_valid_o    (replay_valid),
+      .replay_cause_o    (replay_cause),
+      .replay_wait_o     (replay_wait),
+      .rsp_valid_o       (decide_rsp_valid),
+      .rsp_o             (pipe_rsp_o),
+      .lookup_o          (decide_lookup),
+      .hit_o             (decide_hit),
+      .miss_o            (decide_miss),
+      .writeback_o       (decide_writeback),
+      .back_invalidate_o (decide_back_invalidate),
+      .victim_hit_o      (decide_victim_hit),
+      .protocol_error_o  (protocol_error),
+      .read_error_o      (read_error)
+  );
+
+  // P3: row write with the replacement touch
+  alq_plru #(
+      .WAYS(Ways)
+  ) u_touch (
+      .state_i     (p3_row.plru),
+      .valid_i     ('0),
+      .mask_i      ('1),
+      .victim_o    (plru_victim_unused),
+      .victim_way_o(plru_way_unused),
+      .none_o      (plru_none_unused),
+      .touch_way_i (row_way[WayBits-1:0]),
+      .state_o     (plru_next)
+  );
+
+  always_comb begin
+    state_write_row = p3_row;
+    state_write_row.dir[row_way[WayBits-1:0]] = row_dir;
+    if (plru_touch) begin
+      state_write_row.plru = plru_next;
+    end
+  end
+
+  assign state_write = p3_valid_q && row_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_hist_q <= '0;
+      alloc_hist_q <= '0;
+    end else begin
+      state_hist_q[0].valid <= state_write;
+      state_hist_q[0].row   <= row_of(p3_op_q.req.line);
+      state_hist_q[0].data  <= state_write_row;
+      alloc_hist_q[0].valid <= p3_valid_q && tag_write;
+      alloc_hist_q[0].row   <= row_of(p3_op_q.req.line);
+      for (int unsigned k = 1; k < HistDepth; k++) begin
+        state_hist_q[k] <= state_hist_q[k-1];
+        alloc_hist_q[k] <= alloc_hist_q[k-1];
+      end
+    end
+  end
+
+  // tag write one cycle after P3, in the slot left empty at issue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_write_q <= 1'b0;
+    end else begin
+      tag_write_q <= p3_valid_q && tag_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q && tag_write) begin
+      tag_write_row_q <= row_of(p3_op_q.req.line);
+      tag_write_way_q <= p3_victim_way_q;
+      tag_write_tag_q <= tag_of(p3_op_q.req.line);
+      tag_write_old_q <= p3_tag_row_q;
+    end
+  end
+
+  // the allocation and held way of the operation leaving P3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_alloc_valid_q <= 1'b0;
+      ahead_hold_valid_q  <= 1'b0;
+    end else begin
+      ahead_alloc_valid_q <= p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.alloc;
+      ahead_hold_valid_q <= p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.way_valid
+          && !pipe_trk_cmd_o.repost;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q) begin
+      ahead_alloc_entry_q <= pipe_trk_cmd_o.entry;
+      ahead_hold_row_q <= row_of(p3_op_q.req.line);
+      ahead_hold_way_q <= pipe_trk_cmd_o.way[WayBits-1:0];
+    end
+  end
+
+  // outputs
+  always_comb begin
+    pipe_trk_cmd_o = trk_cmd;
+    pipe_trk_cmd_o.valid = p3_valid_q && trk_cmd.valid;
+  end
+
+  assign pipe_arb_replay_valid_o = p3_valid_q && replay_valid;
+  assign pipe_arb_replay_o.req = p3_op_q.req;
+  assign pipe_arb_replay_o.cause = replay_cause;
+  assign pipe_arb_replay_o.wait_on = replay_wait;
+  assign pipe_err_valid_o = p3_valid_q && (protocol_error || read_error);
+  assign pipe_err_kind_o = read_error ? ErrMemRead : ErrProtocol;
+  assign pipe_snp_valid_o = p3_valid_q && decide_snp_valid;
+  assign pipe_data_cmd_valid_o = p3_valid_q && decide_data_valid;
+  assign pipe_data_vb_alloc_valid_o = p3_valid_q && decide_vb_alloc_valid;
+  assign pipe_data_vb_refill_valid_o = p3_valid_q && decide_vb_refill_valid;
+  assign pipe_data_slot_clear_valid_o = p3_valid_q && decide_slot_clear_valid;
+  assign pipe_rsp_valid_o = p3_valid_q && decide_rsp_valid;
+  assign pipe_lookup_o = p3_valid_q && decide_lookup;
+  assign pipe_hit_o = p3_valid_q && decide_hit;
+  assign pipe_miss_o = p3_valid_q && decide_miss;
+  assign pipe_writeback_o = p3_valid_q && decide_writeback;
+  assign pipe_back_invalidate_o = p3_valid_q && decide_back_invalidate;
+  assign pipe_victim_hit_o = p3_valid_q && decide_victim_hit;
+  assign pipe_err_line_o = p3_op_q.req.line;
+
+  logic unused;
+  assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,
+                    p3_hit_dir.owner, data_pipe_credit_i, ctrl_bank_io_mask_i, p2_mask,
+                    row_way};
+
+endmodule

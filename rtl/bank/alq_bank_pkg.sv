@@ -1,0 +1,112 @@
+package alq_bank_pkg;
+
+  import alq_pkg::*;
+
+  // operations that enter a lookup pipe
+  typedef enum logic [2:0] {
+    KindRequest   = 3'd0,
+    KindWake      = 3'd1,
+    KindResume    = 3'd2,
+    KindFill      = 3'd3,
+    KindWbInstall = 3'd4
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e          kind;
+    bank_req_t         req;
+    logic [EntryW-1:0] entry;
+    logic              way_valid;
+    logic [WayW-1:0]   way;
+    logic              fill_error;
+    logic              snoop_data;
+    logic              snoop_dirty;
+    port_vec_t         snoop_targets;
+    port_vec_t         snoop_keep;
+  } pipe_op_t;
+
+  // what a replayed request or reposted completion waits for
+  typedef enum logic [2:0] {
+    WaitNone    = 3'd0,
+    WaitTracker = 3'd1,
+    WaitVictim  = 3'd2,
+    WaitUnlock  = 3'd3,
+    WaitCredit  = 3'd4
+  } wait_e;
+
+  localparam int unsigned NumWaits = 5;
+
+  typedef logic [NumWaits-1:0] wait_vec_t;
+
+  typedef struct packed {
+    bank_req_t     req;
+    replay_cause_e cause;
+    wait_e         wait_on;
+  } replay_t;
+
+  // tracker entry phases
+  typedef enum logic [2:0] {
+    PhaseFree    = 3'd0,
+    PhaseChained = 3'd1,
+    PhaseFill    = 3'd2,
+    PhaseSnoop   = 3'd3,
+    PhaseAck     = 3'd4,
+    PhaseWbData  = 3'd5,
+    PhaseDrain   = 3'd6,
+    PhaseUnlock  = 3'd7
+  } trk_phase_e;
+
+  localparam int unsigned DrainCountW = 3;
+
+  // tracker update from a pipe's P3
+  typedef struct packed {
+    logic                   valid;
+    logic [EntryW-1:0]      entry;
+    logic                   alloc;
+    line_addr_t             line;
+    bank_op_e               opcode;
+    logic [SrcW-1:0]        src;
+    txn_t                   txn;
+    trk_phase_e             phase;
+    logic                   way_valid;
+    logic [WayW-1:0]        way;
+    logic                   chain;
+    logic [EntryW-1:0]      prev;
+    logic                   mem_read;
+    logic                   victim_lock;
+    line_addr_t             victim_line;
+    logic                   release_line;
+    logic                   takeover;
+    logic [DrainCountW-1:0] drain_count;
+    logic [SubbankW-1:0]    subbank;
+    logic                   repost;
+    op_kind_e               repost_kind;
+    wait_e                  repost_wait;
+  } trk_cmd_t;
+
+  // snoop request from a pipe's P3
+  typedef struct packed {
+    logic [EntryW-1:0] entry;
+    logic              back_invalidate;
+    logic              victim_valid;
+    logic [3:0]        victim;
+    snp_op_e           opcode;
+    port_vec_t         targets;
+    line_addr_t        line;
+  } snp_req_t;
+
+  // merged snoop result of one tracker entry
+  typedef struct packed {
+    logic      data;
+    logic      dirty;
+    port_vec_t keep;
+  } snp_result_t;
+
+  // one srsp response event toward the tracker or snoop engine
+  typedef struct packed {
+    logic [EntryW-1:0] entry;
+    logic              data;
+    logic              dirty;
+    logic              keep_shared;
+  } srsp_event_t;
+
+endpackage

@@ -1,0 +1,426 @@
+module alq_data_pipe
+  import alq_pkg::*;
+  import alq_data_pkg::*;
+#(
+    parameter int unsigned Sets = NumSets,
+    parameter int unsigned Ways = NumWays
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // commands from the lookup pipe's P3
+    input logic cmd_valid_i,
+    input darr_cmd_t cmd_i,
+    output logic [SubbanksPerPipe-1:0] credit_o,
+
+    // slot read port, shared with the other pipe
+    output logic slot_want_o,
+    input logic slot_ok_i,
+    output logic slot_read_o,
+    output logic slot_read_write_o,
+    output logic [EntryW-1:0] slot_read_entry_o,
+    output logic slot_read_beat_o,
+    input stored_beat_t slot_rdata_i,
+    input logic [RowW-1:0] slot_wdata_i,
+
+    // response lane
+    output logic lane_valid_o,
+    output bank_dat_t lane_o,
+    input logic lane_ready_i,
+
+    // array data toward slots and victim entries
+    output logic fill_valid_o,
+    output fill_beat_t fill_o,
+    input logic fill_ready_i,
+
+    // ecc results
+    output logic ecc_corrected_o,
+    output logic ecc_uncorrected_o,
+    output logic err_valid_o,
+    output err_report_t err_o
+);
+
+  localparam int unsigned StageCount = 3;
+  localparam int unsigned LaneCountW = $clog2(LaneDepth + 1);
+  localparam int unsigned FillCountW = $clog2(FillDepth + 1);
+
+  // sub-bank signals
+  logic [SubbanksPerPipe-1:0] sb_cmd_valid;
+  logic [SubbanksPerPipe-1:0] sb_issue_valid;
+  row_kind_e [SubbanksPerPipe-1:0] sb_issue_kind;
+  darr_cmd_t [SubbanksPerPipe-1:0] sb_issue_cmd;
+  logic [SubbanksPerPipe-1:0] sb_start;
+  logic [SubbanksPerPipe-1:0] sb_rvalid;
+  logic [SubbanksPerPipe-1:0][RowW-1:0] sb_rdata;
+  logic [SubbanksPerPipe-1:0] sb_scrub_valid;
+  logic [SubbanksPerPipe-1:0] sb_scrub_write;
+  logic [RowW-1:0] scrub_wdata;
+
+  // issue
+  logic [SubbanksPerPipe-1:0] needs_result;
+  logic [SubbanksPerPipe-1:0] needs_lane;
+  logic [SubbanksPerPipe-1:0] needs_fill;
+  logic [SubbanksPerPipe-1:0] needs_slot;
+  logic [SubbanksPerPipe-1:0] base_ok;
+  logic [SubbanksPerPipe-1:0] eligible;
+  logic started;
+  logic [LocalW-1:0] start_index;
+  logic lane_room;
+  logic fill_room;
+  logic result_busy_q;
+  logic second_valid_q;
+  row_meta_t second_q;
+  logic second_slot;
+  logic row_valid;
+  row_meta_t row_now;
+  logic [StageCount-1:0] meta_valid_q;
+  row_meta_t [StageCount-1:0] meta_q;
+  logic meta_valid;
+  row_meta_t meta;
+
+  // output buffers
+  logic lane_push;
+  logic lane_push_ready;
+  logic fill_push_ready;
+  bank_dat_t lane_beat;
+  logic [LaneCountW-1:0] lane_count;
+  logic [LaneCountW-1:0] lane_reserved_q;
+  logic lane_reserve;
+  logic fill_push;
+  fill_beat_t fill_beat;
+  logic [FillCountW-1:0] fill_count;
+  logic [FillCountW-1:0] fill_reserved_q;
+  logic fill_reserve;
+
+  // ecc stage
+  logic [RowW-1:0] array_row;
+  logic array_row_valid;
+  logic [BeatW-1:0] corrected;
+  logic [WordsPerBeat-1:0][EccW-1:0] syndrome;
+  logic [WordsPerBeat-1:0] single_error;
+  logic [WordsPerBeat-1:0] double_error;
+  logic [WordsPerBeat-1:0] poison_pattern;
+  beat_poison_t row_poison;
+  logic [BeatW-1:0] row_data;
+  logic counted_read;
+  logic any_single;
+  logic any_double;
+  logic [1:0] report_word;
+
+  logic scrub_req_valid_q;
+  logic [LocalW-1:0] scrub_req_index_q;
+  logic [SetW-1:0] scrub_req_set_q;
+  logic [WayW-1:0] scrub_req_way_q;
+  logic scrub_write_q;
+  logic [LocalW-1:0] scrub_write_index_q;
+  stored_beat_t scrub_beat_q;
+
+  logic corrected_q;
+  logic uncorrected_q;
+  logic err_valid_q;
+  err_report_t err_q;
+
+  // sub-banks {set[2:1], pipe}
+  for (genvar index = 0; index < SubbanksPerPipe; index++) begin : g_subbank
+    assign sb_cmd_valid[index]   = cmd_valid_i && (cmd_i.set[SubbankW-1:1] == LocalW'(index));
+    assign sb_scrub_valid[index] = scrub_req_valid_q && (scrub_req_index_q == LocalW'(index));
+    assign sb_scrub_write[index] = scrub_write_q && (scrub_write_index_q == LocalW'(index));
+
+    alq_subbank #(
+        .Sets(Sets),
+        .Ways(Ways)
+    ) u_subbank (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .cmd_valid_i(sb_cmd_valid[index]),
+        .cmd_i(cmd_i),
+        .credit_o(credit_o[index]),
+        .scrub_valid_i(sb_scrub_valid[index]),
+        .scrub_set_i(scrub_req_set_q),
+        .scrub_way_i(scrub_req_way_q),
+        .issue_valid_o(sb_issue_valid[index]),
+        .issue_kind_o(sb_issue_kind[index]),
+        .issue_cmd_o(sb_issue_cmd[index]),
+        .start_i(sb_start[index]),
+        .slot_wdata_i(slot_wdata_i),
+        .scrub_write_i(sb_scrub_write[index]),
+        .scrub_wdata_i(scrub_wdata),
+        .rvalid_o(sb_rvalid[index]),
+        .rdata_o(sb_rdata[index])
+    );
+
+    assign needs_slot[index] = is_slot_kind(sb_issue_kind[index]);
+    assign needs_fill[index] = sb_issue_kind[index] inside {KindReadVictim, KindReadSlot};
+    assign needs_lane[index] = (sb_issue_kind[index] inside {KindReadGrant, KindSlotGrant})
+        || ((sb_issue_kind[index] == KindWriteSlot) && sb_issue_cmd[index].grant_valid);
+    assign needs_result[index] = (sb_issue_kind[index] != KindWriteSlot)
+        || sb_issue_cmd[index].grant_valid;
+    assign base_ok[index] = sb_issue_valid[index]
+        && (!needs_result[index] || !result_busy_q)
+        && (!needs_lane[index] || lane_room)
+        && (!needs_fill[index] || fill_room);
+    assign eligible[index] = base_ok[index] && (!needs_slot[index] || slot_ok_i);
+  end
+
+  // issue arbiter, one command start a cycle
+  assign lane_room = (LaneCountW + 1)'(lane_count) + (LaneCountW + 1)'(lane_reserved_q) + 2
+      <= (LaneCountW + 1)'(LaneDepth);
+  assign fill_room = (FillCountW + 1)'(fill_count) + (FillCountW + 1)'(fill_reserved_q) + 2
+      <= (FillCountW + 1)'(FillDepth);
+  assign slot_want_o = (base_ok & needs_slot) != '0;
+
+  alq_arb_rr #(
+      .N(SubbanksPerPipe)
+  ) u_arbiter (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(eligible),
+      .grant_o(sb_start),
+      .accept_i(started)
+  );
+
+  assign started = (eligible != '0);
+
+  always_comb begin
+    start_index = '0;
+    for (int unsigned index = 0; index < SubbanksPerPipe; index++) begin
+      if (sb_start[index]) begin
+        start_index = LocalW'(index);
+      end
+    end
+  end
+
+  assign lane_reserve = started && needs_lane[start_index];
+  assign fill_reserve = started && needs_fill[start_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_busy_q <= 1'b0;
+    end else begin
+      result_busy_q <= started && needs_result[start_index];
+    end
+  end
+
+  // row metadata, beat 0 at the start and beat 1 a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_valid_q <= 1'b0;
+    end else begin
+      second_valid_q <= started && (needs_result[start_index] || needs_slot[start_index]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (started) begin
+      second_q.kind <= sb_issue_kind[start_index];
+      second_q.local_index <= start_index;
+      second_q.beat <= 1'b1;
+      second_q.cmd <= sb_issue_cmd[start_index];
+    end
+  end
+
+  always_comb begin
+    row_now = second_q;
+    if (started && needs_result[start_index]) begin
+      row_now.kind = sb_issue_kind[start_index];
+      row_now.local_index = start_index;
+      row_now.beat = 1'b0;
+      row_now.cmd = sb_issue_cmd[start_index];
+    end
+  end
+
+  assign row_valid = (started && needs_result[start_index])
+      || (second_valid_q && ((second_q.kind != KindWriteSlot) || second_q.cmd.grant_valid));
+
+  // slot reads, beat 1 of the previous start first because the token keeps a new slot start out
+  assign second_slot = second_valid_q && is_slot_kind(second_q.kind);
+  assign slot_read_o = (started && needs_slot[start_index]) || second_slot;
+  assign slot_read_write_o = second_slot ? (second_q.kind == KindWriteSlot)
+      : (sb_issue_kind[start_index] == KindWriteSlot);
+  assign slot_read_entry_o = second_slot ? second_q.cmd.entry : sb_issue_cmd[start_index].entry;
+  assign slot_read_beat_o = second_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_valid_q <= '0;
+    end else begin
+      meta_valid_q <= {meta_valid_q[StageCount-2:0], row_valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_valid) begin
+      meta_q[0] <= row_now;
+    end
+    for (int unsigned stage = 1; stage < StageCount; stage++) begin
+      if (meta_valid_q[stage-1]) begin
+        meta_q[stage] <= meta_q[stage-1];
+      end
+    end
+  end
+
+  assign meta_valid = meta_valid_q[StageCount-1];
+  assign meta = meta_q[StageCount-1];
+
+  // ecc correction stage
+  assign array_row = sb_rdata[meta.local_index];
+  assign array_row_valid = meta_valid && is_read_kind(meta.kind) && sb_rvalid[meta.local_index];
+
+  for (genvar word = 0; word < WordsPerBeat; word++) begin : g_decode
+    alq_secded_dec u_decode (
+        .data_i(array_row[word*WordW+:WordW]),
+        .check_i(array_row[BeatW+word*EccW+:EccW]),
+        .data_o(corrected[word*WordW+:WordW]),
+        .syndrome_o(syndrome[word]),
+        .single_error_o(single_error[word]),
+        .double_error_o(double_error[word]),
+        .poison_o(poison_pattern[word])
+    );
+  end
+
+  assign row_data = is_slot_kind(meta.kind) ? slot_rdata_i.data : corrected;
+  assign row_poison = is_slot_kind(
+      meta.kind
+  ) ? slot_rdata_i.poison : (double_error | poison_pattern);
+  assign any_single = array_row_valid && (single_error != '0);
+  assign any_double = array_row_valid && (double_error != '0);
+  assign counted_read = meta.kind != KindScrub;
+
+  always_comb begin
+    report_word = '0;
+    for (int unsigned word = WordsPerBeat; word > 0; word--) begin
+      if (any_double ? double_error[word-1] : single_error[word-1]) begin
+        report_word = 2'(word - 1);
+      end
+    end
+  end
+
+  // lane buffer
+  assign lane_push = meta_valid && (meta.kind inside {KindReadGrant, KindSlotGrant, KindWriteSlot});
+
+  always_comb begin
+    lane_beat.dst = meta.cmd.grant.dst;
+    lane_beat.to_io = meta.cmd.grant.to_io;
+    lane_beat.msg.opcode = meta.cmd.grant.opcode;
+    lane_beat.msg.txn = meta.cmd.grant.txn;
+    lane_beat.msg.id = meta.cmd.grant.id;
+    lane_beat.msg.beat = meta.beat;
+    lane_beat.msg.status = meta.cmd.grant.status;
+    lane_beat.msg.poison = row_poison;
+    lane_beat.msg.data = row_data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_reserved_q <= '0;
+    end else if (lane_reserve || lane_push) begin
+      lane_reserved_q <= lane_reserved_q + (lane_reserve ? LaneCountW'(2) : '0) - LaneCountW'(lane_push);
+    end
+  end
+
+  alq_fifo #(
+      .DEPTH(LaneDepth),
+      .WIDTH($bits(bank_dat_t))
+  ) u_lane (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(lane_push),
+      .push_ready_o(lane_push_ready),
+      .push_data_i(lane_beat),
+      .pop_valid_o(lane_valid_o),
+      .pop_ready_i(lane_ready_i),
+      .pop_data_o(lane_o),
+      .count_o(lane_count)
+  );
+
+  // fill buffer
+  assign fill_push = meta_valid && (meta.kind inside {KindReadVictim, KindReadSlot});
+  assign fill_beat.victim = (meta.kind == KindReadVictim);
+  assign fill_beat.index = meta.cmd.entry;
+  assign fill_beat.beat = meta.beat;
+  assign fill_beat.poison = row_poison;
+  assign fill_beat.data = row_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_reserved_q <= '0;
+    end else if (fill_reserve || fill_push) begin
+      fill_reserved_q <= fill_reserved_q + (fill_reserve ? FillCountW'(2) : '0) - FillCountW'(fill_push);
+    end
+  end
+
+  alq_fifo #(
+      .DEPTH(FillDepth),
+      .WIDTH($bits(fill_beat_t))
+  ) u_fill (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(fill_push),
+      .push_ready_o(fill_push_ready),
+      .push_data_i(fill_beat),
+      .pop_valid_o(fill_valid_o),
+      .pop_ready_i(fill_ready_i),
+      .pop_data_o(fill_o),
+      .count_o(fill_count)
+  );
+
+  // a single-bit error queues a re-read and rewrite of the line in its sub-bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_req_valid_q <= 1'b0;
+      scrub_write_q <= 1'b0;
+    end else begin
+      scrub_req_valid_q <= counted_read && any_single && !any_double;
+      scrub_write_q <= !counted_read && any_single && !any_double;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (any_single) begin
+      scrub_req_index_q <= meta.local_index;
+      scrub_req_set_q <= meta.cmd.set;
+      scrub_req_way_q <= meta.cmd.way;
+      scrub_write_index_q <= meta.local_index;
+      scrub_beat_q.data <= corrected;
+      scrub_beat_q.poison <= poison_pattern;
+    end
+  end
+
+  for (genvar word = 0; word < WordsPerBeat; word++) begin : g_encode
+    assign scrub_wdata[word*WordW+:WordW] = scrub_beat_q.data[word*WordW+:WordW];
+
+    alq_secded_enc u_encode (
+        .data_i  (scrub_beat_q.data[word*WordW+:WordW]),
+        .poison_i(scrub_beat_q.poison[word]),
+        .check_o (scrub_wdata[BeatW+word*EccW+:EccW])
+    );
+  end
+
+  // counters and error report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q   <= 1'b0;
+      uncorrected_q <= 1'b0;
+      err_valid_q   <= 1'b0;
+    end else begin
+      corrected_q   <= counted_read && any_single;
+      uncorrected_q <= counted_read && any_double;
+      err_valid_q   <= counted_read && (any_single || any_double);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (any_single || any_double) begin
+      err_q.kind <= any_double ? ErrEccUncorrected : ErrEccCorrected;
+      err_q.line <= meta.cmd.line;
+      err_q.word <= {meta.beat, report_word};
+      err_q.syndrome <= syndrome[report_word];
+    end
+  end
+
+  assign ecc_corrected_o = corrected_q;
+  assign ecc_uncorrected_o = uncorrected_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+endmodule

@@ -1,0 +1,72 @@
+package alq_data_pkg;
+
+  import alq_pkg::*;
+
+  // one stored row: a beat and the check bits of its four words
+  localparam int unsigned RowW = BeatW + WordsPerBeat * EccW;
+  localparam int unsigned SubbanksPerPipe = NumSubbanks / NumPipes;
+  localparam int unsigned LocalW = $clog2(SubbanksPerPipe);
+
+  // output buffers, sized so that a pipe can start a line every other cycle
+  localparam int unsigned LaneDepth = 6;
+  localparam int unsigned FillDepth = 4;
+  localparam int unsigned RefillDepth = 2;
+
+  typedef enum logic [2:0] {
+    KindReadGrant  = 3'd0,
+    KindReadVictim = 3'd1,
+    KindReadSlot   = 3'd2,
+    KindWriteSlot  = 3'd3,
+    KindSlotGrant  = 3'd4,
+    KindScrub      = 3'd5
+  } row_kind_e;
+
+  // a row in flight between a sub-bank and the ecc stage
+  typedef struct packed {
+    row_kind_e         kind;
+    logic [LocalW-1:0] local_index;
+    logic              beat;
+    darr_cmd_t         cmd;
+  } row_meta_t;
+
+  // a beat on its way into a tracker slot or a victim entry
+  typedef struct packed {
+    logic              victim;
+    logic [EntryW-1:0] index;
+    logic              beat;
+    beat_poison_t      poison;
+    logic [BeatW-1:0]  data;
+  } fill_beat_t;
+
+  // a beat offered to the slot write port
+  typedef struct packed {
+    slot_src_e         src;
+    logic [EntryW-1:0] entry;
+    logic              beat;
+    beat_poison_t      poison;
+    logic [BeatW-1:0]  data;
+  } slot_beat_t;
+
+  // a beat offered to the victim write port
+  typedef struct packed {
+    logic [3:0]       victim;
+    logic             beat;
+    logic             dirty;
+    beat_poison_t     poison;
+    logic [BeatW-1:0] data;
+  } victim_beat_t;
+
+  typedef struct packed {
+    beat_poison_t     poison;
+    logic [BeatW-1:0] data;
+  } stored_beat_t;
+
+  function automatic logic is_read_kind(row_kind_e kind);
+    return kind inside {KindReadGrant, KindReadVictim, KindReadSlot, KindScrub};
+  endfunction
+
+  function automatic logic is_slot_kind(row_kind_e kind);
+    return kind inside {KindWriteSlot, KindSlotGrant};
+  endfunction
+
+endpackage

@@ -1,0 +1,256 @@
+module alq_snoop_engine
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Trackers = NumTrackers,
+    parameter int unsigned Victims = NumVictims,
+    parameter logic [BankW-1:0] BankId = '0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // snoops from P3
+    input logic [NumPipes-1:0] pipe_snp_valid_i,
+    input snp_req_t [NumPipes-1:0] pipe_snp_i,
+
+    // multicast toward the port egresses
+    output logic [Ports-1:0] bank_egr_snp_valid_o,
+    output snp_msg_t bank_egr_snp_o,
+    input logic [Ports-1:0] egr_bank_snp_ready_i,
+
+    // responses, one per port and cycle
+    input logic [Ports-1:0] srsp_snp_valid_i,
+    input srsp_event_t [Ports-1:0] srsp_snp_i,
+
+    // completion toward the tracker and the victim buffer
+    output logic snp_trk_done_valid_o,
+    output logic [EntryW-1:0] snp_trk_done_entry_o,
+    output logic snp_trk_done_back_invalidate_o,
+    output snp_result_t [Trackers-1:0] snp_trk_result_o,
+    output port_vec_t [Trackers-1:0] snp_trk_targets_o,
+    output logic trk_data_vb_release_valid_o,
+    output logic [3:0] trk_data_vb_release_o,
+
+    output logic snp_sent_o,
+    output logic snp_err_valid_o
+);
+
+  localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1;
+
+  logic [Trackers-1:0] busy_q;
+  port_vec_t [Trackers-1:0] send_q;
+  port_vec_t [Trackers-1:0] wait_q;
+  port_vec_t [Trackers-1:0] targets_q;
+  snp_op_e [Trackers-1:0] opcode_q;
+  line_addr_t [Trackers-1:0] line_q;
+  logic [Trackers-1:0] back_invalidate_q;
+  logic [Trackers-1:0] victim_valid_q;
+  logic [Trackers-1:0][3:0] victim_q;
+  snp_result_t [Trackers-1:0] result_q;
+  logic [Victims-1:0][EntryW-1:0] victim_entry_q;
+
+  logic cur_valid_q;
+  logic [IndexW-1:0] cur_q;
+  logic [Trackers-1:0] send_request;
+  logic [Trackers-1:0] send_pick;
+  logic [IndexW-1:0] send_index;
+  logic [Trackers-1:0] complete;
+  logic [Trackers-1:0] done_pick;
+  logic [IndexW-1:0] done_index;
+  port_vec_t sent;
+  logic [Ports-1:0] record_known;
+  logic [Ports-1:0][IndexW-1:0] record;
+
+  // response id to record
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      record[port] = srsp_snp_i[port].entry[IndexW-1:0];
+      record_known[port] = srsp_snp_i[port].entry < EntryW'(Trackers);
+      if (32'(srsp_snp_i[port].entry) >= VictimIdBase
+          && 32'(srsp_snp_i[port].entry) < VictimIdBase + Victims) begin
+        record[port] = victim_entry_q[4'(srsp_snp_i[port].entry-EntryW'(VictimIdBase))][IndexW-1:0];
+        record_known[port] = 1'b1;
+      end
+    end
+  end
+
+  // message in flight
+  assign sent = cur_valid_q ? (send_q[cur_q] & port_vec_t'(egr_bank_snp_ready_i)) : '0;
+
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_record
+    logic [NumPipes-1:0] load;
+    snp_req_t request;
+    port_vec_t answered;
+    logic data;
+    logic dirty;
+    port_vec_t keep;
+
+    always_comb begin
+      request = '0;
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        load[pipe] = pipe_snp_valid_i[pipe] && pipe_snp_i[pipe].entry == EntryW'(entry);
+        if (load[pipe]) begin
+          request = pipe_snp_i[pipe];
+        end
+      end
+    end
+
+    always_comb begin
+      answered = '0;
+      data = 1'b0;
+      dirty = 1'b0;
+      keep = '0;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (srsp_snp_valid_i[port] && record_known[port] && record[port] == IndexW'(entry)) begin
+          answered[port] = 1'b1;
+          data = data || srsp_snp_i[port].data;
+          dirty = dirty || srsp_snp_i[port].dirty;
+          keep[port] = srsp_snp_i[port].keep_shared;
+        end
+      end
+    end
+
+    logic unused;
+    assign unused = ^{request.entry};
+
+    assign complete[entry] = busy_q[entry] && send_q[entry] == '0 && wait_q[entry] == '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[entry]   <= 1'b0;
+        send_q[entry]   <= '0;
+        wait_q[entry]   <= '0;
+        result_q[entry] <= '0;
+      end else if (load != '0) begin
+        busy_q[entry]   <= 1'b1;
+        send_q[entry]   <= request.targets;
+        wait_q[entry]   <= request.targets;
+        result_q[entry] <= '0;
+      end else begin
+        if (done_pick[entry]) begin
+          busy_q[entry] <= 1'b0;
+        end
+        if (cur_valid_q && cur_q == IndexW'(entry)) begin
+          send_q[entry] <= send_q[entry] & ~sent;
+        end
+        wait_q[entry] <= wait_q[entry] & ~answered;
+        if (answered != '0) begin
+          result_q[entry].data  <= result_q[entry].data || data;
+          result_q[entry].dirty <= result_q[entry].dirty || dirty;
+          result_q[entry].keep  <= result_q[entry].keep | keep;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load != '0) begin
+        targets_q[entry] <= request.targets;
+        opcode_q[entry] <= request.opcode;
+        line_q[entry] <= request.line;
+        back_invalidate_q[entry] <= request.back_invalidate;
+        victim_valid_q[entry] <= request.victim_valid;
+        victim_q[entry] <= request.victim;
+      end
+    end
+
+    assign send_request[entry] = busy_q[entry] && send_q[entry] != '0;
+    assign snp_trk_result_o[entry] = result_q[entry];
+    assign snp_trk_targets_o[entry] = targets_q[entry];
+  end
+
+  // victim id map
+  always_ff @(posedge clk_i) begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (pipe_snp_valid_i[pipe] && pipe_snp_i[pipe].back_invalidate
+          && pipe_snp_i[pipe].victim_valid) begin
+        victim_entry_q[pipe_snp_i[pipe].victim] <= pipe_snp_i[pipe].entry;
+      end
+    end
+  end
+
+  // next message
+  alq_arb_rr #(
+      .N(Trackers)
+  ) u_send_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(send_request),
+      .grant_o  (send_pick),
+      .accept_i (!cur_valid_q)
+  );
+
+  always_comb begin
+    send_index = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      if (send_pick[entry]) begin
+        send_index = send_index | IndexW'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_q <= '0;
+    end else if (!cur_valid_q) begin
+      cur_valid_q <= send_request != '0;
+      cur_q <= send_index;
+    end else if ((send_q[cur_q] & ~sent) == '0) begin
+      cur_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    bank_egr_snp_o = '0;
+    bank_egr_snp_o.opcode = opcode_q[cur_q];
+    bank_egr_snp_o.line = line_q[cur_q];
+    bank_egr_snp_o.id = {BankId, EntryW'(cur_q)};
+    if (back_invalidate_q[cur_q] && victim_valid_q[cur_q]) begin
+      bank_egr_snp_o.id = {BankId, EntryW'(VictimIdBase) + EntryW'(victim_q[cur_q])};
+    end
+  end
+
+  assign bank_egr_snp_valid_o = cur_valid_q ? send_q[cur_q][Ports-1:0] : '0;
+  assign snp_sent_o = cur_valid_q && send_q[cur_q] != '0 && (send_q[cur_q] & ~sent) == '0;
+
+  // completions, one a cycle
+  alq_arb_rr #(
+      .N(Trackers)
+  ) u_done_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(complete),
+      .grant_o  (done_pick),
+      .accept_i (1'b1)
+  );
+
+  always_comb begin
+    done_index = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      if (done_pick[entry]) begin
+        done_index = done_index | IndexW'(entry);
+      end
+    end
+  end
+
+  assign snp_trk_done_valid_o = complete != '0;
+  assign snp_trk_done_entry_o = EntryW'(done_index);
+  assign snp_trk_done_back_invalidate_o = back_invalidate_q[done_index];
+  assign trk_data_vb_release_valid_o = snp_trk_done_valid_o && back_invalidate_q[done_index]
+      && victim_valid_q[done_index];
+  assign trk_data_vb_release_o = victim_q[done_index];
+
+  // a response for a record that does not wait on that port is dropped
+
+  always_comb begin
+    snp_err_valid_o = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (srsp_snp_valid_i[port] && (!record_known[port]
+          || !busy_q[record[port]] || !wait_q[record[port]][port])) begin
+        snp_err_valid_o = 1'b1;
+      end
+    end
+  end
+
+endmodule

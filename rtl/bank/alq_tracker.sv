@@ -1,0 +1,492 @@
+module alq_tracker
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Trackers = NumTrackers,
+    localparam int unsigned FreeCountW = $clog2(Trackers + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // P3 updates and re-entry into the pipes
+    input trk_cmd_t [NumPipes-1:0] pipe_trk_cmd_i,
+    output logic [NumPipes-1:0] trk_pipe_valid_o,
+    output pipe_op_t [NumPipes-1:0] trk_pipe_op_o,
+    input logic [NumPipes-1:0] pipe_trk_take_i,
+
+    // view for the pipes
+    output line_addr_t [Trackers-1:0] trk_line_o,
+    output logic [Trackers-1:0] trk_tail_o,
+    output logic [Trackers-1:0] trk_vlock_o,
+    output line_addr_t [Trackers-1:0] trk_vline_o,
+    output logic [Trackers-1:0] trk_hold_o,
+    output logic [Trackers-1:0][WayW-1:0] trk_way_o,
+    output logic [Trackers-1:0] trk_release_o,
+    output logic [Trackers-1:0] trk_prefetch_o,
+    output logic [NumPipes-1:0] trk_alloc_valid_o,
+    output logic [NumPipes-1:0][EntryW-1:0] trk_alloc_entry_o,
+    output logic [FreeCountW-1:0] trk_free_count_o,
+
+    // acknowledgments, snoop completion and slot events
+    input logic [Ports-1:0] srsp_trk_ack_valid_i,
+    input logic [Ports-1:0][EntryW-1:0] srsp_trk_ack_entry_i,
+    input logic snp_trk_done_valid_i,
+    input logic [EntryW-1:0] snp_trk_done_entry_i,
+    input logic snp_trk_done_back_invalidate_i,
+    input snp_result_t [Trackers-1:0] snp_trk_result_i,
+    input port_vec_t [Trackers-1:0] snp_trk_targets_i,
+    input logic [2:0] data_trk_event_valid_i,
+    input slot_event_t [2:0] data_trk_event_i,
+    input logic [NumSubbanks-1:0] data_pipe_credit_i,
+    input wait_vec_t wait_events_i,
+    input wait_vec_t wait_recent_i,
+
+    // memory reads
+    output logic bank_mem_rd_valid_o,
+    output mem_rd_req_t bank_mem_rd_o,
+    input logic mem_bank_rd_ready_i,
+
+    output logic trk_free_event_o,
+    output logic trk_err_valid_o
+);
+
+  // the data path reads a slot a few cycles after the command leaves its
+  // sub-bank queue, so a drained entry is kept this long before reuse.
+  localparam int unsigned DrainDelay = 8;
+  localparam int unsigned DelayW = $clog2(DrainDelay + 1);
+  localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1;
+
+  trk_phase_e [Trackers-1:0] phase_q;
+  line_addr_t [Trackers-1:0] line_q;
+  bank_op_e [Trackers-1:0] opcode_q;
+  logic [Trackers-1:0][SrcW-1:0] src_q;
+  txn_t [Trackers-1:0] txn_q;
+  logic [Trackers-1:0] active_q;
+  logic [Trackers-1:0] head_q;
+  logic [Trackers-1:0] has_next_q;
+  logic [Trackers-1:0][EntryW-1:0] prev_q;
+  logic [Trackers-1:0] way_valid_q;
+  logic [Trackers-1:0][WayW-1:0] way_q;
+  logic [Trackers-1:0] vlock_q;
+  line_addr_t [Trackers-1:0] vline_q;
+  logic [Trackers-1:0] mem_read_q;
+  logic [Trackers-1:0] fill_error_q;
+  logic [Trackers-1:0] snoop_done_q;
+  logic [Trackers-1:0] data_seen_q;
+  logic [Trackers-1:0] reenter_q;
+  op_kind_e [Trackers-1:0] kind_q;
+  wait_e [Trackers-1:0] wait_q;
+  logic [Trackers-1:0] wait_seen_q;
+  logic [Trackers-1:0][DrainCountW-1:0] drain_count_q;
+  logic [Trackers-1:0][DelayW-1:0] drain_timer_q;
+  logic [Trackers-1:0][SubbankW-1:0] subbank_q;
+
+  logic [Trackers-1:0] valid;
+  logic [Trackers-1:0] acked;
+  logic [Trackers-1:0] ack_error;
+  logic [Trackers-1:0] filled_q;
+  logic [Trackers-1:0] prefetch;
+  logic ack_unknown;
+  logic [Trackers-1:0] release_line;
+  logic [Trackers-1:0] freed;
+  logic [Trackers-1:0] eligible;
+  logic [NumPipes-1:0][Trackers-1:0] pick;
+  logic [NumPipes-1:0][EntryW-1:0] pick_entry;
+  logic [Trackers-1:0] read_pick;
+  logic [Trackers-1:0] read_grant;
+  logic [Trackers-1:0] read_held_q;
+  logic read_hold_q;
+  logic [EntryW-1:0] read_entry;
+  logic [Trackers-1:0] lowest_free;
+  logic [Trackers-1:0] highest_free;
+
+  // acknowledgments by entry
+  always_comb begin
+    acked = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (srsp_trk_ack_valid_i[port] && srsp_trk_ack_entry_i[port] == EntryW'(entry)) begin
+          acked[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_entry
+    localparam logic [EntryW-1:0] Self = EntryW'(entry);
+
+    logic [NumPipes-1:0] cmd_hit;
+    logic [NumPipes-1:0] chain_hit;
+    trk_cmd_t cmd;
+    logic woken;
+    logic resume;
+    logic fill_event;
+    logic srsp_event;
+    logic unlock;
+    logic taken;
+    logic credit_back;
+    logic wait_event;
+    logic [EntryW-1:0] prev;
+    logic [IndexW-1:0] prev_index;
+
+    always_comb begin
+      cmd = '0;
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        cmd_hit[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].entry == Self;
+        chain_hit[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc
+            && pipe_trk_cmd_i[pipe].chain && pipe_trk_cmd_i[pipe].prev == Self;
+        if (cmd_hit[pipe]) begin
+          cmd = pipe_trk_cmd_i[pipe];
+        end
+      end
+    end
+
+    logic unused;
+    assign unused = ^{cmd.valid, cmd.entry};
+
+    assign valid[entry] = (phase_q[entry] != PhaseFree);
+    assign prev = prev_q[entry];
+    assign prev_index = prev[IndexW-1:0];
+    assign woken = phase_q[entry] == PhaseChained && !head_q[entry]
+        && prev < EntryW'(Trackers) && release_line[prev_index];
+    assign fill_event = phase_q[entry] == PhaseFill && !reenter_q[entry]
+        && ((data_trk_event_valid_i[0] && data_trk_event_i[0].entry == Self)
+            || (data_trk_event_valid_i[2] && data_trk_event_i[2].entry == Self
+                && data_trk_event_i[2].src == SlotVictimCopy));
+    assign srsp_event = data_trk_event_valid_i[1] && data_trk_event_i[1].entry == Self;
+    assign unlock = snp_trk_done_valid_i && snp_trk_done_back_invalidate_i
+        && snp_trk_done_entry_i == Self;
+    assign resume = phase_q[entry] == PhaseSnoop && snoop_done_q[entry] && !reenter_q[entry]
+        && (!snp_trk_result_i[entry].data || data_seen_q[entry] || srsp_event);
+    assign taken = reenter_q[entry] && (pick[0][entry] && pipe_trk_take_i[0]
+        || pick[1][entry] && pipe_trk_take_i[1]);
+    assign credit_back = data_pipe_credit_i[subbank_q[entry]];
+    assign wait_event = wait_events_i[wait_q[entry]];
+
+    assign ack_error[entry] = acked[entry] && phase_q[entry] != PhaseAck;
+    assign release_line[entry] = (acked[entry] && phase_q[entry] == PhaseAck)
+        || (cmd_hit != '0 && cmd.release_line);
+    assign freed[entry] = valid[entry] && (
+        (acked[entry] && phase_q[entry] == PhaseAck && !vlock_q[entry])
+        || (phase_q[entry] == PhaseUnlock && (unlock || !vlock_q[entry]))
+        || (phase_q[entry] == PhaseDrain && drain_count_q[entry] == '0
+            && drain_timer_q[entry] == '0 && !vlock_q[entry]));
+    assign eligible[entry] = reenter_q[entry] && (wait_q[entry] == WaitNone || wait_seen_q[entry]);
+
+    // phase
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q[entry] <= PhaseFree;
+      end else if (cmd_hit != '0) begin
+        phase_q[entry] <= cmd.phase;
+      end else if (freed[entry]) begin
+        phase_q[entry] <= PhaseFree;
+      end else if (acked[entry] && phase_q[entry] == PhaseAck) begin
+        phase_q[entry] <= PhaseUnlock;
+      end
+    end
+
+    // request and line
+    always_ff @(posedge clk_i) begin
+      if (cmd_hit != '0 && cmd.alloc) begin
+        line_q[entry] <= cmd.line;
+        prev_q[entry] <= cmd.prev;
+      end
+      if (cmd_hit != '0 && (cmd.alloc || cmd.takeover)) begin
+        src_q[entry] <= cmd.src;
+        txn_q[entry] <= cmd.txn;
+      end
+      if (cmd_hit != '0 && !cmd.repost) begin
+        opcode_q[entry] <= cmd.opcode;
+      end
+      if (cmd_hit != '0 && cmd.victim_lock) begin
+        vline_q[entry] <= cmd.victim_line;
+      end
+      if (cmd_hit != '0 && cmd.release_line) begin
+        subbank_q[entry] <= cmd.subbank;
+      end
+      if (cmd_hit != '0 && !cmd.repost && !cmd.takeover) begin
+        way_q[entry] <= cmd.way;
+      end else if (woken) begin
+        way_q[entry] <= way_q[prev_index];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[entry] <= 1'b0;
+        head_q[entry] <= 1'b0;
+        has_next_q[entry] <= 1'b0;
+        way_valid_q[entry] <= 1'b0;
+        vlock_q[entry] <= 1'b0;
+      end else begin
+        if (cmd_hit != '0 && cmd.alloc) begin
+          active_q[entry] <= 1'b1;
+          head_q[entry] <= !cmd.chain;
+          has_next_q[entry] <= 1'b0;
+        end else begin
+          if (release_line[entry]) begin
+            active_q[entry] <= 1'b0;
+          end
+          if (woken) begin
+            head_q[entry] <= 1'b1;
+          end
+          if (chain_hit != '0) begin
+            has_next_q[entry] <= 1'b1;
+          end
+        end
+        if (cmd_hit != '0 && !cmd.repost && !cmd.takeover) begin
+          way_valid_q[entry] <= cmd.way_valid;
+        end else if (woken) begin
+          way_valid_q[entry] <= way_valid_q[prev_index] && !fill_error_q[prev_index];
+        end
+        if (cmd_hit != '0 && cmd.victim_lock) begin
+          vlock_q[entry] <= 1'b1;
+        end else if (unlock) begin
+          vlock_q[entry] <= 1'b0;
+        end
+      end
+    end
+
+    // memory read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mem_read_q[entry] <= 1'b0;
+      end else if (cmd_hit != '0 && cmd.mem_read) begin
+        mem_read_q[entry] <= 1'b1;
+      end else if (read_pick[entry] && mem_bank_rd_ready_i) begin
+        mem_read_q[entry] <= 1'b0;
+      end
+    end
+
+    // a prefetch is taken over by a demand only before its data has arrived
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        filled_q[entry] <= 1'b0;
+      end else if (cmd_hit != '0 && cmd.alloc) begin
+        filled_q[entry] <= 1'b0;
+      end else if (fill_event) begin
+        filled_q[entry] <= 1'b1;
+      end
+    end
+
+    assign prefetch[entry] = phase_q[entry] == PhaseFill && src_q[entry] == SrcPrefetch
+        && !filled_q[entry] && !fill_event;
+
+    // completion events
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_error_q[entry] <= 1'b0;
+        snoop_done_q[entry] <= 1'b0;
+        data_seen_q[entry]  <= 1'b0;
+      end else begin
+        if (cmd_hit != '0 && cmd.alloc) begin
+          fill_error_q[entry] <= 1'b0;
+        end else if (fill_event) begin
+          fill_error_q[entry] <= data_trk_event_valid_i[0] && data_trk_event_i[0].entry == Self
+              && data_trk_event_i[0].error;
+        end
+        if (resume || (cmd_hit != '0 && !cmd.repost)) begin
+          snoop_done_q[entry] <= 1'b0;
+        end else if (snp_trk_done_valid_i && !snp_trk_done_back_invalidate_i
+                     && snp_trk_done_entry_i == Self) begin
+          snoop_done_q[entry] <= 1'b1;
+        end
+        if (resume || (cmd_hit != '0 && !cmd.repost)) begin
+          data_seen_q[entry] <= 1'b0;
+        end else if (srsp_event && phase_q[entry] == PhaseSnoop) begin
+          data_seen_q[entry] <= 1'b1;
+        end
+      end
+    end
+
+    // re-entry into the pipe
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reenter_q[entry] <= 1'b0;
+        kind_q[entry] <= KindWake;
+        wait_q[entry] <= WaitNone;
+        wait_seen_q[entry] <= 1'b0;
+      end else if (cmd_hit != '0 && cmd.repost) begin
+        reenter_q[entry] <= 1'b1;
+        kind_q[entry] <= cmd.repost_kind;
+        wait_q[entry] <= cmd.repost_wait;
+        wait_seen_q[entry] <= wait_recent_i[cmd.repost_wait];
+      end else if (woken || fill_event || resume
+                   || (srsp_event && phase_q[entry] == PhaseWbData && !reenter_q[entry])) begin
+        reenter_q[entry] <= 1'b1;
+        kind_q[entry] <= woken ? KindWake : fill_event ? KindFill : resume ? KindResume :
+            KindWbInstall;
+        wait_q[entry] <= WaitNone;
+        wait_seen_q[entry] <= 1'b0;
+      end else if (taken) begin
+        reenter_q[entry] <= 1'b0;
+      end else if (wait_event) begin
+        wait_seen_q[entry] <= 1'b1;
+      end
+    end
+
+    // slot drain after a writeback install
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drain_count_q[entry] <= '0;
+        drain_timer_q[entry] <= '0;
+      end else if (cmd_hit != '0 && cmd.release_line) begin
+        drain_count_q[entry] <= cmd.drain_count;
+        drain_timer_q[entry] <= DelayW'(DrainDelay);
+      end else if (phase_q[entry] == PhaseDrain) begin
+        if (drain_count_q[entry] != '0) begin
+          if (credit_back) begin
+            drain_count_q[entry] <= drain_count_q[entry] - 1'b1;
+          end
+        end else if (drain_timer_q[entry] != '0) begin
+          drain_timer_q[entry] <= drain_timer_q[entry] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // free entries, lowest for pipe 0 and highest for pipe 1
+  always_comb begin
+    lowest_free = '0;
+    highest_free = '0;
+    trk_alloc_entry_o = '0;
+    trk_free_count_o = '0;
+    for (int entry = Trackers - 1; entry >= 0; entry--) begin
+      if (!valid[entry]) begin
+        lowest_free = '0;
+        lowest_free[entry] = 1'b1;
+        trk_alloc_entry_o[0] = EntryW'(entry);
+      end
+    end
+    for (int entry = 0; entry < Trackers; entry++) begin
+      if (!valid[entry]) begin
+        highest_free = '0;
+        highest_free[entry] = 1'b1;
+        trk_alloc_entry_o[1] = EntryW'(entry);
+        trk_free_count_o = trk_free_count_o + 1'b1;
+      end
+    end
+  end
+
+  assign trk_alloc_valid_o[0] = lowest_free != '0;
+  assign trk_alloc_valid_o[1] = highest_free != '0 && highest_free != lowest_free;
+
+  // re-entry pick per pipe
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pick
+    logic [Trackers-1:0] request;
+
+    always_comb begin
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        request[entry] = eligible[entry] && line_q[entry][2] == 1'(pipe);
+      end
+    end
+
+    alq_arb_rr #(
+        .N(Trackers)
+    ) u_pick (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .request_i(request),
+        .grant_o  (pick[pipe]),
+        .accept_i (pipe_trk_take_i[pipe])
+    );
+
+    always_comb begin
+      pick_entry[pipe] = '0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (pick[pipe][entry]) begin
+          pick_entry[pipe] = pick_entry[pipe] | EntryW'(entry);
+        end
+      end
+    end
+
+    always_comb begin
+      trk_pipe_op_o[pipe] = '0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (pick[pipe][entry]) begin
+          trk_pipe_op_o[pipe].kind = kind_q[entry];
+          trk_pipe_op_o[pipe].req.opcode = opcode_q[entry];
+          trk_pipe_op_o[pipe].req.src = src_q[entry];
+          trk_pipe_op_o[pipe].req.line = line_q[entry];
+          trk_pipe_op_o[pipe].req.txn = txn_q[entry];
+          trk_pipe_op_o[pipe].way_valid = way_valid_q[entry];
+          trk_pipe_op_o[pipe].way = way_q[entry];
+          trk_pipe_op_o[pipe].fill_error = fill_error_q[entry];
+          trk_pipe_op_o[pipe].snoop_data = snp_trk_result_i[entry].data;
+          trk_pipe_op_o[pipe].snoop_dirty = snp_trk_result_i[entry].dirty;
+          trk_pipe_op_o[pipe].snoop_keep = snp_trk_result_i[entry].keep;
+          trk_pipe_op_o[pipe].snoop_targets = snp_trk_targets_i[entry];
+        end
+      end
+      trk_pipe_op_o[pipe].entry = pick_entry[pipe];
+    end
+
+    assign trk_pipe_valid_o[pipe] = request != '0;
+  end
+
+  // memory reads, one entry at a time, held until accepted
+  alq_arb_rr #(
+      .N(Trackers)
+  ) u_read_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(mem_read_q),
+      .grant_o  (read_grant),
+      .accept_i (mem_bank_rd_ready_i && !read_hold_q)
+  );
+
+  assign read_pick = read_hold_q ? read_held_q : read_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_hold_q <= 1'b0;
+      read_held_q <= '0;
+    end else begin
+      read_hold_q <= bank_mem_rd_valid_o && !mem_bank_rd_ready_i;
+      read_held_q <= read_pick;
+    end
+  end
+
+  always_comb begin
+    read_entry = '0;
+    bank_mem_rd_o = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      if (read_pick[entry]) begin
+        read_entry = read_entry | EntryW'(entry);
+        bank_mem_rd_o.line = line_q[entry];
+      end
+    end
+    bank_mem_rd_o.entry = read_entry;
+  end
+
+  assign bank_mem_rd_valid_o = mem_read_q != '0;
+
+  // view
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_view
+    assign trk_line_o[entry] = line_q[entry];
+    assign trk_tail_o[entry] = active_q[entry] && !has_next_q[entry];
+    assign trk_vlock_o[entry] = vlock_q[entry];
+    assign trk_vline_o[entry] = vline_q[entry];
+    assign trk_hold_o[entry] = active_q[entry] && way_valid_q[entry];
+    assign trk_way_o[entry] = way_q[entry];
+    assign trk_release_o[entry] = acked[entry] && phase_q[entry] == PhaseAck;
+    assign trk_prefetch_o[entry] = prefetch[entry];
+  end
+
+  assign trk_free_event_o = freed != '0 || release_line != '0;
+
+
+  always_comb begin
+    ack_unknown = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (srsp_trk_ack_valid_i[port] && 32'(srsp_trk_ack_entry_i[port]) >= Trackers) begin
+        ack_unknown = 1'b1;
+      end
+    end
+  end
+
+  assign trk_err_valid_o = ack_error != '0 || ack_unknown;
+
+endmodule

@@ -1,0 +1,93 @@
+module alq_bank_chk
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Trackers = NumTrackers
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic bank_init_done_o,
+    input logic [Ports+1:0][NumPipes-1:0] bank_ing_req_pop_o,
+    input logic [NumPipes-1:0] pipe_data_cmd_valid,
+    input darr_cmd_t [NumPipes-1:0] pipe_data_cmd,
+    input logic [NumPipes-1:0] pipe_rsp_valid,
+    input bank_rsp_t [NumPipes-1:0] pipe_rsp,
+    input logic [NumPipes-1:0] rsp_queue_ready,
+    input logic [Trackers-1:0] snoop_busy,
+    input logic [Trackers-1:0] snoop_back_invalidate,
+    input logic bank_egr_rsp_valid_o,
+    input bank_rsp_t bank_egr_rsp_o,
+    input logic egr_bank_rsp_ready_i
+);
+
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
+  logic idle;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign idle = !rst_ni || !armed;
+
+  localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1;
+
+  logic [NumPipes-1:0] early_grant;
+  logic [Trackers-1:0] own_snoop;
+
+  // a back-invalidation under the same entry is for the victim line
+  assign own_snoop = snoop_busy & ~snoop_back_invalidate;
+
+  // a grant never leaves while a snoop of its transaction is unanswered
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      early_grant[pipe] = (pipe_data_cmd_valid[pipe] && pipe_data_cmd[pipe].grant_valid
+          && own_snoop[pipe_data_cmd[pipe].grant.id[IndexW-1:0]])
+          || (pipe_rsp_valid[pipe] && pipe_rsp[pipe].msg.opcode == RspGrantMNoData
+              && own_snoop[pipe_rsp[pipe].msg.id[IndexW-1:0]]);
+    end
+  end
+
+  no_grant_before_snoops_answered :
+  assert property (@(posedge clk_i) disable iff (idle) early_grant == '0);
+
+  rsp_queue_never_overflows :
+  assert property (@(posedge clk_i) disable iff (idle) (pipe_rsp_valid & ~rsp_queue_ready) == '0);
+
+  rsp_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (idle)
+      bank_egr_rsp_valid_o && !egr_bank_rsp_ready_i |=> bank_egr_rsp_valid_o
+      && $stable(
+      bank_egr_rsp_o
+  ));
+
+  nothing_issued_before_init :
+  assert property (@(posedge clk_i) disable iff (idle)
+      bank_ing_req_pop_o != '0 |-> bank_init_done_o);
+
+endmodule
+
+bind alq_bank alq_bank_chk #(
+    .Ports   (Ports),
+    .Trackers(Trackers)
+) u_alq_bank_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .bank_init_done_o     (bank_init_done_o),
+    .bank_ing_req_pop_o   (bank_ing_req_pop_o),
+    .pipe_data_cmd_valid  (pipe_data_cmd_valid),
+    .pipe_data_cmd        (pipe_data_cmd),
+    .pipe_rsp_valid       (pipe_rsp_valid),
+    .pipe_rsp             (pipe_rsp),
+    .rsp_queue_ready      (rsp_queue_ready),
+    .snoop_busy           (u_snoop.busy_q),
+    .snoop_back_invalidate(u_snoop.back_invalidate_q),
+    .bank_egr_rsp_valid_o (bank_egr_rsp_valid_o),
+    .bank_egr_rsp_o       (bank_egr_rsp_o),
+    .egr_bank_rsp_ready_i (egr_bank_rsp_ready_i)
+);

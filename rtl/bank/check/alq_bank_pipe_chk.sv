@@ -1,0 +1,93 @@
+module alq_bank_pipe_chk
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ways = NumWays
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic state_write,
+    input dir_entry_t [Ways-1:0] write_dir,
+    input logic [NumSubbanks-1:0][2:0] credit_q,
+    input logic pipe_data_cmd_valid_o,
+    input logic p3_credit_ok,
+    input logic tag_write_q,
+    input logic issue_valid,
+    input logic p3_valid_q,
+    input logic pipe_arb_replay_valid_o,
+    input logic pipe_trk_take_o,
+    input logic trk_pipe_valid_i
+);
+
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
+  logic idle;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign idle = !rst_ni || !armed;
+
+  logic bad_entry;
+
+  // an owner is the only sharer, and an invalid way has no holder
+  always_comb begin
+    bad_entry = 1'b0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (write_dir[way].owner_valid
+          && write_dir[way].sharers != (port_vec_t'(1) << write_dir[way].owner)) begin
+        bad_entry = 1'b1;
+      end
+      if (!write_dir[way].valid
+          && (write_dir[way].sharers != '0 || write_dir[way].owner_valid)) begin
+        bad_entry = 1'b1;
+      end
+    end
+  end
+
+  owner_is_only_sharer :
+  assert property (@(posedge clk_i) disable iff (idle) state_write |-> !bad_entry);
+
+  credit_in_range :
+  assert property (@(posedge clk_i) disable iff (idle)
+      credit_q[0] <= 3'(SubbankQueueDepth) && credit_q[1] <= 3'(SubbankQueueDepth)
+      && credit_q[2] <= 3'(SubbankQueueDepth) && credit_q[3] <= 3'(SubbankQueueDepth)
+      && credit_q[4] <= 3'(SubbankQueueDepth) && credit_q[5] <= 3'(SubbankQueueDepth)
+      && credit_q[6] <= 3'(SubbankQueueDepth) && credit_q[7] <= 3'(SubbankQueueDepth));
+
+  command_holds_credit :
+  assert property (@(posedge clk_i) disable iff (idle) pipe_data_cmd_valid_o |-> p3_credit_ok);
+
+  tag_write_slot_empty :
+  assert property (@(posedge clk_i) disable iff (idle) tag_write_q |-> !issue_valid);
+
+  replay_from_p3 :
+  assert property (@(posedge clk_i) disable iff (idle) pipe_arb_replay_valid_o |-> p3_valid_q);
+
+  completion_first :
+  assert property (@(posedge clk_i) disable iff (idle) pipe_trk_take_o |-> trk_pipe_valid_i);
+
+endmodule
+
+bind alq_bank_pipe alq_bank_pipe_chk #(
+    .Ways(Ways)
+) u_alq_bank_pipe_chk (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .state_write            (state_write),
+    .write_dir              (state_write_row.dir),
+    .credit_q               (credit_q),
+    .pipe_data_cmd_valid_o  (pipe_data_cmd_valid_o),
+    .p3_credit_ok           (p3_credit_ok),
+    .tag_write_q            (tag_write_q),
+    .issue_valid            (issue_valid),
+    .p3_valid_q             (p3_valid_q),
+    .pipe_arb_replay_valid_o(pipe_arb_replay_valid_o),
+    .pipe_trk_take_o        (pipe_trk_take_o),
+    .trk_pipe_valid_i       (trk_pipe_valid_i)
+);

@@ -1,0 +1,88 @@
+module alq_snoop_engine_chk
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Trackers = NumTrackers
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NumPipes-1:0] pipe_snp_valid_i,
+    input snp_req_t [NumPipes-1:0] pipe_snp_i,
+    input logic [Trackers-1:0] busy_q,
+    input port_vec_t [Trackers-1:0] wait_q,
+    input port_vec_t [Trackers-1:0] targets_q,
+    input logic [Ports-1:0] bank_egr_snp_valid_o,
+    input snp_msg_t bank_egr_snp_o,
+    input logic [Ports-1:0] egr_bank_snp_ready_i
+);
+
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
+  logic idle;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign idle = !rst_ni || !armed;
+
+  logic [NumPipes-1:0] load_busy;
+  logic [NumPipes-1:0] bad_targets;
+  logic wait_outside_targets;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      load_busy[pipe] = pipe_snp_valid_i[pipe] &&
+          busy_q[pipe_snp_i[pipe].entry[$clog2(Trackers)-1:0]];
+      bad_targets[pipe] = pipe_snp_valid_i[pipe] && (pipe_snp_i[pipe].targets == '0
+          || (32'(pipe_snp_i[pipe].targets) >> Ports) != 0);
+    end
+    wait_outside_targets = 1'b0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      if ((wait_q[entry] & ~targets_q[entry]) != '0) begin
+        wait_outside_targets = 1'b1;
+      end
+    end
+  end
+
+  one_snoop_per_entry :
+  assert property (@(posedge clk_i) disable iff (idle) load_busy == '0);
+
+  snoop_targets_known :
+  assert property (@(posedge clk_i) disable iff (idle) bad_targets == '0);
+
+  answers_only_from_targets :
+  assert property (@(posedge clk_i) disable iff (idle) !wait_outside_targets);
+
+  // a port's valid stays up with the same message until that port takes it
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    snoop_valid_held :
+    assert property (@(posedge clk_i) disable iff (idle)
+        bank_egr_snp_valid_o[port] && !egr_bank_snp_ready_i[port]
+        |=> bank_egr_snp_valid_o[port] && $stable(
+        bank_egr_snp_o
+    ));
+  end
+
+endmodule
+
+bind alq_snoop_engine alq_snoop_engine_chk #(
+    .Ports   (Ports),
+    .Trackers(Trackers)
+) u_alq_snoop_engine_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .pipe_snp_valid_i    (pipe_snp_valid_i),
+    .pipe_snp_i          (pipe_snp_i),
+    .busy_q              (busy_q),
+    .wait_q              (wait_q),
+    .targets_q           (targets_q),
+    .bank_egr_snp_valid_o(bank_egr_snp_valid_o),
+    .bank_egr_snp_o      (bank_egr_snp_o),
+    .egr_bank_snp_ready_i(egr_bank_snp_ready_i)
+);

@@ -1,0 +1,111 @@
+module alq_tracker_chk
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Trackers = NumTrackers
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input trk_cmd_t [NumPipes-1:0] pipe_trk_cmd_i,
+    input logic [Trackers-1:0] valid,
+    input logic [Trackers-1:0] freed,
+    input logic [Trackers-1:0] active_q,
+    input logic [Trackers-1:0] head_q,
+    input line_addr_t [Trackers-1:0] line_q,
+    input logic [Trackers-1:0] reenter_q,
+    input logic [NumPipes-1:0][Trackers-1:0] pick,
+    input logic [NumPipes-1:0] pipe_trk_take_i,
+    input logic bank_mem_rd_valid_o,
+    input mem_rd_req_t bank_mem_rd_o,
+    input logic mem_bank_rd_ready_i
+);
+
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
+  logic idle;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign idle = !rst_ni || !armed;
+
+  logic two_heads;
+  logic [NumPipes-1:0] alloc_busy;
+
+  // at most one head per line
+  always_comb begin
+    two_heads = 1'b0;
+    for (int unsigned first = 0; first < Trackers; first++) begin
+      for (int unsigned second = first + 1; second < Trackers; second++) begin
+        if (active_q[first] && head_q[first] && active_q[second] && head_q[second]
+            && line_q[first] == line_q[second]) begin
+          two_heads = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      alloc_busy[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc
+          && (32'(pipe_trk_cmd_i[pipe].entry) >= Trackers
+              || valid[pipe_trk_cmd_i[pipe].entry[$clog2(Trackers)-1:0]]);
+    end
+  end
+
+  one_transaction_per_line :
+  assert property (@(posedge clk_i) disable iff (idle) !two_heads);
+
+  allocate_only_free_entries :
+  assert property (@(posedge clk_i) disable iff (idle) alloc_busy == '0);
+
+  both_pipes_never_take_one_entry :
+  assert property (@(posedge clk_i) disable iff (idle)
+      !(pipe_trk_cmd_i[0].valid && pipe_trk_cmd_i[0].alloc && pipe_trk_cmd_i[1].valid
+        && pipe_trk_cmd_i[1].alloc && pipe_trk_cmd_i[0].entry == pipe_trk_cmd_i[1].entry));
+
+  free_only_valid_entries :
+  assert property (@(posedge clk_i) disable iff (idle) (freed & ~valid) == '0);
+
+  freed_entry_is_free_next :
+  assert property (@(posedge clk_i) disable iff (idle) freed != '0 |=> ($past(
+      freed
+  ) & valid) == '0);
+
+  reentry_taken_only_when_requested :
+  assert property (@(posedge clk_i) disable iff (idle)
+      ((pick[0] & {Trackers{pipe_trk_take_i[0]}}) & ~reenter_q) == '0
+      && ((pick[1] & {Trackers{pipe_trk_take_i[1]}}) & ~reenter_q) == '0);
+
+  memory_read_held :
+  assert property (@(posedge clk_i) disable iff (idle)
+      bank_mem_rd_valid_o && !mem_bank_rd_ready_i |=> bank_mem_rd_valid_o
+      && $stable(
+      bank_mem_rd_o
+  ));
+
+endmodule
+
+bind alq_tracker alq_tracker_chk #(
+    .Trackers(Trackers)
+) u_alq_tracker_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .pipe_trk_cmd_i     (pipe_trk_cmd_i),
+    .valid              (valid),
+    .freed              (freed),
+    .active_q           (active_q),
+    .head_q             (head_q),
+    .line_q             (line_q),
+    .reenter_q          (reenter_q),
+    .pick               (pick),
+    .pipe_trk_take_i    (pipe_trk_take_i),
+    .bank_mem_rd_valid_o(bank_mem_rd_valid_o),
+    .bank_mem_rd_o      (bank_mem_rd_o),
+    .mem_bank_rd_ready_i(mem_bank_rd_ready_i)
+);
