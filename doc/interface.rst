@@ -721,9 +721,10 @@ Memory masters
 
 Every memory access is a line-aligned INCR burst of two 32-byte beats
 (``AxLEN`` 1, ``AxSIZE`` 5), with ``AxCACHE`` 3, ``AxPROT`` 0, ``AxLOCK`` 0
-and ``AxQOS`` 0. ``ARID`` is the bank's low bit above the 6-bit tracker entry.
-Write IDs come from a pool of 96. ``WSTRB`` is all ones. Up to 96 reads and 96
-writes are outstanding per master. ``RREADY`` and ``BREADY`` are always high.
+and ``AxQOS`` 0. ``ARID`` is the bank's low bit above the 6-bit tracker entry,
+and ``AWID`` the bank's low bit above a write slot from 0 to 47. ``WSTRB`` is
+all ones. Up to 96 reads and 96 writes are outstanding per master, 48 of each
+per bank. ``RREADY`` and ``BREADY`` are always high.
 Read data may return in any order between IDs.
 
 ``WUSER`` and ``RUSER`` bit w marks 64-bit word w of the beat as poisoned. The

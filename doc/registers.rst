@@ -1,0 +1,347 @@
+Software reaches the registers through the APB4 control port. Every register is
+32 bits wide and sits at a word-aligned byte offset in the 64 KiB space of
+``paddr``. The C header ``sw/alq_regs.h`` gives the same offsets and fields
+under the names used here, with the prefix ``ALQ_``.
+
+Transfers
+~~~~~~~~~
+
+``pready`` is low during reset and in the first cycle after reset is
+released, and high from then on. Every transfer therefore completes in its
+access phase without wait states, including one whose setup phase falls in
+that first cycle. A read returns the value that the register held at the end
+of the setup phase. A transfer to an unmapped offset, or with ``paddr[1:0]``
+not zero, completes with ``pslverr`` and has no effect. Writes to read-only
+registers are ignored without an error. ``pstrb`` selects the bytes written in
+read-write and write-one-to-clear fields. ``pprot`` is not checked. APB
+transfers complete normally while the banks are still initialising.
+
+Register map
+~~~~~~~~~~~~
+
+Indexed registers are given by base and stride, with p the port (0 to 7), c
+the I/O class (0 to 3), b the bank (0 to 3) and m the memory master (0 or 1).
+Unused bits read as zero. The offsets from 0x0100 to 0x03FF are kept for the
+maintenance and prefetch registers and are unmapped in this version.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x414C5132
+     - block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00000100
+     - major version in bits 15:8, minor version in bits 7:0
+   * - 0x0008
+     - ``PARAM0``
+     - RO
+     - 0x30100408
+     - ports, banks, ways and trackers per bank
+   * - 0x000C
+     - ``PARAM1``
+     - RO
+     - 0x02040200
+     - sets per bank, I/O classes and memory masters
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - 0x00000000
+     - bit 0 is set once every bank has finished its initialisation
+   * - 0x0040 + 4 × p
+     - ``PORT_MASK(p)``
+     - RW
+     - 0x0000FFFF
+     - ways that requests and prefetches of port p may allocate
+   * - 0x0060 + 4 × c
+     - ``IO_MASK(c)``
+     - RW
+     - 0x0000FFFF
+     - ways that I/O requests of class c may allocate
+   * - 0x0080
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x00000000
+     - one sticky bit per error kind
+   * - 0x0084
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0000003E
+     - one enable bit per error kind
+   * - 0x0088
+     - ``ERR_INFO``
+     - RO, bit 0 W1C
+     - 0x00000000
+     - first error capture
+   * - 0x008C
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0x00000000
+     - captured address bits 31:0
+   * - 0x0090
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0x00000000
+     - captured address bits 47:32
+   * - 0x00A0
+     - ``CNT_ECC_CORRECTED``
+     - WC
+     - 0x00000000
+     - corrected single-bit data errors
+   * - 0x00A4
+     - ``CNT_ECC_UNCORRECTED``
+     - WC
+     - 0x00000000
+     - uncorrectable data errors
+   * - 0x00A8
+     - ``CNT_MEM_READ_ERR``
+     - WC
+     - 0x00000000
+     - memory read error reports
+   * - 0x00AC
+     - ``CNT_MEM_WRITE_ERR``
+     - WC
+     - 0x00000000
+     - memory write error reports
+   * - 0x00B0
+     - ``CNT_PROTOCOL_ERR``
+     - WC
+     - 0x00000000
+     - protocol error reports
+   * - 0x00C0 + 4 × b
+     - ``INJECT(b)``
+     - RW, bit 0 WO
+     - 0x00000000
+     - ECC error injection for bank b
+   * - 0x0400 + 0x40 × b
+     - ``BANK_LOOKUPS(b)``
+     - WC
+     - 0x00000000
+     - operations looked up in either pipe
+   * - 0x0404 + 0x40 × b
+     - ``BANK_HITS(b)``
+     - WC
+     - 0x00000000
+     - lookups that hit
+   * - 0x0408 + 0x40 × b
+     - ``BANK_MISSES(b)``
+     - WC
+     - 0x00000000
+     - lookups that missed
+   * - 0x040C + 0x40 × b
+     - ``BANK_REPLAY_SET_ALLOC(b)``
+     - WC
+     - 0x00000000
+     - replays behind a same-set allocation
+   * - 0x0410 + 0x40 × b
+     - ``BANK_REPLAY_NO_TRACKER(b)``
+     - WC
+     - 0x00000000
+     - replays for lack of a tracker entry
+   * - 0x0414 + 0x40 × b
+     - ``BANK_REPLAY_NO_VICTIM(b)``
+     - WC
+     - 0x00000000
+     - replays for lack of a victim entry
+   * - 0x0418 + 0x40 × b
+     - ``BANK_REPLAY_WAYS_BUSY(b)``
+     - WC
+     - 0x00000000
+     - replays because every allowed way was busy
+   * - 0x041C + 0x40 × b
+     - ``BANK_REPLAY_SUBBANK_FULL(b)``
+     - WC
+     - 0x00000000
+     - replays on a full sub-bank queue
+   * - 0x0420 + 0x40 × b
+     - ``BANK_REPLAY_VICTIM_DRAIN(b)``
+     - WC
+     - 0x00000000
+     - replays on a line still draining from the victim buffer
+   * - 0x0424 + 0x40 × b
+     - ``BANK_SNOOPS(b)``
+     - WC
+     - 0x00000000
+     - snoop requests sent
+   * - 0x0428 + 0x40 × b
+     - ``BANK_BACK_INVALIDATES(b)``
+     - WC
+     - 0x00000000
+     - back-invalidations of victim lines
+   * - 0x042C + 0x40 × b
+     - ``BANK_WRITEBACKS(b)``
+     - WC
+     - 0x00000000
+     - writebacks from the L1s taken
+   * - 0x0430 + 0x40 × b
+     - ``BANK_VICTIM_HITS(b)``
+     - WC
+     - 0x00000000
+     - misses refilled from the victim buffer
+   * - 0x0500 + 4 × p
+     - ``PORT_REQUESTS(p)``
+     - WC
+     - 0x00000000
+     - requests accepted from port p
+   * - 0x0540 + 8 × m
+     - ``MEM_READ_BEATS(m)``
+     - WC
+     - 0x00000000
+     - R beats received by master m
+   * - 0x0544 + 8 × m
+     - ``MEM_WRITE_BEATS(m)``
+     - WC
+     - 0x00000000
+     - W beats sent by master m
+
+RO is read-only, RW read-write, W1C write one to clear, and WC cleared by any
+write whatever its data and strobes.
+
+Identification
+~~~~~~~~~~~~~~
+
+``PARAM0`` and ``PARAM1`` report the parameters the block was built with, one
+field a byte except the set count.
+
+.. list-table:: Parameter registers
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - ``PARAM0``
+     - 7:0
+     - ports
+   * - ``PARAM0``
+     - 15:8
+     - banks
+   * - ``PARAM0``
+     - 23:16
+     - ways
+   * - ``PARAM0``
+     - 31:24
+     - trackers per bank
+   * - ``PARAM1``
+     - 15:0
+     - sets per bank
+   * - ``PARAM1``
+     - 23:16
+     - I/O classes
+   * - ``PARAM1``
+     - 31:24
+     - memory masters
+
+Way masks
+~~~~~~~~~
+
+Bit w of a mask allows allocation in way w. The masks reset to all ones and
+apply only to allocations decided after the write, so a line stays where it is
+until it is evicted. A write that would leave a mask with no way set is
+refused. The mask keeps its value, and the refusal is logged as error kind 5
+(way mask) in ``IRQ_STATUS`` and, when the capture is free, in ``ERR_INFO``
+with the register's offset in the captured address.
+
+Error log
+~~~~~~~~~
+
+Every error is of one of six kinds, which number the bits of ``IRQ_STATUS``
+and ``IRQ_ENABLE``.
+
+.. list-table:: Error kinds
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Source
+   * - 0
+     - ECC corrected
+     - a bank corrected a single-bit data error
+   * - 1
+     - ECC uncorrected
+     - a bank found an uncorrectable data error
+   * - 2
+     - memory read
+     - ``RRESP`` was SLVERR or DECERR on either beat of a line read
+   * - 3
+     - memory write
+     - ``BRESP`` was not OKAY
+   * - 4
+     - protocol
+     - an unexpected message from an L1 was dropped
+   * - 5
+     - way mask
+     - an all-zero way-mask write was refused
+
+A status bit is set by every error of its kind and stays set until software
+writes one to it. When an error arrives in the same cycle as the clearing
+write, the bit stays set. ``irq_o`` is high while any status bit is set whose
+enable bit is set. It follows the status register with one cycle of delay. The
+enables reset to every kind except ECC corrected.
+
+The first error capture holds one error until software clears it. While bit 0
+of ``ERR_INFO`` is clear, the next error report is captured. When several
+reports arrive in one cycle, the lowest-numbered bank is taken first, then
+memory master 0, then master 1, then a way-mask refusal. Errors that the banks
+count only as ECC events, without a report, are not captured. Writing one to
+bit 0 of ``ERR_INFO`` frees the capture, and a report in the same cycle is
+captured.
+
+.. list-table:: ``ERR_INFO`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - 0
+     - valid
+     - the capture holds an error
+   * - 6:4
+     - kind
+     - error kind
+   * - 9:8
+     - bank
+     - reporting bank for an ECC error, otherwise the bank of the line address
+   * - 18:16
+     - word
+     - 64-bit word of the line for an ECC error, the port for a protocol error
+   * - 31:24
+     - syndrome
+     - ECC syndrome for an ECC error
+
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the line-aligned physical address of
+the captured error. For a way-mask refusal they hold the mask register's
+offset.
+
+The ECC counts are taken from the banks' event pulses and can grow by up to two
+per bank and cycle, one for each lookup pipe. The memory and protocol counts
+count error reports, one per failed line read, per failed write and per dropped
+message. All counts wrap at 2^32.
+
+ECC error injection
+~~~~~~~~~~~~~~~~~~~
+
+Writing one to bit 0 (trigger) of ``INJECT(b)`` sends bank b a request for one
+injected error, which the bank applies to its next data-array write, whichever
+line that is. The bank holds the request until that write. Bit 1 selects a
+double-bit error instead of a single-bit one, and bits 6:4 select the 64-bit
+word of the line that receives it. These fields are read back as written, and
+the values in the triggering write are the ones used. The trigger bit always
+reads as zero.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The counters are 32 bits wide, wrap at 2^32 and are cleared by any write. A
+bank's lookup, hit and miss counts can grow by two in one cycle, one for each
+lookup pipe. An event reaches its counter two cycles after its pulse at the
+control unit, and an event that reaches a counter in the cycle of a clearing
+write is lost.

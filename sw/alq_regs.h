@@ -1,0 +1,94 @@
+#ifndef ALQ_REGS_H
+#define ALQ_REGS_H
+
+/* byte offsets from the base of the control port, every register 32 bits wide */
+
+/* identification */
+#define ALQ_ID                      0x0000u
+#define ALQ_ID_VALUE                0x414C5132u
+#define ALQ_VERSION                 0x0004u
+#define ALQ_VERSION_VALUE           0x00000100u
+#define ALQ_PARAM0                  0x0008u
+#define ALQ_PARAM0_PORTS_SHIFT      0u
+#define ALQ_PARAM0_BANKS_SHIFT      8u
+#define ALQ_PARAM0_WAYS_SHIFT       16u
+#define ALQ_PARAM0_TRACKERS_SHIFT   24u
+#define ALQ_PARAM0_FIELD_MASK       0xFFu
+#define ALQ_PARAM1                  0x000Cu
+#define ALQ_PARAM1_SETS_SHIFT       0u
+#define ALQ_PARAM1_SETS_MASK        0xFFFFu
+#define ALQ_PARAM1_IO_CLASSES_SHIFT 16u
+#define ALQ_PARAM1_MASTERS_SHIFT    24u
+#define ALQ_PARAM1_FIELD_MASK       0xFFu
+
+/* status */
+#define ALQ_STATUS                  0x0010u
+#define ALQ_STATUS_INIT_DONE        0x1u
+
+/* way masks, bit w allows allocation in way w */
+#define ALQ_PORT_MASK(p)            (0x0040u + 4u * (p))
+#define ALQ_IO_MASK(c)              (0x0060u + 4u * (c))
+#define ALQ_WAY_MASK_ALL            0xFFFFu
+
+/* error kinds, used for interrupt bits and in ALQ_ERR_INFO */
+#define ALQ_ERR_ECC_CORRECTED       0u
+#define ALQ_ERR_ECC_UNCORRECTED     1u
+#define ALQ_ERR_MEM_READ            2u
+#define ALQ_ERR_MEM_WRITE           3u
+#define ALQ_ERR_PROTOCOL            4u
+#define ALQ_ERR_WAY_MASK            5u
+
+/* interrupt */
+#define ALQ_IRQ_STATUS              0x0080u
+#define ALQ_IRQ_ENABLE              0x0084u
+#define ALQ_IRQ_ENABLE_RESET        0x3Eu
+
+/* first error capture */
+#define ALQ_ERR_INFO                0x0088u
+#define ALQ_ERR_INFO_VALID          0x1u
+#define ALQ_ERR_INFO_KIND_SHIFT     4u
+#define ALQ_ERR_INFO_KIND_MASK      0x7u
+#define ALQ_ERR_INFO_BANK_SHIFT     8u
+#define ALQ_ERR_INFO_BANK_MASK      0x3u
+#define ALQ_ERR_INFO_WORD_SHIFT     16u
+#define ALQ_ERR_INFO_WORD_MASK      0x7u
+#define ALQ_ERR_INFO_SYNDROME_SHIFT 24u
+#define ALQ_ERR_INFO_SYNDROME_MASK  0xFFu
+#define ALQ_ERR_ADDR_LO             0x008Cu
+#define ALQ_ERR_ADDR_HI             0x0090u
+
+/* error counts */
+#define ALQ_CNT_ECC_CORRECTED       0x00A0u
+#define ALQ_CNT_ECC_UNCORRECTED     0x00A4u
+#define ALQ_CNT_MEM_READ_ERR        0x00A8u
+#define ALQ_CNT_MEM_WRITE_ERR       0x00ACu
+#define ALQ_CNT_PROTOCOL_ERR        0x00B0u
+
+/* ecc error injection, one register per bank */
+#define ALQ_INJECT(b)               (0x00C0u + 4u * (b))
+#define ALQ_INJECT_TRIGGER          0x1u
+#define ALQ_INJECT_DOUBLE           0x2u
+#define ALQ_INJECT_WORD_SHIFT       4u
+#define ALQ_INJECT_WORD_MASK        0x7u
+
+/* bank event counts */
+#define ALQ_BANK_LOOKUPS(b)               (0x0400u + 0x40u * (b))
+#define ALQ_BANK_HITS(b)                  (0x0404u + 0x40u * (b))
+#define ALQ_BANK_MISSES(b)                (0x0408u + 0x40u * (b))
+#define ALQ_BANK_REPLAY_SET_ALLOC(b)      (0x040Cu + 0x40u * (b))
+#define ALQ_BANK_REPLAY_NO_TRACKER(b)     (0x0410u + 0x40u * (b))
+#define ALQ_BANK_REPLAY_NO_VICTIM(b)      (0x0414u + 0x40u * (b))
+#define ALQ_BANK_REPLAY_WAYS_BUSY(b)      (0x0418u + 0x40u * (b))
+#define ALQ_BANK_REPLAY_SUBBANK_FULL(b)   (0x041Cu + 0x40u * (b))
+#define ALQ_BANK_REPLAY_VICTIM_DRAIN(b)   (0x0420u + 0x40u * (b))
+#define ALQ_BANK_SNOOPS(b)                (0x0424u + 0x40u * (b))
+#define ALQ_BANK_BACK_INVALIDATES(b)      (0x0428u + 0x40u * (b))
+#define ALQ_BANK_WRITEBACKS(b)            (0x042Cu + 0x40u * (b))
+#define ALQ_BANK_VICTIM_HITS(b)           (0x0430u + 0x40u * (b))
+
+/* port and memory counts */
+#define ALQ_PORT_REQUESTS(p)              (0x0500u + 4u * (p))
+#define ALQ_MEM_READ_BEATS(m)             (0x0540u + 8u * (m))
+#define ALQ_MEM_WRITE_BEATS(m)            (0x0544u + 8u * (m))
+
+#endif
