@@ -40,7 +40,17 @@ COMMON_TOPS := \
 	alq_plru::WAYS=16 \
 	alq_plru::WAYS=2
 
-LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS))
+# the synthesis views of the RAM wrappers are linted over behavioural macro models
+MACRO_MODELS := dv/tests/common/asap7_macro_models.sv
+SRAM_SYN := rtl/common/syn/alq_sram_macro.sv+rtl/common/syn/alq_sram_sp.sv+$(MACRO_MODELS)
+RF_SYN := rtl/common/syn/alq_rf_macro.sv+rtl/common/syn/alq_rf_1r1w.sv+$(MACRO_MODELS)
+
+LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
+	alq_sram_sp:$(SRAM_SYN):DEPTH=256,WIDTH=496 \
+	alq_sram_sp:$(SRAM_SYN):DEPTH=2048,WIDTH=288 \
+	alq_sram_sp:$(SRAM_SYN):DEPTH=100,WIDTH=8 \
+	alq_rf_1r1w:$(RF_SYN):DEPTH=256,WIDTH=239,WRITE_MASK=1 \
+	alq_rf_1r1w:$(RF_SYN):DEPTH=48,WIDTH=20
 
 # elaboration tops from the synthesis view, same format; read_slang turns a
 # latch inferred in always_comb into a feedback mux, which scc then reports
@@ -84,7 +94,11 @@ elab: tools
 	  log=build/elab/$$top$${params:+_$${params//[=,]/_}}.log; \
 	  { \
 	    for lib in $(SRAM_LIBS); do echo "read_liberty -lib $$lib"; done; \
-	    echo "read_slang -f $$filelist --top $$top$$overrides"; \
+	    sources=""; \
+	    for item in $${filelist//+/ }; do \
+	      if [[ $$item == *.f ]]; then sources+=" -f $$item"; else sources+=" $$item"; fi; \
+	    done; \
+	    echo "read_slang$$sources --top $$top$$overrides"; \
 	    echo "hierarchy -check -top $$top"; \
 	    echo "proc"; \
 	    echo "flatten"; \

@@ -135,128 +135,128 @@ package alq_pkg;
 
   // coherent port messages
   typedef struct packed {
-    req_op_e            opcode;
-    logic [PaW-1:0]     addr;
-    txn_t               txn;
-    amo_op_e            amo_op;
-    logic               amo_size64;
-    logic [WordW-1:0]   operand;
-    logic [WordW-1:0]   compare;
+    req_op_e          opcode;
+    logic [PaW-1:0]   addr;
+    txn_t             txn;
+    amo_op_e          amo_op;
+    logic             amo_size64;
+    logic [WordW-1:0] operand;
+    logic [WordW-1:0] compare;
   } req_msg_t;
 
   typedef struct packed {
-    rsp_op_e            opcode;
-    txn_t               txn;
-    msg_id_t            id;
-    status_e            status;
-    logic [WordW-1:0]   data;
+    rsp_op_e          opcode;
+    txn_t             txn;
+    msg_id_t          id;
+    status_e          status;
+    logic [WordW-1:0] data;
   } rsp_msg_t;
 
   typedef struct packed {
-    dat_op_e            opcode;
-    txn_t               txn;
-    msg_id_t            id;
-    logic               beat;
-    status_e            status;
-    beat_poison_t       poison;
-    logic [BeatW-1:0]   data;
+    dat_op_e          opcode;
+    txn_t             txn;
+    msg_id_t          id;
+    logic             beat;
+    status_e          status;
+    beat_poison_t     poison;
+    logic [BeatW-1:0] data;
   } dat_msg_t;
 
   typedef struct packed {
-    snp_op_e            opcode;
-    line_addr_t         line;
-    msg_id_t            id;
+    snp_op_e    opcode;
+    line_addr_t line;
+    msg_id_t    id;
   } snp_msg_t;
 
   typedef struct packed {
-    srsp_op_e           opcode;
-    msg_id_t            id;
-    logic               beat;
-    logic               dirty;
-    logic               keep_shared;
-    beat_poison_t       poison;
-    logic [BeatW-1:0]   data;
+    srsp_op_e         opcode;
+    msg_id_t          id;
+    logic             beat;
+    logic             dirty;
+    logic             keep_shared;
+    beat_poison_t     poison;
+    logic [BeatW-1:0] data;
   } srsp_msg_t;
 
   // bank request, as queued by the ingress and issued by the bank arbiter
   typedef enum logic [3:0] {
-    OpReadShared  = 4'd0,
-    OpReadUnique  = 4'd1,
-    OpUpgrade     = 4'd2,
-    OpWriteBack   = 4'd3,
-    OpEvict       = 4'd4,
-    OpAtomic      = 4'd5,
-    OpIoRead      = 4'd8,
-    OpIoWrite     = 4'd9,
-    OpPrefetch    = 4'd10,
-    OpClean       = 4'd12,
-    OpInvalidate  = 4'd13,
-    OpCleanInval  = 4'd14
+    OpReadShared = 4'd0,
+    OpReadUnique = 4'd1,
+    OpUpgrade    = 4'd2,
+    OpWriteBack  = 4'd3,
+    OpEvict      = 4'd4,
+    OpAtomic     = 4'd5,
+    OpIoRead     = 4'd8,
+    OpIoWrite    = 4'd9,
+    OpPrefetch   = 4'd10,
+    OpClean      = 4'd12,
+    OpInvalidate = 4'd13,
+    OpCleanInval = 4'd14
   } bank_op_e;
 
   typedef struct packed {
-    bank_op_e           opcode;
-    logic [SrcW-1:0]    src;
-    line_addr_t         line;
+    bank_op_e            opcode;
+    logic [SrcW-1:0]     src;
+    line_addr_t          line;
     logic [LineOffW-1:0] offset;
-    txn_t               txn;
-    amo_op_e            amo_op;
-    logic               amo_size64;
-    logic [WordW-1:0]   operand;
-    logic [WordW-1:0]   compare;
-    age_t               age;
+    txn_t                txn;
+    amo_op_e             amo_op;
+    logic                amo_size64;
+    logic [WordW-1:0]    operand;
+    logic [WordW-1:0]    compare;
+    age_t                age;
   } bank_req_t;
 
   // messages leaving a bank toward one port egress
   typedef struct packed {
-    logic [PortW-1:0]   dst;
-    rsp_msg_t           msg;
+    logic [PortW-1:0] dst;
+    rsp_msg_t         msg;
   } bank_rsp_t;
 
   typedef struct packed {
-    logic [PortW-1:0]   dst;
-    logic               to_io;
-    dat_msg_t           msg;
+    logic [PortW-1:0] dst;
+    logic             to_io;
+    dat_msg_t         msg;
   } bank_dat_t;
 
   // memory interface, one per bank pair
   typedef struct packed {
-    line_addr_t         line;
-    logic [EntryW-1:0]  entry;
+    line_addr_t        line;
+    logic [EntryW-1:0] entry;
   } mem_rd_req_t;
 
   typedef struct packed {
-    logic [EntryW-1:0]  entry;
-    logic               beat;
-    logic               error;
-    beat_poison_t       poison;
-    logic [BeatW-1:0]   data;
+    logic [EntryW-1:0] entry;
+    logic              beat;
+    logic              error;
+    beat_poison_t      poison;
+    logic [BeatW-1:0]  data;
   } mem_rd_dat_t;
 
   // write tag: index below NumTrackers is a tracker slot, VictimIdBase + v a victim entry
   typedef struct packed {
-    line_addr_t         line;
-    logic [EntryW-1:0]  tag;
+    line_addr_t        line;
+    logic [EntryW-1:0] tag;
   } mem_wr_req_t;
 
   typedef struct packed {
-    logic               beat;
-    beat_poison_t       poison;
-    logic [BeatW-1:0]   data;
+    logic             beat;
+    beat_poison_t     poison;
+    logic [BeatW-1:0] data;
   } mem_wr_dat_t;
 
   typedef struct packed {
-    logic [EntryW-1:0]  tag;
-    logic               error;
+    logic [EntryW-1:0] tag;
+    logic              error;
   } mem_wr_done_t;
 
   // directory state of one way
   typedef struct packed {
-    logic               valid;
-    logic               dirty;
-    port_vec_t          sharers;
-    logic               owner_valid;
-    logic [PortW-1:0]   owner;
+    logic             valid;
+    logic             dirty;
+    port_vec_t        sharers;
+    logic             owner_valid;
+    logic [PortW-1:0] owner;
   } dir_entry_t;
 
   localparam int unsigned DirEntryW = $bits(dir_entry_t);
@@ -296,17 +296,17 @@ package alq_pkg;
   } err_kind_e;
 
   typedef struct packed {
-    err_kind_e          kind;
-    line_addr_t         line;
-    logic [2:0]         word;
-    logic [EccW-1:0]    syndrome;
+    err_kind_e       kind;
+    line_addr_t      line;
+    logic [2:0]      word;
+    logic [EccW-1:0] syndrome;
   } err_report_t;
 
   // ecc injection, applied to the next data-array write of the bank
   typedef struct packed {
-    logic               enable;
-    logic               double_bit;
-    logic [2:0]         word;
+    logic       enable;
+    logic       double_bit;
+    logic [2:0] word;
   } ecc_inject_t;
 
 
@@ -324,36 +324,36 @@ package alq_pkg;
   } darr_op_e;
 
   typedef struct packed {
-    logic [PortW-1:0]   dst;
-    logic               to_io;
-    dat_op_e            opcode;
-    txn_t               txn;
-    msg_id_t            id;
-    status_e            status;
+    logic [PortW-1:0] dst;
+    logic             to_io;
+    dat_op_e          opcode;
+    txn_t             txn;
+    msg_id_t          id;
+    status_e          status;
   } grant_hdr_t;
 
   typedef struct packed {
-    darr_op_e           opcode;
-    logic [SetW-1:0]    set;
-    logic [WayW-1:0]    way;
-    logic [EntryW-1:0]  entry;
-    line_addr_t         line;
-    logic               grant_valid;
-    grant_hdr_t         grant;
+    darr_op_e          opcode;
+    logic [SetW-1:0]   set;
+    logic [WayW-1:0]   way;
+    logic [EntryW-1:0] entry;
+    line_addr_t        line;
+    logic              grant_valid;
+    grant_hdr_t        grant;
   } darr_cmd_t;
 
   // victim buffer: allocation at a miss's P3 and refill of a later miss
   typedef struct packed {
-    logic [3:0]         victim;
-    line_addr_t         line;
-    logic               l2_dirty;
-    logic               read_array;
-    logic               back_invalidate;
+    logic [3:0] victim;
+    line_addr_t line;
+    logic       l2_dirty;
+    logic       read_array;
+    logic       back_invalidate;
   } vb_alloc_t;
 
   typedef struct packed {
-    logic [3:0]         victim;
-    logic [EntryW-1:0]  entry;
+    logic [3:0]        victim;
+    logic [EntryW-1:0] entry;
   } vb_refill_t;
 
   // slot events toward the tracker
@@ -365,10 +365,10 @@ package alq_pkg;
   } slot_src_e;
 
   typedef struct packed {
-    slot_src_e          src;
-    logic [EntryW-1:0]  entry;
-    logic               error;
-    logic               poisoned;
+    slot_src_e         src;
+    logic [EntryW-1:0] entry;
+    logic              error;
+    logic              poisoned;
   } slot_event_t;
 
   // bank hash, an xor fold of line-address bits 11:0 into two bits

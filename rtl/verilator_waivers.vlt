@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/alq_pkg.sv" -match "*'line'*"
 
 // checkers name the reset in disable iff, which counts as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+
+// the stand-ins for the platform macros, used to lint and simulate the synthesis views, share one file
+lint_off -rule DECLFILENAME -file "*dv/tests/common/asap7_macro_models.sv"

@@ -12,7 +12,6 @@ SYN_RF = [
     "rtl/common/syn/alq_rf_1r1w.sv",
     "dv/tests/common/asap7_macro_models.sv",
 ]
-MODEL_WAIVER = ["-Wno-DECLFILENAME"]
 
 
 @pytest.mark.parametrize("depth, width", [(64, 40), (5, 3), (2048, 288)])
@@ -34,7 +33,6 @@ def test_sram_synthesis_view(depth, width):
         build_dir=f"build/common/sram_syn_{depth}x{width}",
         sources=SYN_SRAM,
         parameters={"DEPTH": depth, "WIDTH": width},
-        extra_build_args=MODEL_WAIVER,
         seed=depth * 3 + width,
         common_list=False,
     )
@@ -59,7 +57,6 @@ def test_rf_synthesis_view(depth, width, mask):
         build_dir=f"build/common/rf_syn_{depth}x{width}_{mask}",
         sources=SYN_RF,
         parameters={"DEPTH": depth, "WIDTH": width, "WRITE_MASK": mask},
-        extra_build_args=MODEL_WAIVER,
         seed=depth * 3 + width + mask,
         common_list=False,
     )
