@@ -1,0 +1,470 @@
+Verification
+============
+
+Alenquer-L2 is verified in two cocotb testbenches on Verilator. The top-level
+testbench drives the whole block through its ports: eight L1 models on the
+coherent ports, two AXI memory models on the memory masters, and an APB
+master on the control port. The I/O slave is held idle until the I/O-coherent
+port is built. The bank, as the hardest unit, also has a testbench of its own
+that drives one ``alq_bank`` at its boundary. Both testbenches are written
+from the interface specification, and their expected values come from the
+transaction-level reference model or from the specification's tables, never
+from the design. Where the design and the specification disagree, the
+specification decides.
+
+Every test is built with assertions enabled and random initial state
+(``--x-initial unique``, ``--x-assign unique`` and
+``+verilator+rand+reset+2``), runs on a fixed seed and is self-checking.
+``make test`` runs all of them under pytest.
+
+Shared components
+-----------------
+
+The shared components sit in ``dv/tb`` and are used by both testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Job
+   * - L1 model
+     - An MESI cache per coherent port that follows the L1 obligations of the
+       specification. It talks to a port object of five channel queues with
+       credit counters, runs port programs of loads, stores, LR/SC, atomics
+       and fences, and has a configurable size, number of outstanding misses
+       and writeback entries, and credit return delay.
+   * - Reference model
+     - Keeps the expected value of every word in each line's serial order
+       (the order in which stores are performed), the holders of every line,
+       and every outstanding request. It checks each load and each grant
+       against the expected value, single writer or many readers on every
+       state change, and completion within the watchdog bound.
+   * - AXI memory model
+     - A sparse word store with per-word poison behind each memory master,
+       with latency, reordering between IDs, protocol checks and injected
+       error responses.
+
+Bank testbench
+--------------
+
+The bank testbench replaces the port ingress, the port egress and the memory
+interface around one bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Behaviour
+   * - Request queues
+     - One queue per source and lookup pipe, presented on
+       ``ing_bank_req_valid_i`` and ``ing_bank_req_i``. A request is queued
+       with its age stamp when the L1 sends it against a req credit, leaves
+       the queue when ``bank_ing_req_pop_o`` is asserted, and returns its
+       credit then.
+   * - srsp
+     - One queue per port with a random valid pattern, each flit costing an
+       srsp credit that is returned when the bank accepts it.
+   * - Egress sinks
+     - Random ready on the rsp lane, on both dat lanes and per snoop target.
+       Each accepted message reaches its L1 after a random transit delay,
+       in order per channel and against the L1's credits, with nothing
+       ordering one channel against another.
+   * - Memory model
+     - Reads return after a random latency, in any order between entries,
+       with the beats of different reads interleaved. Write data is paired
+       with write requests in order. A read or write of a line that has a
+       write outstanding is held from the write's acceptance until its
+       completion, as the memory interface does. Reads and writes can be
+       given error responses, and write ready or write data ready can be held
+       low.
+   * - Control inputs
+     - All-ones way masks unless a test confines a port, and a one-cycle ECC
+       injection pulse.
+
+The adapter checks the bank's own handshake rules on every cycle. A valid
+that has not been accepted must stay asserted with the same payload, a snoop
+must stay unchanged until every target has taken it, and no request is popped
+and no message is sent before ``bank_init_done_o``. A pipe must pop the oldest
+of the heads presented to it (ages compared modulo 2^16). Every grant,
+writeback and snoop id must carry the bank's number in bits 7:6 and name a
+tracker or victim entry, and a read entry must not be reused while its read is
+open. A write tag may be reused before its
+completion, because a victim entry is freed when its write data is accepted.
+
+Directed tests use a scripted port in place of the L1 model. It issues single
+requests, answers snoops from its current state after a chosen delay, and can
+hold its acknowledgments or its snoop answers to build crossings. A line
+checker shared by the scripted ports checks single writer or many readers at
+every grant and snoop, compares the data of every grant with the last value
+written to the line, and checks that the memory writes of a line never go back
+to an older value. The scripted port also fails a test when a WriteBackAck
+arrives before the port has given the WriteBack's data to a snoop, and when a
+WriteBackGo arrives after it has.
+
+Constrained random tests connect one L1 model per port to the adapter and
+check every value with the reference model. Each port runs 80% loads and 20%
+stores over a few sets with more lines per set than the bank has ways, half of
+them on three hot lines, with random evictions from small L1s and one or two
+writeback entries per L1. Every interface has random backpressure, and one
+interface at a time is also held for 10 to 120 cycles so that messages cross
+inside the bank. The L1s grant random credits between 1 and 15, and the test
+ends with every port reading back every line. A request still open after
+20,000 cycles fails the test.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Ports
+     - Sets
+     - Ways
+     - Trackers
+     - Victims
+     - Bank
+   * - small
+     - 2
+     - 4
+     - 2
+     - 4
+     - 2
+     - 1
+   * - small4
+     - 4
+     - 4
+     - 2
+     - 4
+     - 2
+     - 1
+   * - full
+     - 8
+     - 512
+     - 16
+     - 48
+     - 16
+     - 2
+
+The directed tests run at size small4, which gives the three ports and a helper
+port that several cases need, except ``subbank_full``, which needs the sets
+that share a sub-bank at full size. The random test runs at all three sizes.
+
+Bank tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``directory_table``
+     - Every row of the specification's request table for ReadShared,
+       ReadUnique, Upgrade, Evict and WriteBack, on a miss and on an L2 hit.
+       The snoops sent, the answer, whether memory is read and the final
+       holders are compared with the table, and a later read checks the
+       directory and the data.
+   * - ``atomic_unsupported``
+     - An Atomic is answered ``RspAtomicResult`` with ``StatusUnsupported``
+       and sends no snoop.
+   * - ``same_line_pairs``
+     - Requests to one line from two ports in every feasible ordered pair of
+       ReadShared, ReadUnique, Upgrade, WriteBack and Evict, presented in the
+       same cycle and one and two cycles apart, and three and four cycles
+       apart for the pairs of reads and Upgrades.
+   * - ``ack_cycle``
+     - A same-line ReadShared or ReadUnique presented from six cycles before
+       to eight cycles after the release of the holder's acknowledgment.
+   * - ``same_set_distance``
+     - Two lines of one set, each taken by a different port, at distances of
+       0 to 4 cycles. Both owners must then be snooped by a later reader.
+   * - ``back_invalidation_waits``
+     - A miss whose victim is modified in an L1 while a ReadShared or
+       ReadUnique to the victim line waits. The back-invalidation answer is
+       held for 60 cycles, and the waiting request must get the L1's data.
+   * - ``back_invalidation_sharers``
+     - The same with a victim that is dirty in the L2 and shared by two
+       ports, one of which sends an Upgrade that must become GrantM with
+       data.
+   * - ``upgrade_race``
+     - An Upgrade against another port's ReadUnique or Upgrade at distances of
+       -2 to 3 cycles. At least one Upgrade must lose and get GrantM with
+       data. An Upgrade held in its queue until the rival owns the line must
+       send SnpFwd to the owner and get GrantM with data.
+   * - ``snoop_meets_writeback``
+     - A ReadShared or ReadUnique whose snoop meets the holder's WriteBack,
+       at distances of -3 to 3 cycles.
+   * - ``writeback_ack_after_snoop``
+     - A WriteBack sent while its holder's snoop is stalled in the egress, for
+       SnpFwd, SnpDown and back-invalidation. The WriteBack must stay
+       unanswered until the snoop has been answered, and must then be stale.
+   * - ``forward_meets_evict``
+     - A SnpFwd crossing the holder's Evict of an E line. The grant carries
+       the L2 copy.
+   * - ``writeback_crossing``
+     - Two ports, each with a modified line and one WriteBack, sending
+       crossing ReadUniques.
+   * - ``victim_refill_and_evict``
+     - A dirty victim waits for write data, is refilled by a miss, is written
+       and evicted again, and is then read. W is held low throughout.
+   * - ``memory_order_behind_victim``
+     - A miss on a line whose victim write is held at the write request or
+       at the write data. The read must return the victim data.
+   * - ``double_bit_dirty_victim``
+     - A double-bit error injected into a dirty line, which is then evicted.
+       The memory write carries ``WUSER`` poison on that word, an
+       uncorrectable error is logged, a later reader gets the word poisoned,
+       and the poison survives a store and a WriteBack of the line.
+   * - ``single_bit_corrected``
+     - A single-bit error injected into a dirty line. The next read returns
+       correct data and counts one correction, and a second read counts none
+       because the line was rewritten corrected.
+   * - ``memory_read_error``
+     - A read error gives a grant with ``StatusBusError``, the line is not
+       allocated and the error is logged with its line.
+   * - ``memory_write_error``
+     - A write error on a dirty victim is logged with its line.
+   * - ``resource_limits``
+     - More misses than trackers, and more misses to one set than it has
+       ways. Every request must complete, and the tracker-full and
+       ways-busy replay events must be seen.
+   * - ``subbank_full``
+     - Hits from eight ports to sixteen lines of one data sub-bank with both
+       dat lanes stalled for 300 cycles, at full size. The sub-bank-full
+       replay event must be seen and every request must complete.
+   * - ``way_partition``
+     - Ports confined to one way each. Misses of one port never evict the
+       other port's line, which must still hit afterwards. Misses continue
+       normally after the mask is widened.
+   * - ``response_ids``
+     - Only ``RspGrantMNoData`` and ``RspWriteBackGo`` carry an id on rsp,
+       and every other response carries zero.
+   * - ``protocol_error_dropped``
+     - A completion acknowledgment for an idle transaction is logged as a
+       protocol error and dropped, and the bank keeps working.
+   * - ``reset_under_traffic``
+     - Reset in the middle of traffic, with the ports and memory reset
+       alongside, and new requests presented from the first cycle after
+       reset. Nothing may be popped before ``bank_init_done_o``.
+   * - ``random_traffic``
+     - Constrained random traffic from L1 models as described above, on seeds
+       11 and 12 at size small, 13 at small4 and 14 at full size.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``smoke``
+     - Requests from the L1 models reach memory through the whole block and
+       return checked data.
+
+Cover points
+------------
+
+The bank cover points are written with cocotb-coverage and sampled at the
+bank boundary in every bank test, directed and random. Each test writes its
+database to ``coverage_bank_<test>.yml`` in its build folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Bins
+   * - ``bank.request.op``
+     - ReadShared, ReadUnique, Upgrade, WriteBack, Evict, Atomic, sampled
+       when the bank pops the request
+   * - ``bank.request.directory``
+     - no holder, sharers only, owner, from the holders that the testbench
+       records
+   * - ``bank.request.op_x_directory``
+     - the cross of the two above for ReadShared, ReadUnique and Upgrade
+   * - ``bank.replay``
+     - the six replay causes of ``bank_ctrl_events_o``
+   * - ``bank.snoop``
+     - SnpInv, SnpDown, SnpFwd
+   * - ``bank.snoop.back_invalidation``
+     - a snoop whose id names a victim entry
+   * - ``bank.same_line_distance``
+     - requests to one line from different sources popped 1, 2, 3 and 4
+       cycles apart
+   * - ``bank.same_set_distance``
+     - requests to different lines of one set popped 1, 2, 3 and 4 cycles
+       apart
+   * - ``bank.writeback``
+     - WriteBackGo, WriteBackAck
+   * - ``bank.resource``
+     - tracker full, every way busy, sub-bank queue full (from their replay
+       events), victim hit
+   * - ``bank.error``
+     - corrected and uncorrectable ECC errors, memory read and write errors,
+       protocol errors
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Finding
+     - Case
+     - Test or run
+   * - R1
+     - A same-line operation in P2 misses the allocation of the one in P3
+     - ``same_line_pairs``, ``random_traffic``
+   * - R2
+     - A request chains onto an entry that completes in the same cycle
+     - ``ack_cycle``
+   * - R3
+     - A state row written at P3 is lost by a younger same-set operation
+     - ``same_set_distance``
+   * - R4
+     - A victim line is unlocked while its back-invalidation is in flight
+     - ``back_invalidation_waits``, ``back_invalidation_sharers``
+   * - R5
+     - The atomic unit reuses its held line after another write
+     - top-level ``atomic_release_by_store`` once the atomic unit is built;
+       until then ``atomic_unsupported`` checks the interim answer
+   * - R6
+     - An I/O write that wakes into a miss deadlocks its AXI ID
+     - top-level ``io_write_one_way_read_error`` once the I/O port is built
+   * - R7
+     - Chained WriteBacks hold the buffers that an acknowledgment needs
+     - ``writeback_crossing``, and ``random_traffic`` with one writeback
+       entry per L1
+   * - R8
+     - Poison is lost when an L1 returns dirty data
+     - ``double_bit_dirty_victim``, and top-level
+       ``io_partial_write_poison`` once the I/O port is built
+   * - R9
+     - Two victim entries hold one line
+     - ``victim_refill_and_evict``
+   * - R10
+     - A zero way mask hangs requests
+     - top-level ``way_mask_zero``
+   * - R11
+     - One lookup pipe per bank cannot carry use case 1
+     - use case 1 measurement at the top level
+   * - R12
+     - Acknowledgments overload the response channel
+     - use case 1 measurement with per-channel utilisation
+   * - R13
+     - Streaming misses use up the issue slots
+     - use case 2 measurement with the prefetcher on and off
+   * - R14
+     - Forwarding from P3 into P2 is too long a path
+     - synthesis timing of the bank at 480 MHz (``make synth``)
+   * - R15
+     - The victim buffer ports are too busy when streaming dirty lines
+     - use case 2 measurement with every victim dirty
+
+.. list-table:: Second review and protocol model findings
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Case
+     - Failing case
+     - Test
+   * - C1
+     - WriteBackAck overtakes the SnpFwd or SnpInv that needs the data
+     - ``writeback_ack_after_snoop``
+   * - C2
+     - A memory access of a line overtakes its victim write
+     - ``memory_order_behind_victim``, ``victim_refill_and_evict``
+   * - C3
+     - A woken read waits for a way held by an I/O write that waits behind it
+     - top-level ``io_write_passes_way_wait`` once the I/O port is built
+   * - C4
+     - SnpFwd crosses an Evict
+     - ``forward_meets_evict``
+   * - C5
+     - Initial credits returned while the L2 is in reset are lost
+     - ``reset_under_traffic`` checks that the bank accepts nothing before
+       ``bank_init_done_o`` and resumes after reset. The credits themselves
+       are kept by the port ingress and egress, so the credit-loss case needs
+       a reset test at the top level.
+   * - N1
+     - A non-allocating I/O write is followed by a refill from an older
+       victim entry of its line
+     - top-level ``io_write_over_victim`` once the I/O port is built
+   * - N2
+     - A predecessor found at P2 completes in that same cycle
+     - ``ack_cycle``
+
+Protocol model counterexamples
+------------------------------
+
+Each fix that the protocol models check can be removed by its ``FIX_``
+switch, and the model must then fail with a counterexample. Each
+counterexample is also a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Switch
+     - Finding
+     - Test
+   * - ``FIX_AHEAD_MATCH``
+     - R1
+     - ``same_line_pairs``
+   * - ``FIX_SAME_CYCLE_HEAD``
+     - R2, N2
+     - ``ack_cycle``
+   * - ``FIX_ROW_MERGE``
+     - R3
+     - ``same_set_distance``
+   * - ``FIX_VICTIM_LOCK``
+     - R4
+     - ``back_invalidation_waits``, ``back_invalidation_sharers``
+   * - ``FIX_WRITEBACK_HOLDER``
+     - C1
+     - ``writeback_ack_after_snoop``
+   * - ``FIX_WRITE_HAZARD``
+     - C2
+     - ``memory_order_behind_victim``
+   * - ``FIX_IO_BYPASS``
+     - C3
+     - ``io_write_passes_way_wait``, once the I/O port is built
+   * - ``FIX_IO_WRITE_UNMATCH``
+     - N1
+     - ``io_write_over_victim``, once the I/O port is built
+
+Expected failures
+-----------------
+
+The known-issues list is kept in the README, one line and a reason per entry.
+A test that fails because of a design fault or a feature not yet built stays
+in the suite and is marked ``pytest.mark.xfail(strict=False, reason=...)``,
+with the reason naming the stimulus, the expected outcome and what was seen.
+An expected failure does not fail ``make test``, and it passes again without
+a change to the test once the design is fixed. Every expected failure appears
+in the known-issues list.
+
+Running
+-------
+
+``make test`` runs every test, in parallel under pytest-xdist. A single bank
+test runs with, for example::
+
+   .venv/bin/python -m pytest dv/tests/bank -k ack_cycle
+
+The bank tests of one size share up to three build folders
+(``build/bank/small4_0`` and so on), because rebuilding an unchanged model
+costs only the Verilator step. A lock file beside each folder keeps two runs
+out of one folder. The C++ model is compiled without optimisation, because
+the Python testbench, not the model, sets the simulation speed. Each run
+leaves ``results.xml`` and one coverage database per test
+(``coverage_bank_<test>.yml``) in its folder.
+
+The bank suite takes about three and a half minutes from a clean tree on eight
+cores, and about two and a quarter minutes when the models are already built.
+The top-level tests named above for R5, R6, R8, R10 to R13, R15, C3 and N1 do
+not exist yet, and no coverage goal is checked for the bank cover points yet.

@@ -1,0 +1,675 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+
+from tb.bank_pkg import PKG
+from tb.port import INBOUND, CoherentPort
+from tb.protocol import (
+    WORDS_PER_BEAT,
+    DatMsg,
+    DatOp,
+    ProtocolError,
+    RspMsg,
+    RspOp,
+    SnpMsg,
+    SnpOp,
+    Status,
+    bank_of,
+    beat_poison,
+    initial_line,
+    line_with_bank,
+    pack_beat,
+    unpack_beat,
+)
+
+REQ = PKG.bank_req_t
+SRSP = PKG.srsp_msg_t
+RSP = PKG.bank_rsp_t
+DAT = PKG.bank_dat_t
+SNP = PKG.snp_msg_t
+RD_REQ = PKG.mem_rd_req_t
+RD_DAT = PKG.mem_rd_dat_t
+WR_REQ = PKG.mem_wr_req_t
+WR_DAT = PKG.mem_wr_dat_t
+WR_DONE = PKG.mem_wr_done_t
+EVENTS = PKG.bank_events_t
+ERR = PKG.err_report_t
+INJECT = PKG.ecc_inject_t
+PIPES = PKG.NumPipes
+
+
+def pack_array(values, width):
+    packed = 0
+    for index, value in enumerate(values):
+        packed |= (value & ((1 << width) - 1)) << (index * width)
+    return packed
+
+
+def pipe_of(line):
+    return (line >> 2) & 1
+
+
+class Sometimes:
+    def __init__(self, rng, rate=1.0):
+        self.rng = rng
+        self.rate = rate
+        self.hold = False
+
+    def __call__(self):
+        return not self.hold and (self.rate >= 1.0 or self.rng.random() < self.rate)
+
+
+class DelayPipe:
+    def __init__(self, rng, delay=(0, 0)):
+        self.rng = rng
+        self.delay = delay
+        self.items = deque()
+        self.last_due = 0
+
+    def push(self, cycle, item):
+        due = max(self.last_due, cycle + self.rng.randint(*self.delay))
+        self.last_due = due
+        self.items.append((due, item))
+
+    def pop_due(self, cycle):
+        if self.items and self.items[0][0] <= cycle:
+            return self.items.popleft()[1]
+        return None
+
+    def __len__(self):
+        return len(self.items)
+
+
+class BankMemory:
+    def __init__(self, rng, read_latency=(12, 40), write_latency=(6, 20), interleave=True):
+        self.rng = rng
+        self.read_latency = read_latency
+        self.write_latency = write_latency
+        self.interleave = interleave
+        self.lines = {}
+        self.read_errors = set()
+        self.write_errors = set()
+        self.errors = []
+        self.reads_open = {}
+        self.writes_open = {}
+        self.serial = 0
+        self.waiting = []
+        self.addresses = deque()
+        self.beats = deque()
+        self.returning = []
+        self.completing = []
+        self.read_log = []
+        self.write_log = []
+
+    def line(self, line):
+        if line not in self.lines:
+            self.lines[line] = (initial_line(line), 0)
+        return self.lines[line]
+
+    def error(self, cycle, text):
+        self.errors.append(ProtocolError(cycle, "memory", text))
+
+    def _blockers(self, line):
+        return {serial for serial, open_line in self.writes_open.items() if open_line == line}
+
+    def accept_read(self, cycle, line, entry):
+        if entry in self.reads_open:
+            self.error(cycle, f"read entry {entry} reused while its read of {line:#x} is open")
+        self.reads_open[entry] = line
+        self.read_log.append((cycle, line, entry))
+        self.waiting.append({"kind": "read", "line": line, "entry": entry, "blockers": self._blockers(line)})
+
+    def accept_write(self, cycle, line, tag):
+        # a victim entry is freed when its data is accepted, so its tag may be reused before the completion
+        self.serial += 1
+        operation = {"kind": "write", "line": line, "tag": tag, "serial": self.serial,
+                     "blockers": self._blockers(line), "words": None}
+        self.writes_open[self.serial] = line
+        self.addresses.append(operation)
+        self.waiting.append(operation)
+        self._pair(cycle)
+
+    def accept_beat(self, cycle, beat, poison, data):
+        self.beats.append((beat, poison, data))
+        self._pair(cycle)
+
+    def _pair(self, cycle):
+        while self.addresses and len(self.beats) >= 2:
+            operation = self.addresses.popleft()
+            first, second = self.beats.popleft(), self.beats.popleft()
+            if first[0] != 0 or second[0] != 1:
+                self.error(cycle, f"write beats of {operation['line']:#x} out of order")
+            operation["words"] = unpack_beat(first[2]) + unpack_beat(second[2])
+            operation["poison"] = first[1] | (second[1] << WORDS_PER_BEAT)
+            self.write_log.append((cycle, operation["line"], operation["tag"], operation["words"],
+                                   operation["poison"]))
+
+    def step(self, cycle):
+        for operation in list(self.waiting):
+            if operation["blockers"]:
+                continue
+            if operation["kind"] == "read":
+                words, poison = self.line(operation["line"])
+                error = operation["line"] in self.read_errors
+                due = cycle + self.rng.randint(*self.read_latency)
+                for beat in (0, 1):
+                    self.returning.append([due + beat, operation["entry"], beat, error, beat_poison(poison, beat),
+                                           pack_beat(words, beat)])
+            elif operation["words"] is not None:
+                due = cycle + self.rng.randint(*self.write_latency)
+                self.completing.append((due, operation))
+            else:
+                continue
+            self.waiting.remove(operation)
+
+    def next_read_beat(self, cycle):
+        ready = [item for item in self.returning if item[0] <= cycle]
+        if not ready:
+            return None
+        if self.interleave:
+            choice = self.rng.choice([item for item in ready if item[2] == 0 or not any(
+                other[1] == item[1] and other[2] == 0 for other in self.returning)])
+        else:
+            choice = min(ready, key=lambda item: (item[0], item[2]))
+        self.returning.remove(choice)
+        if choice[2] == 1:
+            self.reads_open.pop(choice[1], None)
+        return choice[1:]
+
+    def next_write_done(self, cycle):
+        due_items = [item for item in self.completing if item[0] <= cycle]
+        if not due_items:
+            return None
+        item = min(due_items, key=lambda entry: entry[0])
+        self.completing.remove(item)
+        operation = item[1]
+        error = operation["line"] in self.write_errors
+        if not error:
+            self.lines[operation["line"]] = (operation["words"], operation["poison"])
+        self.writes_open.pop(operation["serial"], None)
+        for other in self.waiting:
+            other["blockers"].discard(operation["serial"])
+        return operation["tag"], error
+
+    def clear(self):
+        self.reads_open.clear()
+        self.writes_open.clear()
+        self.waiting.clear()
+        self.addresses.clear()
+        self.beats.clear()
+        self.returning.clear()
+        self.completing.clear()
+
+    def idle(self):
+        return not (self.reads_open or self.writes_open or self.waiting or self.addresses or self.beats)
+
+
+class BankAdapter:
+    def __init__(self, dut, seed=1, ready_rate=0.8, snoop_ready_rate=0.8, srsp_rate=0.9, request_rate=1.0,
+                 egress_delay=(0, 3), read_latency=(12, 40), write_latency=(6, 20)):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ports = int(dut.Ports.value)
+        self.sets = int(dut.Sets.value)
+        self.ways = int(dut.Ways.value)
+        self.trackers = int(dut.Trackers.value)
+        self.victims = int(dut.Victims.value)
+        self.bank = int(dut.BankId.value)
+        self.sources = self.ports + 2
+        self.cycle = 0
+        self.init_done = False
+        self.errors = []
+        self.hooks = []
+        self.monitors = []
+        self.event_listeners = []
+        self.message_listeners = []
+        self.memory = BankMemory(self.rng, read_latency, write_latency)
+        self.links = [CoherentPort(f"port{port}") for port in range(self.ports)]
+
+        self.req_queues = [[deque() for _ in range(PIPES)] for _ in range(self.sources)]
+        self.srsp_queues = [deque() for _ in range(self.ports)]
+        self.srsp_presented = [False] * self.ports
+        self.to_l1 = [{channel: DelayPipe(self.rng, egress_delay) for channel in INBOUND}
+                      for _ in range(self.ports)]
+        self._reset_credits()
+
+        self.rsp_ready = Sometimes(self.rng, ready_rate)
+        self.dat_ready = [Sometimes(self.rng, ready_rate) for _ in range(PIPES)]
+        self.snp_ready = [Sometimes(self.rng, snoop_ready_rate) for _ in range(self.ports)]
+        self.srsp_valid = [Sometimes(self.rng, srsp_rate) for _ in range(self.ports)]
+        self.request_gate = [Sometimes(self.rng, request_rate) for _ in range(self.ports)]
+        self.mem_rd_ready = Sometimes(self.rng, ready_rate)
+        self.mem_wr_ready = Sometimes(self.rng, ready_rate)
+        self.mem_wdat_ready = Sometimes(self.rng, ready_rate)
+
+        self.port_masks = [(1 << self.ways) - 1] * self.ports
+        self.io_masks = [(1 << self.ways) - 1] * PKG.NumIoClasses
+        self.inject = None
+        self.err_reports = []
+        self.event_totals = {}
+        self.stalled = {}
+        self.snoop_held = None
+        self.popped = []
+        self.responses = []
+        self.written = {}
+        self.handles = {}
+
+    # set-up
+
+    def line_at(self, set_index, tag):
+        set_bits = (self.sets - 1).bit_length()
+        return line_with_bank((tag << set_bits) | set_index, self.bank)
+
+    def error(self, text):
+        self.errors.append(ProtocolError(self.cycle, "bank", text))
+
+    def set_port_mask(self, port, mask):
+        self.port_masks[port] = mask
+        self._write("ctrl_bank_port_mask_i", pack_array(self.port_masks, PKG.NumWays))
+
+    async def start(self, reset_cycles=5):
+        dut = self.dut
+        self._drive_idle()
+
+        # reset is asserted before the first clock edge, so random initial state never meets a clock
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        await self.reset(reset_cycles)
+        cocotb.start_soon(self._run())
+
+    async def reset(self, cycles=5):
+        self.dut.rst_ni.value = 0
+        self.init_done = False
+        await ClockCycles(self.dut.clk_i, cycles)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+
+    def _reset_credits(self):
+        # the ingress returns a req or srsp credit when the bank takes the transfer
+        self.credits_due = [{"req": PKG.L2ReqCredits, "srsp": PKG.L2SrspCredits} for _ in range(self.ports)]
+        self.l1_credits = [{channel: 0 for channel in INBOUND} for _ in range(self.ports)]
+
+    def clear(self):
+        # the ports and the memory lose everything in flight when the block resets
+        for queues in self.req_queues:
+            for queue in queues:
+                queue.clear()
+        for queue in self.srsp_queues:
+            queue.clear()
+        self.srsp_presented = [False] * self.ports
+        for pipes in self.to_l1:
+            for pipe in pipes.values():
+                pipe.items.clear()
+        for link in self.links:
+            link.reset()
+        self._reset_credits()
+        self.stalled.clear()
+        self.snoop_held = None
+        self.memory.clear()
+
+    def _drive_idle(self):
+        dut = self.dut
+        self.written = {}
+        dut.rst_ni.value = 0
+        dut.ing_bank_req_valid_i.value = 0
+        dut.ing_bank_req_i.value = 0
+        dut.ing_bank_srsp_valid_i.value = 0
+        dut.ing_bank_srsp_i.value = 0
+        dut.egr_bank_rsp_ready_i.value = 0
+        dut.egr_bank_dat_ready_i.value = 0
+        dut.egr_bank_snp_ready_i.value = 0
+        dut.mem_bank_rd_ready_i.value = 0
+        dut.mem_bank_rdat_valid_i.value = 0
+        dut.mem_bank_rdat_i.value = 0
+        dut.mem_bank_wr_ready_i.value = 0
+        dut.mem_bank_wdat_ready_i.value = 0
+        dut.mem_bank_wr_done_valid_i.value = 0
+        dut.mem_bank_wr_done_i.value = 0
+        dut.ctrl_bank_port_mask_i.value = pack_array(self.port_masks, PKG.NumWays)
+        dut.ctrl_bank_io_mask_i.value = pack_array(self.io_masks, PKG.NumWays)
+        dut.ctrl_bank_inject_i.value = 0
+
+    # traffic entry points used by the L1 side
+
+    def enqueue_request(self, port, msg, src=None):
+        line = msg.addr >> 6
+        if bank_of(line) != self.bank:
+            self.error(f"port {port} sent line {line:#x} of bank {bank_of(line)} to bank {self.bank}")
+        packed = REQ.pack(opcode=int(msg.opcode), src=port if src is None else src, line=line,
+                          offset=msg.addr & 63, txn=msg.txn, amo_op=msg.amo_op, amo_size64=msg.amo_size64,
+                          operand=msg.operand, compare=msg.compare, age=self.cycle & 0xFFFF)
+        self.req_queues[port if src is None else src][pipe_of(line)].append((packed, msg, self.cycle & 0xFFFF))
+
+    # main loop
+
+    async def _run(self):
+        dut = self.dut
+        clk = dut.clk_i
+        while True:
+            await FallingEdge(clk)
+            self.cycle += 1
+            for hook in list(self.hooks):
+                hook(self.cycle)
+            self._move_from_l1()
+            self._drive()
+            await ReadOnly()
+            self._sample()
+            self._deliver_to_l1()
+
+    def _move_from_l1(self):
+        for port, link in enumerate(self.links):
+            due = self.credits_due[port]
+            if self.init_done:
+                for channel in ("req", "srsp"):
+                    if due[channel]:
+                        due[channel] -= 1
+                        link.add_credit(channel)
+            for channel in INBOUND:
+                if link.take_return(channel):
+                    self.l1_credits[port][channel] += 1
+            if self.request_gate[port]():
+                msg = link.next_message("req")
+                if msg is not None:
+                    self.enqueue_request(port, msg)
+            msg = link.next_message("srsp")
+            if msg is not None:
+                self.srsp_queues[port].append(msg)
+
+    def _write(self, name, value):
+        # only changed inputs are written, because every write crosses into the simulator
+        if self.written.get(name) != value:
+            self.written[name] = value
+            self._handle(name).value = value
+
+    def _handle(self, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(self.dut, name)
+        return handle
+
+    def _read(self, name):
+        return int(self._handle(name).value)
+
+    def _drive(self):
+        valid = 0
+        heads = 0
+        width = REQ.width
+        for src in range(self.sources):
+            for pipe in range(PIPES):
+                queue = self.req_queues[src][pipe]
+                if queue:
+                    index = src * PIPES + pipe
+                    valid |= 1 << index
+                    heads |= queue[0][0] << (index * width)
+        self._write("ing_bank_req_valid_i", valid)
+        self._write("ing_bank_req_i", heads)
+
+        srsp_valid = 0
+        srsp_data = 0
+        for port in range(self.ports):
+            queue = self.srsp_queues[port]
+            if queue and (self.srsp_presented[port] or self.srsp_valid[port]()):
+                self.srsp_presented[port] = True
+                msg = queue[0]
+                srsp_valid |= 1 << port
+                srsp_data |= SRSP.pack(opcode=int(msg.opcode), id=msg.id, beat=msg.beat, dirty=msg.dirty,
+                                       keep_shared=msg.keep_shared, poison=msg.poison,
+                                       data=msg.data) << (port * SRSP.width)
+
+        self._write("ing_bank_srsp_valid_i", srsp_valid)
+        self._write("ing_bank_srsp_i", srsp_data)
+
+        self._write("egr_bank_rsp_ready_i", int(self.rsp_ready()))
+        self._write("egr_bank_dat_ready_i", pack_array([int(ready()) for ready in self.dat_ready], 1))
+        self._write("egr_bank_snp_ready_i", pack_array([int(ready()) for ready in self.snp_ready], 1))
+
+        memory = self.memory
+        memory.step(self.cycle)
+        self._write("mem_bank_rd_ready_i", int(self.mem_rd_ready()))
+        self._write("mem_bank_wr_ready_i", int(self.mem_wr_ready()))
+        self._write("mem_bank_wdat_ready_i", int(self.mem_wdat_ready()))
+        beat = memory.next_read_beat(self.cycle)
+        if beat is None:
+            self._write("mem_bank_rdat_valid_i", 0)
+        else:
+            entry, index, error, poison, data = beat
+            self._write("mem_bank_rdat_valid_i", 1)
+            self._write("mem_bank_rdat_i", RD_DAT.pack(entry=entry, beat=index, error=int(error), poison=poison,
+                                                       data=data))
+        done = memory.next_write_done(self.cycle)
+        if done is None:
+            self._write("mem_bank_wr_done_valid_i", 0)
+        else:
+            self._write("mem_bank_wr_done_valid_i", 1)
+            self._write("mem_bank_wr_done_i", WR_DONE.pack(tag=done[0], error=int(done[1])))
+
+        if self.inject is not None:
+            self._write("ctrl_bank_inject_i", INJECT.pack(self.inject))
+            self.inject = None
+        else:
+            self._write("ctrl_bank_inject_i", 0)
+
+    def _sample(self):
+        cycle = self.cycle
+        if not self.init_done and self._read("bank_init_done_o"):
+            self.init_done = True
+
+        # request pops
+        pops = self._read("bank_ing_req_pop_o")
+        if pops:
+            if not self.init_done:
+                self.error("request popped before bank_init_done_o")
+            self._check_age_order(pops)
+            for src in range(self.sources):
+                for pipe in range(PIPES):
+                    if (pops >> (src * PIPES + pipe)) & 1:
+                        queue = self.req_queues[src][pipe]
+                        if not queue:
+                            self.error(f"pop of empty queue src {src} pipe {pipe}")
+                            continue
+                        _, msg, _ = queue.popleft()
+                        self.popped.append((cycle, src, msg))
+                        if src < self.ports:
+                            self.credits_due[src]["req"] += 1
+
+        # snoop responses and acknowledgments
+        srsp_ready = self._read("bank_ing_srsp_ready_o")
+        srsp_valid = self.written["ing_bank_srsp_valid_i"]
+        taken = srsp_ready & srsp_valid
+        if taken:
+            if not self.init_done:
+                self.error("srsp accepted before bank_init_done_o")
+            for port in range(self.ports):
+                if (taken >> port) & 1:
+                    self.srsp_queues[port].popleft()
+                    self.srsp_presented[port] = False
+                    self.credits_due[port]["srsp"] += 1
+
+        # rsp lane
+        if self._read("bank_egr_rsp_valid_o"):
+            packed = self._read("bank_egr_rsp_o")
+            self._check_stable("rsp", packed, True)
+            if self.written["egr_bank_rsp_ready_i"]:
+                self.stalled.pop("rsp", None)
+                out = RSP.unpack(packed)
+                msg = RspMsg(RspOp(out.msg.opcode), out.msg.txn, out.msg.id, Status(out.msg.status), out.msg.data)
+                if msg.opcode in (RspOp.GRANT_M_NO_DATA, RspOp.WRITE_BACK_GO):
+                    self._check_id(msg.opcode.name, msg.id)
+                self.responses.append((cycle, out.dst, msg))
+                self._to_port(out.dst, "rsp", msg)
+        else:
+            self._check_stable("rsp", None, False)
+
+        # dat lanes
+        dat_valid = self._read("bank_egr_dat_valid_o")
+        dat_ready = self.written["egr_bank_dat_ready_i"]
+        if dat_valid:
+            lanes = self._read("bank_egr_dat_o")
+        for pipe in range(PIPES):
+            name = f"dat{pipe}"
+            if (dat_valid >> pipe) & 1:
+                packed = (lanes >> (pipe * DAT.width)) & ((1 << DAT.width) - 1)
+                self._check_stable(name, packed, True)
+                if (dat_ready >> pipe) & 1:
+                    self.stalled.pop(name, None)
+                    out = DAT.unpack(packed)
+                    if out.to_io:
+                        self.error(f"dat lane {pipe} sent a beat to the I/O port")
+                        continue
+                    body = out.msg
+                    msg = DatMsg(DatOp(body.opcode), body.txn, body.id, body.beat, Status(body.status), body.poison,
+                                 body.data)
+                    self._check_id(msg.opcode.name, msg.id)
+                    self._to_port(out.dst, "dat", msg)
+            else:
+                self._check_stable(name, None, False)
+
+        # snoops, one message multicast to a port vector
+        snp_valid = self._read("bank_egr_snp_valid_o")
+        if self.snoop_held is not None:
+            held_packed, held_targets = self.snoop_held
+            if snp_valid != held_targets or (snp_valid and self._read("bank_egr_snp_o") != held_packed):
+                self.error(f"snoop changed before every target took it (targets {held_targets:#x}, now "
+                           f"{snp_valid:#x})")
+            self.snoop_held = None
+        if snp_valid:
+            packed = self._read("bank_egr_snp_o")
+            snp_ready = self.written["egr_bank_snp_ready_i"]
+            if snp_valid >> self.ports:
+                self.error(f"snoop valid {snp_valid:#x} names a port beyond {self.ports}")
+            out = SNP.unpack(packed)
+            self._check_id("snoop", out.id)
+            for port in range(self.ports):
+                if (snp_valid >> port) & 1 and (snp_ready >> port) & 1:
+                    self._to_port(port, "snp", SnpMsg(SnpOp(out.opcode), out.line, out.id))
+            left = snp_valid & ~snp_ready
+            if left:
+                self.snoop_held = (packed, left)
+
+        # memory
+        self._sample_memory()
+
+        # control outputs
+        events = self._read("bank_ctrl_events_o")
+        if events:
+            fields = EVENTS.unpack(events)
+            for name, value in vars(fields).items():
+                if value:
+                    for index in range(8):
+                        if (value >> index) & 1:
+                            key = (name, index)
+                            self.event_totals[key] = self.event_totals.get(key, 0) + 1
+                            for listener in self.event_listeners:
+                                listener(name, index)
+        if self._read("bank_ctrl_err_valid_o"):
+            self.err_reports.append((cycle, ERR.unpack(self._read("bank_ctrl_err_o"))))
+
+        for monitor in self.monitors:
+            monitor(cycle)
+
+    def _check_id(self, what, msg_id):
+        entry = msg_id & ((1 << PKG.EntryW) - 1)
+        if msg_id >> PKG.EntryW != self.bank:
+            self.error(f"{what} id {msg_id:#x} names bank {msg_id >> PKG.EntryW}, not {self.bank}")
+        elif entry >= self.trackers and not PKG.VictimIdBase <= entry < PKG.VictimIdBase + self.victims:
+            self.error(f"{what} id {msg_id:#x} names neither a tracker nor a victim entry")
+
+    def _check_age_order(self, pops):
+        # the oldest head of a pipe goes first, with ages compared modulo 2^16
+        for pipe in range(PIPES):
+            heads = {src: self.req_queues[src][pipe][0][2] for src in range(self.sources) if self.req_queues[src][pipe]}
+            for src, age in heads.items():
+                if not (pops >> (src * PIPES + pipe)) & 1:
+                    continue
+                older = [other for other, other_age in heads.items()
+                         if other != src and 0 < (age - other_age) % (1 << PKG.AgeW) < (1 << (PKG.AgeW - 1))]
+                if older:
+                    self.error(f"pipe {pipe} popped source {src} (age {age}) ahead of older heads "
+                               f"{ {other: heads[other] for other in older} }")
+
+    def _sample_memory(self):
+        cycle = self.cycle
+        memory = self.memory
+        if self._read("bank_mem_rd_valid_o"):
+            packed = self._read("bank_mem_rd_o")
+            self._check_stable("mem_rd", packed, True)
+            if self.written["mem_bank_rd_ready_i"]:
+                self.stalled.pop("mem_rd", None)
+                out = RD_REQ.unpack(packed)
+                if bank_of(out.line) != self.bank:
+                    self.error(f"memory read of line {out.line:#x} from another bank")
+                if out.entry >= self.trackers:
+                    self.error(f"memory read entry {out.entry} beyond the tracker")
+                memory.accept_read(cycle, out.line, out.entry)
+        else:
+            self._check_stable("mem_rd", None, False)
+        if self._read("bank_mem_wr_valid_o"):
+            packed = self._read("bank_mem_wr_o")
+            self._check_stable("mem_wr", packed, True)
+            if self.written["mem_bank_wr_ready_i"]:
+                self.stalled.pop("mem_wr", None)
+                out = WR_REQ.unpack(packed)
+                if bank_of(out.line) != self.bank:
+                    self.error(f"memory write of line {out.line:#x} from another bank")
+                memory.accept_write(cycle, out.line, out.tag)
+        else:
+            self._check_stable("mem_wr", None, False)
+        if self._read("bank_mem_wdat_valid_o"):
+            packed = self._read("bank_mem_wdat_o")
+            self._check_stable("mem_wdat", packed, True)
+            if self.written["mem_bank_wdat_ready_i"]:
+                self.stalled.pop("mem_wdat", None)
+                out = WR_DAT.unpack(packed)
+                memory.accept_beat(cycle, out.beat, out.poison, out.data)
+        else:
+            self._check_stable("mem_wdat", None, False)
+
+    def _check_stable(self, name, packed, valid):
+        # a valid that was not taken must stay, with the same payload
+        previous = self.stalled.get(name)
+        if previous is not None and (not valid or previous != packed):
+            self.error(f"{name} dropped or changed before ready")
+        if valid:
+            self.stalled[name] = packed
+        else:
+            self.stalled.pop(name, None)
+
+    def _to_port(self, port, channel, msg):
+        if port >= self.ports:
+            self.error(f"{channel} message for port {port} beyond {self.ports}")
+            return
+        if not self.init_done:
+            self.error(f"{channel} message sent before bank_init_done_o")
+        self.to_l1[port][channel].push(self.cycle, msg)
+        for listener in self.message_listeners:
+            listener(channel, msg)
+
+    def _deliver_to_l1(self):
+        # one transfer per channel and cycle, and only against a credit from the L1
+        for port, link in enumerate(self.links):
+            credits = self.l1_credits[port]
+            for channel in INBOUND:
+                if credits[channel]:
+                    msg = self.to_l1[port][channel].pop_due(self.cycle)
+                    if msg is not None:
+                        credits[channel] -= 1
+                        getattr(link, channel).append(msg)
+
+    # queries
+
+    def requests_waiting(self):
+        return sum(len(queue) for queues in self.req_queues for queue in queues)
+
+    def quiet(self):
+        return (self.requests_waiting() == 0 and not any(self.srsp_queues) and self.memory.idle()
+                and not any(len(pipe) for pipes in self.to_l1 for pipe in pipes.values())
+                and not any(link.req or link.srsp or link.rsp or link.dat or link.snp for link in self.links))
+
+    def check(self):
+        errors = self.errors + self.memory.errors
+        if errors:
+            shown = "\n".join(str(error) for error in errors[:20])
+            raise AssertionError(f"{len(errors)} boundary errors, first:\n{shown}")

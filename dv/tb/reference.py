@@ -1,0 +1,295 @@
+from dataclasses import dataclass, field
+
+from .protocol import (
+    WORDS_PER_LINE,
+    ReqOp,
+    Status,
+    addr_of,
+    amo_apply,
+    initial_word,
+    line_of,
+    word_index,
+)
+
+WRITERS = ("M", "E")
+COMPLETION_BOUND = 20_000
+
+
+class CheckFailure(AssertionError):
+    pass
+
+
+@dataclass
+class PendingAtomic:
+    port: int
+    txn: int
+    addr: int
+    amo_op: int
+    operand: int
+    compare: int
+    size64: bool
+    cycle: int
+    old: int = None
+
+
+@dataclass
+class LineRecord:
+    holders: dict = field(default_factory=dict)
+    writes: list = field(default_factory=list)
+    atomics: list = field(default_factory=list)
+
+
+class ReferenceModel:
+    """Expected value and holders of every line.
+
+    A store changes the expected value of its word in the cycle the L1 performs
+    it, which makes the order of performed stores the line's serial order. Loads
+    and grants are compared with the expected value in the cycle they happen.
+    """
+
+    def __init__(self, bound: int = COMPLETION_BOUND, history: int = 8, fail_fast: bool = False):
+        self.bound = bound
+        self.history = history
+        self.fail_fast = fail_fast
+        self.memory = {}
+        self.poison = set()
+        self.expected_poison = set()
+        self.lines = {}
+        self.outstanding = {}
+        self.completed = 0
+        self.bus_errors = 0
+        self.errors = []
+        self.checks = 0
+        self.log = None
+
+    # errors
+
+    def error(self, cycle, source, text):
+        message = f"cycle {cycle}: {source}: {text}"
+        self.errors.append(message)
+        if self.log is not None:
+            self.log(message)
+        if self.fail_fast:
+            raise CheckFailure(message)
+
+    def assert_clean(self, limit: int = 20):
+        if self.errors:
+            shown = "\n".join(self.errors[:limit])
+            raise CheckFailure(f"{len(self.errors)} check failures, first ones:\n{shown}")
+
+    # expected memory
+
+    def value(self, addr: int) -> int:
+        word_addr = addr & ~7
+        value = self.memory.get(word_addr)
+        return initial_word(word_addr) if value is None else value
+
+    def line_value(self, line: int) -> list:
+        base = addr_of(line)
+        return [self.value(base + 8 * index) for index in range(WORDS_PER_LINE)]
+
+    def _record(self, line) -> LineRecord:
+        record = self.lines.get(line)
+        if record is None:
+            record = self.lines[line] = LineRecord()
+        return record
+
+    def expect_poison(self, line: int, mask: int):
+        base = addr_of(line)
+        for index in range(WORDS_PER_LINE):
+            if mask >> index & 1:
+                self.expected_poison.add(base + 8 * index)
+
+    # single writer or many readers
+
+    def on_state(self, port, line, old, new, cycle):
+        holders = self._record(line).holders
+        if new == "I":
+            holders.pop(port, None)
+        else:
+            holders[port] = new
+        if len(holders) > 1 and any(state in WRITERS for state in holders.values()):
+            shown = ", ".join(f"l1[{holder}]={state}" for holder, state in sorted(holders.items()))
+            self.error(cycle, f"line {line:#x}", f"single writer violated: {shown}")
+
+    # values
+
+    def on_store(self, port, addr, value, cycle):
+        word_addr = addr & ~7
+        self.memory[word_addr] = value
+        self.poison.discard(word_addr)
+        record = self._record(line_of(addr))
+        record.writes.append((cycle, port, word_index(addr), value))
+        if len(record.writes) > self.history:
+            del record.writes[0]
+
+    def on_load(self, port, addr, value, poisoned, cycle):
+        self.checks += 1
+        word_addr = addr & ~7
+        if word_addr in self.poison:
+            if not poisoned:
+                self.error(cycle, f"l1[{port}]", f"load {addr:#x} missed the poison of its word")
+            return
+        if poisoned:
+            self.error(cycle, f"l1[{port}]", f"load {addr:#x} returned unexpected poison")
+            return
+        expected = self.value(addr)
+        if value != expected:
+            self._mismatch(cycle, f"l1[{port}] load", line_of(addr), word_index(addr), value, expected)
+
+    def on_grant(self, port, line, words, poison, cycle, kind):
+        self.checks += 1
+        if words is None:
+            return
+        self._settle_atomics(line, words, poison, cycle)
+        self.check_line(cycle, f"l1[{port}] {kind}", line, words, poison)
+
+    def check_line(self, cycle, source, line, words, poison):
+        base = addr_of(line)
+        for index, word in enumerate(words):
+            word_addr = base + 8 * index
+            seen = bool(poison >> index & 1)
+            if seen:
+                if word_addr in self.poison:
+                    continue
+                if word_addr in self.expected_poison:
+                    self.expected_poison.discard(word_addr)
+                    self.poison.add(word_addr)
+                    continue
+                self.error(cycle, source, f"line {line:#x} word {index} poisoned without cause")
+                continue
+            if word_addr in self.poison:
+                self.error(cycle, source, f"line {line:#x} word {index} lost its poison")
+                continue
+            expected = self.value(word_addr)
+            if word != expected:
+                self._mismatch(cycle, source, line, index, word, expected)
+                return
+
+    def _mismatch(self, cycle, source, line, index, seen, expected):
+        writes = self._record(line).writes
+        recent = "; ".join(f"@{at} l1[{port}] w{slot}={value:#x}" for at, port, slot, value in writes[-4:])
+        self.error(
+            cycle,
+            source,
+            f"line {line:#x} word {index} is {seen:#x}, expected {expected:#x} (recent writes: {recent or 'none'})",
+        )
+
+    def on_writeback_data(self, port, line, words, poison, cycle):
+        self.check_line(cycle, f"l1[{port}] WriteBack", line, words, poison)
+
+    def on_bus_error(self, port, line, cycle):
+        self.bus_errors += 1
+
+    # far atomics: performed at the bank between the last snoop answer and the result
+
+    def on_atomic_request(self, port, txn, op, cycle):
+        pending = PendingAtomic(port, txn, op.addr, op.amo_op, op.value, op.compare, op.size64, cycle)
+        self._record(line_of(op.addr)).atomics.append(pending)
+
+    def _apply_atomic(self, atomic: PendingAtomic):
+        old = self.value(atomic.addr)
+        if not atomic.size64:
+            shift = (atomic.addr & 4) * 8
+            old32 = old >> shift & 0xFFFF_FFFF
+            new32 = amo_apply(atomic.amo_op, old32, atomic.operand, atomic.compare, False)
+            atomic.old = old32
+            new = (old & ~(0xFFFF_FFFF << shift)) | (new32 << shift)
+        else:
+            atomic.old = old
+            new = amo_apply(atomic.amo_op, old, atomic.operand, atomic.compare, True)
+        word_addr = atomic.addr & ~7
+        self.memory[word_addr] = new
+        record = self._record(line_of(atomic.addr))
+        record.writes.append((-1, atomic.port, word_index(atomic.addr), new))
+
+    def _settle_atomics(self, line, words, poison, cycle):
+        # a grant that already contains a pending atomic's result proves the atomic went first
+        record = self.lines.get(line)
+        if record is None or not record.atomics:
+            return
+        for atomic in record.atomics:
+            if atomic.old is not None:
+                continue
+            slot = word_index(atomic.addr)
+            if words[slot] == self.value(atomic.addr):
+                continue
+            saved = self.memory.get(atomic.addr & ~7)
+            self._apply_atomic(atomic)
+            if words[slot] != self.value(atomic.addr):
+                atomic.old = None
+                if saved is None:
+                    self.memory.pop(atomic.addr & ~7, None)
+                else:
+                    self.memory[atomic.addr & ~7] = saved
+
+    def _old_value(self, atomic):
+        value = self.value(atomic.addr)
+        return value if atomic.size64 else value >> ((atomic.addr & 4) * 8) & 0xFFFF_FFFF
+
+    def _order_atomics(self, record, atomic, data):
+        # results of one line may arrive in any order, so older pending atomics are applied first while they explain the value seen
+        word_addr = atomic.addr & ~7
+        saved = self.memory.get(word_addr)
+        others = [item for item in record.atomics if item.old is None and item.addr & ~7 == word_addr]
+        applied = []
+        while self._old_value(atomic) != data and others:
+            item = others.pop(0)
+            self._apply_atomic(item)
+            applied.append(item)
+        if self._old_value(atomic) != data:
+            for item in applied:
+                item.old = None
+            if saved is None:
+                self.memory.pop(word_addr, None)
+            else:
+                self.memory[word_addr] = saved
+
+    def on_atomic_result(self, port, txn, op, data, status, cycle):
+        record = self._record(line_of(op.addr))
+        atomic = next((item for item in record.atomics if item.port == port and item.txn == txn), None)
+        if atomic is None:
+            self.error(cycle, f"l1[{port}]", f"atomic result for txn {txn} without a request")
+            return
+        record.atomics.remove(atomic)
+        if status != Status.OK:
+            return
+        if atomic.old is None:
+            self._order_atomics(record, atomic, data)
+            self._apply_atomic(atomic)
+        if data != atomic.old:
+            self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} returned {data:#x}, expected {atomic.old:#x}")
+
+    # completion of every accepted request
+
+    def on_request(self, port, txn, opcode, line, cycle):
+        key = (port, txn)
+        if key in self.outstanding:
+            self.error(cycle, f"l1[{port}]", f"txn {txn} reused while outstanding")
+        self.outstanding[key] = (cycle, ReqOp(opcode), line)
+
+    def on_complete(self, port, txn, cycle):
+        if self.outstanding.pop((port, txn), None) is None:
+            self.error(cycle, f"l1[{port}]", f"txn {txn} completed twice")
+        self.completed += 1
+
+    def oldest(self):
+        if not self.outstanding:
+            return None
+        return min(self.outstanding.items(), key=lambda item: item[1][0])
+
+    def watchdog(self, cycle):
+        oldest = self.oldest()
+        if oldest is None:
+            return
+        (port, txn), (start, opcode, line) = oldest
+        if cycle - start > self.bound:
+            message = f"{opcode.name} txn {txn} to line {line:#x} issued at cycle {start} has not completed"
+            self.error(cycle, f"l1[{port}]", message)
+            raise CheckFailure(f"cycle {cycle}: l1[{port}]: {message}")
+
+    def reset(self):
+        for record in self.lines.values():
+            record.holders.clear()
+            record.atomics.clear()
+        self.outstanding.clear()

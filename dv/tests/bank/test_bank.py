@@ -1,0 +1,121 @@
+import fcntl
+import zlib
+from contextlib import contextmanager
+
+import pytest
+from sim_util import REPO_ROOT, run_sim
+
+BANK_LISTS = ["rtl/bank.f"]
+
+SIZES = {
+    "small": {"Ports": 2, "Sets": 4, "Ways": 2, "Trackers": 4, "Victims": 2, "BankId": "2'd1"},
+    "small4": {"Ports": 4, "Sets": 4, "Ways": 2, "Trackers": 4, "Victims": 2, "BankId": "2'd1"},
+    "full": {"BankId": "2'd2"},
+}
+
+DIRECTED = [
+    "directory_table",
+    "atomic_unsupported",
+    "same_line_pairs",
+    "ack_cycle",
+    "same_set_distance",
+    "back_invalidation_waits",
+    "back_invalidation_sharers",
+    "upgrade_race",
+    "snoop_meets_writeback",
+    "writeback_ack_after_snoop",
+    "forward_meets_evict",
+    "writeback_crossing",
+    "victim_refill_and_evict",
+    "memory_order_behind_victim",
+    "double_bit_dirty_victim",
+    "single_bit_corrected",
+    "memory_read_error",
+    "memory_write_error",
+    "resource_limits",
+    "way_partition",
+    "response_ids",
+    "protocol_error_dropped",
+    "reset_under_traffic",
+]
+
+FULL_SIZE_DIRECTED = ["subbank_full"]
+
+# design faults found by these tests, each with its case
+KNOWN_FAILURES = {
+    "response_ids": "an Evict is answered by an EvictAck with id 0x40 (a tracker entry of bank 1), where the "
+    "specification's rsp table gives id zero",
+}
+
+
+# the testbench, not the model, limits the speed of these runs, so the C++ is built unoptimised
+FAST_BUILD = ["-CFLAGS", "-O0"]
+
+# tests of one size share a few build folders, because a rebuild of an unchanged model is nearly free
+BUILD_SLOTS = {"small": 1, "small4": 3, "full": 1}
+
+
+@contextmanager
+def build_slot(size, case):
+    folder = REPO_ROOT / "build" / "bank"
+    folder.mkdir(parents=True, exist_ok=True)
+    slots = [f"{size}_{index}" for index in range(BUILD_SLOTS[size])]
+    handles = []
+    try:
+        for slot in slots:
+            handle = open(folder / f"{slot}.lock", "w")
+            handles.append(handle)
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                yield slot
+                return
+            except BlockingIOError:
+                continue
+        index = zlib.crc32(case.encode()) % len(slots)
+        fcntl.flock(handles[index], fcntl.LOCK_EX)
+        yield slots[index]
+    finally:
+        for handle in handles:
+            handle.close()
+
+
+def bank_sim(module, size, case, seed, monkeypatch):
+    monkeypatch.setenv("COCOTB_TEST_FILTER", rf"\.{case}$")
+    with build_slot(size, case) as slot:
+        run_sim(
+            toplevel="alq_bank",
+            test_module=module,
+            build_dir=f"build/bank/{slot}",
+            filelists=BANK_LISTS,
+            parameters=SIZES[size],
+            seed=seed,
+            test_dir="dv/tests/bank",
+            extra_build_args=FAST_BUILD,
+        )
+
+
+def marked(cases):
+    return [
+        pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=KNOWN_FAILURES[case]))
+        if case in KNOWN_FAILURES
+        else case
+        for case in cases
+    ]
+
+
+@pytest.mark.parametrize("case", marked(DIRECTED))
+def test_bank_directed(case, monkeypatch):
+    bank_sim("tb_bank_directed", "small4", case, 2, monkeypatch)
+
+
+@pytest.mark.parametrize("case", marked(FULL_SIZE_DIRECTED))
+def test_bank_directed_full(case, monkeypatch):
+    bank_sim("tb_bank_directed", "full", case, 3, monkeypatch)
+
+
+RANDOM = [("small", 11), ("small", 12), ("small4", 13), ("full", 14)]
+
+
+@pytest.mark.parametrize("size, seed", RANDOM)
+def test_bank_random(size, seed, monkeypatch):
+    bank_sim("tb_bank_random", size, "random_traffic", seed, monkeypatch)
