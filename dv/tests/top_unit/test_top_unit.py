@@ -1,0 +1,54 @@
+import pytest
+from sim_util import run_sim
+
+TOP_SOURCES = [
+    "rtl/top/alq_port_ingress.sv",
+    "rtl/top/alq_port_egress.sv",
+    "rtl/top/alq_io_decerr.sv",
+    "rtl/top/check/alq_port_ingress_chk.sv",
+    "rtl/top/check/alq_port_egress_chk.sv",
+]
+
+
+@pytest.mark.parametrize("port", [0, 5])
+def test_port_ingress(port):
+    run_sim(
+        toplevel="alq_port_ingress",
+        test_module="tb_port_ingress",
+        build_dir=f"build/top_unit/ingress_{port}",
+        sources=TOP_SOURCES,
+        parameters={"PortId": port},
+        seed=31 + port,
+    )
+
+
+@pytest.mark.parametrize("depth", [4, 2])
+def test_port_egress(depth):
+    run_sim(
+        toplevel="alq_port_egress",
+        test_module="tb_port_egress",
+        build_dir=f"build/top_unit/egress_{depth}",
+        sources=TOP_SOURCES,
+        parameters={"DatDepth": depth},
+        seed=41 + depth,
+    )
+
+
+def test_io_decerr():
+    run_sim(
+        toplevel="alq_io_decerr",
+        test_module="tb_io_decerr",
+        build_dir="build/top_unit/io_decerr",
+        sources=TOP_SOURCES,
+        seed=53,
+    )
+
+
+def test_top_bringup():
+    run_sim(
+        toplevel="alq_top",
+        test_module="tb_top_bringup",
+        build_dir="build/top_unit/top_8",
+        filelists=["rtl/bank.f", "rtl/top.f"],
+        seed=61,
+    )

@@ -1,0 +1,281 @@
+module alq_port_ingress
+  import alq_pkg::*;
+#(
+    parameter int unsigned PortId = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+    input age_t age_i,
+
+    // req channel
+    input  logic     l1_ing_req_valid_i,
+    input  req_msg_t l1_ing_req_i,
+    output logic     ing_l1_req_credit_o,
+
+    // srsp channel
+    input  logic      l1_ing_srsp_valid_i,
+    input  srsp_msg_t l1_ing_srsp_i,
+    output logic      ing_l1_srsp_credit_o,
+
+    // request queue heads, one per bank and pipe
+    output logic      [NumBanks-1:0][NumPipes-1:0] ing_bank_req_valid_o,
+    output bank_req_t [NumBanks-1:0][NumPipes-1:0] ing_bank_req_o,
+    input  logic      [NumBanks-1:0][NumPipes-1:0] bank_ing_req_pop_i,
+
+    // srsp flits toward the bank named by the id
+    output logic      [NumBanks-1:0] ing_bank_srsp_valid_o,
+    output srsp_msg_t                ing_bank_srsp_o,
+    input  logic      [NumBanks-1:0] bank_ing_srsp_ready_i,
+
+    // control
+    output logic        ing_ctrl_req_o,
+    output logic        ing_ctrl_err_valid_o,
+    output err_report_t ing_ctrl_err_o,
+    input  logic        ctrl_ing_err_ready_i
+);
+
+  localparam int unsigned Entries = L2ReqCredits;
+  localparam int unsigned EntryIndexW = $clog2(Entries);
+  localparam int unsigned Queues = NumBanks * NumPipes;
+  localparam int unsigned QueueW = $clog2(Queues);
+  localparam int unsigned QueueCountW = $clog2(Entries + 1);
+  localparam int unsigned SrspCountW = $clog2(L2SrspCredits + 1);
+  localparam int unsigned ReqCreditW = $clog2(Entries + 1);
+
+  // request decode
+  logic                    req_arrive;
+  logic                    req_known;
+  bank_op_e                req_op;
+  line_addr_t              req_line;
+  logic       [QueueW-1:0] req_queue;
+  bank_req_t               req_entry;
+
+  assign req_arrive = l1_ing_req_valid_i && init_done_i;
+  assign req_line   = l1_ing_req_i.addr[PaW-1:LineOffW];
+  assign req_queue  = {bank_of(req_line), req_line[2]};
+
+  always_comb begin
+    req_known = 1'b1;
+    req_op = OpReadShared;
+    unique case (l1_ing_req_i.opcode)
+      ReqReadShared: req_op = OpReadShared;
+      ReqReadUnique: req_op = OpReadUnique;
+      ReqUpgrade: req_op = OpUpgrade;
+      ReqWriteBack: req_op = OpWriteBack;
+      ReqEvict: req_op = OpEvict;
+      ReqAtomic: req_op = OpAtomic;
+      default: req_known = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    req_entry = '0;
+    req_entry.opcode = req_op;
+    req_entry.src = SrcW'(PortId);
+    req_entry.line = req_line;
+    req_entry.offset = l1_ing_req_i.addr[LineOffW-1:0];
+    req_entry.txn = l1_ing_req_i.txn;
+    req_entry.amo_op = l1_ing_req_i.amo_op;
+    req_entry.amo_size64 = l1_ing_req_i.amo_size64;
+    req_entry.operand = l1_ing_req_i.operand;
+    req_entry.compare = l1_ing_req_i.compare;
+    req_entry.age = age_i;
+  end
+
+  // entry allocation
+  logic [    Entries-1:0] entry_free_q;
+  logic [    Entries-1:0] entry_alloc;
+  logic [    Entries-1:0] entry_release;
+  logic [EntryIndexW-1:0] alloc_entry;
+  logic                   req_store;
+  logic                   req_drop;
+  logic                   req_overflow;
+
+  always_comb begin
+    alloc_entry = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (entry_free_q[entry]) begin
+        alloc_entry = EntryIndexW'(entry);
+      end
+    end
+  end
+
+  assign req_store = req_arrive && req_known && (entry_free_q != '0);
+  assign req_drop = req_arrive && !req_known;
+  assign req_overflow = req_arrive && req_known && (entry_free_q == '0);
+  assign entry_alloc = req_store ? (Entries'(1) << alloc_entry) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_free_q <= '1;
+    end else if (req_store || (entry_release != '0)) begin
+      entry_free_q <= (entry_free_q & ~entry_alloc) | entry_release;
+    end
+  end
+
+  bank_req_t entry_q[Entries];
+
+  always_ff @(posedge clk_i) begin
+    if (req_store) begin
+      entry_q[alloc_entry] <= req_entry;
+    end
+  end
+
+  // per bank and pipe queues of entry indices
+  logic [Queues-1:0]                  queue_push;
+  logic [Queues-1:0]                  queue_push_ready;
+  logic [Queues-1:0]                  queue_valid;
+  logic [Queues-1:0]                  queue_pop;
+  logic [Queues-1:0][EntryIndexW-1:0] queue_head;
+  logic [Queues-1:0][QueueCountW-1:0] queue_count;
+
+  for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
+    localparam int unsigned Bank = queue / NumPipes;
+    localparam int unsigned Pipe = queue % NumPipes;
+
+    assign queue_push[queue] = req_store && (req_queue == QueueW'(queue));
+    assign queue_pop[queue]  = bank_ing_req_pop_i[Bank][Pipe];
+
+    alq_fifo #(
+        .DEPTH(Entries),
+        .WIDTH(EntryIndexW)
+    ) u_index_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(queue_push[queue]),
+        .push_ready_o(queue_push_ready[queue]),
+        .push_data_i (alloc_entry),
+        .pop_valid_o (queue_valid[queue]),
+        .pop_ready_i (queue_pop[queue]),
+        .pop_data_o  (queue_head[queue]),
+        .count_o     (queue_count[queue])
+    );
+
+    assign ing_bank_req_valid_o[Bank][Pipe] = queue_valid[queue];
+    assign ing_bank_req_o[Bank][Pipe] = entry_q[queue_head[queue]];
+  end
+
+  always_comb begin
+    entry_release = '0;
+    for (int queue = 0; queue < Queues; queue++) begin
+      if (queue_pop[queue]) begin
+        entry_release[queue_head[queue]] = 1'b1;
+      end
+    end
+  end
+
+  // req credits, one back for every freed entry and every dropped request
+  logic [ReqCreditW-1:0] req_credit_pending;
+
+  alq_credit_rx #(
+      .CREDITS   (Entries),
+      .FREE_PORTS(Queues + 1)
+  ) u_req_credit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (init_done_i),
+      .free_i         ({req_drop, queue_pop}),
+      .credit_return_o(ing_l1_req_credit_o),
+      .pending_o      (req_credit_pending)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ing_ctrl_req_o <= 1'b0;
+    end else begin
+      ing_ctrl_req_o <= req_store;
+    end
+  end
+
+  // srsp queue, in order toward the banks
+  logic                  srsp_push;
+  logic                  srsp_push_ready;
+  logic                  srsp_overflow;
+  logic                  srsp_valid;
+  logic                  srsp_pop;
+  logic [     BankW-1:0] srsp_bank;
+  logic [SrspCountW-1:0] srsp_count;
+  logic [SrspCountW-1:0] srsp_credit_pending;
+
+  assign srsp_push = l1_ing_srsp_valid_i && init_done_i;
+  assign srsp_overflow = srsp_push && !srsp_push_ready;
+
+  alq_fifo #(
+      .DEPTH(L2SrspCredits),
+      .WIDTH($bits(srsp_msg_t))
+  ) u_srsp_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(srsp_push),
+      .push_ready_o(srsp_push_ready),
+      .push_data_i (l1_ing_srsp_i),
+      .pop_valid_o (srsp_valid),
+      .pop_ready_i (srsp_pop),
+      .pop_data_o  (ing_bank_srsp_o),
+      .count_o     (srsp_count)
+  );
+
+  assign srsp_bank = ing_bank_srsp_o.id[IdW-1-:BankW];
+  assign ing_bank_srsp_valid_o = srsp_valid ? (NumBanks'(1) << srsp_bank) : '0;
+  assign srsp_pop = srsp_valid && bank_ing_srsp_ready_i[srsp_bank];
+
+  alq_credit_rx #(
+      .CREDITS   (L2SrspCredits),
+      .FREE_PORTS(1)
+  ) u_srsp_credit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (init_done_i),
+      .free_i         (srsp_pop),
+      .credit_return_o(ing_l1_srsp_credit_o),
+      .pending_o      (srsp_credit_pending)
+  );
+
+  // protocol errors
+  // the control unit gets one report per dropped message. only a count of the
+  // waiting reports is kept, so those behind the first repeat its content
+  localparam int unsigned ErrCountW = 4;
+  localparam logic [ErrCountW-1:0] ErrCountMax = '1;
+
+  logic        [ErrCountW-1:0] err_count_q;
+  logic        [ErrCountW-1:0] err_count_kept;
+  logic        [          1:0] err_events;
+  logic                        err_take;
+  err_report_t                 err_report;
+
+  assign err_events = 2'(req_drop || req_overflow) + 2'(srsp_overflow);
+  assign err_take = ing_ctrl_err_valid_o && ctrl_ing_err_ready_i;
+  assign err_count_kept = err_count_q - ErrCountW'(err_take);
+
+  always_comb begin
+    err_report = '0;
+    err_report.kind = ErrProtocol;
+    err_report.word = PortW'(PortId);
+    if (req_drop || req_overflow) begin
+      err_report.line = req_line;
+    end
+  end
+
+  // a burst beyond the count saturates it, and the excess reports are lost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_count_q <= '0;
+    end else if (err_take || (err_events != '0)) begin
+      if (ErrCountW'(err_events) > ErrCountMax - err_count_kept) begin
+        err_count_q <= ErrCountMax;
+      end else begin
+        err_count_q <= err_count_kept + ErrCountW'(err_events);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((err_events != '0) && (err_count_kept == '0)) begin
+      ing_ctrl_err_o <= err_report;
+    end
+  end
+
+  assign ing_ctrl_err_valid_o = (err_count_q != '0);
+
+endmodule

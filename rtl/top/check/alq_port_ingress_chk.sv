@@ -1,0 +1,183 @@
+module alq_port_ingress_chk
+  import alq_pkg::*;
+#(
+    localparam int unsigned Entries = L2ReqCredits,
+    localparam int unsigned Queues = NumBanks * NumPipes,
+    localparam int unsigned QueueCountW = $clog2(Entries + 1),
+    localparam int unsigned SrspCountW = $clog2(L2SrspCredits + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    input logic l1_ing_req_valid_i,
+    input logic ing_l1_req_credit_o,
+    input logic req_store,
+    input logic req_drop,
+    input logic [Entries-1:0] entry_free_q,
+    input logic [Entries-1:0] entry_release,
+    input logic [QueueCountW-1:0] req_credit_pending,
+
+    input logic [Queues-1:0] queue_push,
+    input logic [Queues-1:0] queue_push_ready,
+    input logic [Queues-1:0][QueueCountW-1:0] queue_count,
+
+    input logic      [NumBanks-1:0][NumPipes-1:0] ing_bank_req_valid_o,
+    input bank_req_t [NumBanks-1:0][NumPipes-1:0] ing_bank_req_o,
+    input logic      [NumBanks-1:0][NumPipes-1:0] bank_ing_req_pop_i,
+
+    input logic l1_ing_srsp_valid_i,
+    input logic ing_l1_srsp_credit_o,
+    input logic srsp_push,
+    input logic [SrspCountW-1:0] srsp_count,
+    input logic [SrspCountW-1:0] srsp_credit_pending,
+
+    input logic      [NumBanks-1:0] ing_bank_srsp_valid_o,
+    input srsp_msg_t                ing_bank_srsp_o,
+    input logic      [NumBanks-1:0] bank_ing_srsp_ready_i,
+
+    input logic        ing_ctrl_err_valid_o,
+    input err_report_t ing_ctrl_err_o,
+    input logic        ctrl_ing_err_ready_i
+);
+
+  // credits held by the l1
+  logic [QueueCountW-1:0] req_held_q;
+  logic [SrspCountW-1:0] srsp_held_q;
+  logic req_send;
+  logic srsp_send;
+
+  assign req_send  = l1_ing_req_valid_i && init_done_i;
+  assign srsp_send = l1_ing_srsp_valid_i && init_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q  <= '0;
+      srsp_held_q <= '0;
+    end else begin
+      req_held_q  <= req_held_q + QueueCountW'(ing_l1_req_credit_o) - QueueCountW'(req_send);
+      srsp_held_q <= srsp_held_q + SrspCountW'(ing_l1_srsp_credit_o) - SrspCountW'(srsp_send);
+    end
+  end
+
+  function automatic int unsigned queued(logic [Queues-1:0][QueueCountW-1:0] count);
+    int unsigned total = 0;
+    for (int queue = 0; queue < Queues; queue++) begin
+      total += int'(count[queue]);
+    end
+    return total;
+  endfunction
+
+  // reset and initialisation
+  a_no_req_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> !req_store && !req_drop);
+  a_no_srsp_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> !srsp_push);
+  a_no_credit_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done_i |-> !ing_l1_req_credit_o && !ing_l1_srsp_credit_o);
+
+  // l1 obligations
+  a_req_needs_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_send |-> req_held_q != '0);
+  a_srsp_needs_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) srsp_send |-> srsp_held_q != '0);
+
+  // credit and entry accounting
+  a_req_credits_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(req_held_q) + int'(req_credit_pending) + $countones(
+      ~entry_free_q
+  ) == Entries);
+  a_srsp_credits_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(srsp_held_q) + int'(srsp_credit_pending) + int'(srsp_count) == L2SrspCredits);
+  a_entries_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      ~entry_free_q
+  ) == queued(
+      queue_count
+  ));
+  a_release_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_release & entry_free_q) == '0);
+  a_queue_push_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_push & ~queue_push_ready) == '0);
+  a_one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(queue_push));
+
+  // queue heads
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+      a_pop_valid :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          bank_ing_req_pop_i[bank][pipe] |-> ing_bank_req_valid_o[bank][pipe]);
+      a_head_stable :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ing_bank_req_valid_o[bank][pipe] && !bank_ing_req_pop_i[bank][pipe]
+          |=> ing_bank_req_valid_o[bank][pipe] && $stable(
+          ing_bank_req_o[bank][pipe]
+      ));
+      a_head_routed :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ing_bank_req_valid_o[bank][pipe]
+          |-> bank_of(
+          ing_bank_req_o[bank][pipe].line
+      ) == bank && ing_bank_req_o[bank][pipe].line[2] == pipe);
+    end
+  end
+
+  // srsp handshake
+  a_srsp_one_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ing_bank_srsp_valid_o));
+  a_srsp_routed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_bank_srsp_valid_o != '0
+      |-> ing_bank_srsp_valid_o[ing_bank_srsp_o.id[IdW-1-:BankW]]);
+  a_srsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ing_bank_srsp_valid_o & ~bank_ing_srsp_ready_i) != '0
+      |=> $stable(
+      ing_bank_srsp_valid_o
+  ) && $stable(
+      ing_bank_srsp_o
+  ));
+
+  // error report handshake
+  a_err_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_ctrl_err_valid_o && !ctrl_ing_err_ready_i
+      |=> ing_ctrl_err_valid_o && $stable(
+      ing_ctrl_err_o
+  ));
+
+endmodule
+
+bind alq_port_ingress alq_port_ingress_chk u_alq_port_ingress_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .init_done_i          (init_done_i),
+    .l1_ing_req_valid_i   (l1_ing_req_valid_i),
+    .ing_l1_req_credit_o  (ing_l1_req_credit_o),
+    .req_store            (req_store),
+    .req_drop             (req_drop),
+    .entry_free_q         (entry_free_q),
+    .entry_release        (entry_release),
+    .req_credit_pending   (req_credit_pending),
+    .queue_push           (queue_push),
+    .queue_push_ready     (queue_push_ready),
+    .queue_count          (queue_count),
+    .ing_bank_req_valid_o (ing_bank_req_valid_o),
+    .ing_bank_req_o       (ing_bank_req_o),
+    .bank_ing_req_pop_i   (bank_ing_req_pop_i),
+    .l1_ing_srsp_valid_i  (l1_ing_srsp_valid_i),
+    .ing_l1_srsp_credit_o (ing_l1_srsp_credit_o),
+    .srsp_push            (srsp_push),
+    .srsp_count           (srsp_count),
+    .srsp_credit_pending  (srsp_credit_pending),
+    .ing_bank_srsp_valid_o(ing_bank_srsp_valid_o),
+    .ing_bank_srsp_o      (ing_bank_srsp_o),
+    .bank_ing_srsp_ready_i(bank_ing_srsp_ready_i),
+    .ing_ctrl_err_valid_o (ing_ctrl_err_valid_o),
+    .ing_ctrl_err_o       (ing_ctrl_err_o),
+    .ctrl_ing_err_ready_i (ctrl_ing_err_ready_i)
+);
