@@ -1,0 +1,48 @@
+import cocotb
+
+from tb.axi_memory import MemoryConfig
+from tb.l1_model import Fence, L1Config, Store
+from tb.protocol import LINE_BYTES, NUM_PORTS
+from tb.traffic import ValueSource
+from top_common import finish, start_env
+
+STREAM_BASE = 0x4000_0000
+CAPACITY_LINES = (2 << 20) // LINE_BYTES
+LINES_PER_PORT = CAPACITY_LINES * 3 // 2 // NUM_PORTS
+WINDOW = 20_000
+READ_TARGET = 0.85
+STREAM_L1 = L1Config(sets=64, ways=2, misses=24, writebacks=8, rsp_credits=8, dat_credits=15, snp_credits=8)
+RAM = MemoryConfig(read_latency=150, read_jitter=0)
+
+
+def stream_program(port):
+    values = ValueSource(port)
+    base = STREAM_BASE + port * LINES_PER_PORT * LINE_BYTES
+    for index in range(LINES_PER_PORT):
+        yield Store(base + index * LINE_BYTES, values.next())
+    yield Fence()
+
+
+@cocotb.test()
+async def use_case2_streaming(dut):
+    env = await start_env(dut, l1_config=STREAM_L1, memory_config=RAM, seed=31)
+    for port, l1 in enumerate(env.l1s):
+        l1.run(stream_program(port))
+
+    # measure once the cache is full and every miss evicts a dirty line
+    while sum(model.write_bursts for model in env.axi) < 64:
+        await env.cycles(500)
+        assert env.cycle < 200_000, "no dirty victim reached memory"
+    beats = sum(model.read_beats for model in env.axi)
+    writes = sum(model.write_bursts for model in env.axi)
+    await env.cycles(WINDOW)
+    lines = (sum(model.read_beats for model in env.axi) - beats) / 2
+    written = sum(model.write_bursts for model in env.axi) - writes
+    rate = lines / WINDOW
+    dut._log.info(f"memory writes per cycle in the window: {written / WINDOW:.3f}")
+    dut._log.info(f"most reads open on one master: {max(model.max_reads_open for model in env.axi)}")
+    met = env.report("use case 2 memory read lines per cycle", rate, READ_TARGET)
+    for l1 in env.l1s:
+        l1.program = None
+    await finish(env, limit=40_000)
+    assert met, f"{rate:.3f} memory read lines per cycle, target {READ_TARGET}"
