@@ -50,11 +50,15 @@ LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 	alq_sram_sp:$(SRAM_SYN):DEPTH=2048,WIDTH=288 \
 	alq_sram_sp:$(SRAM_SYN):DEPTH=100,WIDTH=8 \
 	alq_rf_1r1w:$(RF_SYN):DEPTH=256,WIDTH=239,WRITE_MASK=1 \
-	alq_rf_1r1w:$(RF_SYN):DEPTH=48,WIDTH=20
+	alq_rf_1r1w:$(RF_SYN):DEPTH=48,WIDTH=20 \
+	alq_bank:rtl/alq.f: \
+	alq_bank:rtl/alq.f:Ports=2,Sets=4,Ways=2,Trackers=4,Victims=2 \
+	alq_top:rtl/alq.f:
 
 # elaboration tops from the synthesis view, same format; read_slang turns a
 # latch inferred in always_comb into a feedback mux, which scc then reports
-ELAB_TOPS := $(subst ::,:rtl/alq_syn.f:,$(COMMON_TOPS))
+ELAB_TOPS := $(subst ::,:rtl/alq_syn.f:,$(COMMON_TOPS)) \
+	alq_top:rtl/alq_syn.f:
 
 PYTEST_ARGS ?= -n auto
 MODELS = $(wildcard dv/model/*.m)

@@ -767,10 +767,16 @@ Errors
      - grant with ``StatusBusError``, line not allocated, logged, interrupt
    * - memory write error (``BRESP`` not OKAY)
      - logged, interrupt
-   * - undefined request opcode, or a message for an idle transaction
+   * - undefined request opcode
+     - dropped, its req credit returned, logged as a protocol error
+   * - srsp message for an idle transaction
      - logged as a protocol error and dropped
    * - all-zero way-mask write
      - refused, mask unchanged, logged, interrupt
+
+Each port queues up to 15 protocol-error reports toward the error log. A
+report that arrives while 15 are waiting is lost, so the protocol-error count
+can then read low. Reports queued behind the first carry its line address.
 
 Registers
 ---------

@@ -11,3 +11,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 
 // the stand-ins for the platform macros, used to lint and simulate the synthesis views, share one file
 lint_off -rule DECLFILENAME -file "*dv/tests/common/asap7_macro_models.sv"
+
+// the synchronizer's last flop is the block's internal asynchronous reset, which is its purpose
+lint_off -rule SYNCASYNCNET -file "*rtl/common/alq_reset_sync.sv" -match "*sync_q*"
