@@ -1,0 +1,210 @@
+Design review
+=============
+
+The architecture was reviewed before design work began. Each finding below was
+shown with a concrete failing case and fixed in the architecture, and the
+second group settles cases that the first review left open. Findings N1 to N3
+were found by the protocol models. The model runs named here are those of
+``make model``, described in the architecture's protocol model section. A run
+with a fix removed is made by setting the model's ``FIX_`` constant to false,
+and must fail with the counterexample whose length is given there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 27 24
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A ReadShared in P3 allocates an entry that a same-line ReadUnique in
+       P2 cannot yet see, so two transactions own the line and both L1s can
+       write.
+     - high
+     - A same-line operation one stage behind treats the allocation or
+       chaining of the operation ahead as visible at its own P3.
+     - ``alq_pipe`` (``FIX_AHEAD_MATCH``), ``dv/tests/bank``
+       ``same_line_pairs``
+   * - R2
+     - A request chains onto an entry whose acknowledgment frees it in the
+       same cycle, is never woken, and every later request to the line hangs
+       behind it.
+     - high
+     - An operation whose predecessor completes in the same cycle becomes the
+       head of the line.
+     - ``alq_pipe`` (``FIX_SAME_CYCLE_HEAD`` with ``FIX_EARLY_COMPLETION``),
+       ``dv/tests/bank`` ``ack_cycle``
+   * - R3
+     - The operation in P0 when a state row is written also reads the old row,
+       and its later row write erases the owner that the first write
+       recorded.
+     - high
+     - Every younger same-set operation that read the row before the write
+       landed gets the written row merged at its P3.
+     - ``alq_pipe`` (``FIX_ROW_MERGE``), ``dv/tests/bank``
+       ``same_set_distance``
+   * - R4
+     - A request refills the victim line and is granted M while the victim's
+       back-invalidation is still queued, so an old sharer reads stale data.
+     - high
+     - The miss entry keeps its victim line locked until the last
+       back-invalidation response, and P2 matches it like the entry's own
+       line.
+     - ``alq_pipe`` (``FIX_VICTIM_LOCK``), ``alq_msg``, ``dv/tests/bank``
+       ``back_invalidation_waits``, ``back_invalidation_sharers``
+   * - R5
+     - The atomic unit serves a swap from its held copy after a plain store
+       released the lock, so the lock is never free again.
+     - high
+     - Any other write to the held line clears the held copy.
+     - ``dv/tests/top`` ``atomic_release_by_store``, once the atomic unit is
+       built
+   * - R6
+     - An I/O write woken into a miss under a one-way class mask waits for a
+       way held by the next write of its ID, which waits for its commit.
+     - high
+     - An I/O write never waits for a way or a victim entry and writes memory
+       at commit without allocating when none is free.
+     - ``alq_msg`` (I/O writes never allocate), ``dv/tests/top``
+       ``io_write_one_way_read_error``, once the I/O port is built
+   * - R7
+     - Two L1s with one writeback entry each cross ReadUniques while each
+       WriteBack waits behind the other's transaction, so neither can
+       acknowledge.
+     - high
+     - WriteBack and Evict are never chained, WriteBack data is pulled by
+       WriteBackGo into a reserved slot, and grants are acknowledged whatever
+       the L1's eviction state.
+     - ``alq_msg``, ``dv/tests/bank`` ``writeback_crossing``
+   * - R8
+     - A poisoned word comes back from an L1 or through a partial I/O merge
+       without its poison and is installed with fresh check bits.
+     - high
+     - Per-word poison on dat and srsp, in tracker slots and victim entries,
+       written with the uncorrectable check pattern.
+     - ``dv/tests/bank`` ``double_bit_dirty_victim``, and
+       ``dv/tests/top`` ``io_partial_write_poison`` once the I/O port is
+       built
+   * - R9
+     - A victim entry that refilled a miss still matches after the line is
+       evicted again into a second entry, so a later miss can take stale
+       data.
+     - high
+     - An entry matches only while it holds the only copy of its line.
+     - ``alq_msg`` (invariant on victim hits), ``dv/tests/bank``
+       ``victim_refill_and_evict``
+   * - R10
+     - An all-zero way mask leaves every miss of its source without an
+       allowed way, replayed for ever.
+     - medium
+     - A zero mask write is refused and logged, and a replayed request is
+       eligible again only after an event that can clear its cause.
+     - ``dv/tests/top`` ``way_mask_zero``
+   * - R11
+     - One lookup pipe per bank needs about 1.3 slots a cycle for use case 1
+       and tops out near 2.4 lines a cycle in all.
+     - high
+     - Two lookup pipes per bank, split by set bit 0.
+     - ``dv/tests/top`` use case 1 measurement
+   * - R12
+     - Grants and acknowledgments on one channel need about one transfer a
+       cycle per port, and the egress blocks at the head of a lane.
+     - high
+     - Dataless messages on a narrow rsp channel and grant data on dat.
+     - ``dv/tests/top`` use case 1 measurement with channel utilisation
+   * - R13
+     - Request, tag-write bubble, fill install and eviction take four slots a
+       line, and prefetch adds two.
+     - high
+     - The second pipe, and a demand request takes over an in-flight
+       prefetch entry.
+     - ``dv/tests/top`` use case 2 measurement, prefetcher on and off
+   * - R14
+     - The older operation's decision, the forward and the masked victim
+       choice take about 2.3 ns in one cycle.
+     - medium
+     - P2 excludes the ways of operations ahead by a registered compare, and
+       written rows are merged at the younger operation's P3.
+     - ``make synth`` bank timing at 480 MHz
+   * - R15
+     - Writebacks and victims through one victim register file use 0.85 of
+       its read and write ports when streaming dirty lines.
+     - medium
+     - WriteBack data goes into the WriteBack's tracker slot, and the victim
+       buffer carries victims only.
+     - ``dv/tests/top`` use case 2 measurement with every victim dirty
+   * - C1
+     - A WriteBack judged stale because another transaction holds the line
+       gets WriteBackAck on rsp ahead of the SnpFwd on snp, the L1 drops
+       its data, and the snoop finds the line invalid.
+     - high
+     - A WriteBack from p to a line held by another transaction is replayed
+       while p is still recorded as a holder, and is stale only after p's
+       snoop response has arrived.
+     - ``alq_msg`` (``FIX_WRITEBACK_HOLDER``), ``dv/tests/bank``
+       ``writeback_ack_after_snoop``
+   * - C2
+     - A victim write waiting in the victim buffer is overtaken by a later
+       read or write of the same line, because only issued writes were held
+       against.
+     - high
+     - A line enters the write-hazard check when its victim entry is created
+       or its non-allocating write is issued, and every later memory access
+       to it waits for the older write's B response.
+     - ``alq_msg`` (``FIX_WRITE_HAZARD``), ``dv/tests/bank``
+       ``memory_order_behind_victim``, ``victim_refill_and_evict``, and
+       ``dv/tests/top`` ``io_write_then_miss``
+   * - C3
+     - A woken read waits for a way held by the second I/O write of an ID,
+       which waits to commit behind the first, which is chained behind the
+       read.
+     - high
+     - When a woken request is replayed for lack of a way, the first I/O
+       write chained behind it goes ahead.
+     - ``alq_msg`` (``FIX_IO_BYPASS``, with three requests open; the
+       ``make model`` run bounds them to two), ``dv/tests/top``
+       ``io_write_passes_way_wait`` once the I/O port is built
+   * - C4
+     - A SnpFwd that crosses the holder's Evict of an E line has no data to
+       return.
+     - medium
+     - The L1 answers without data and the grant carries the L2 copy, which is
+       current because the line was clean.
+     - ``alq_msg``, ``dv/tests/bank`` ``forward_meets_evict``
+   * - C5
+     - Initial credits returned by an L1 while the L2 is still in reset are
+       lost, and the channel stalls for ever.
+     - high
+     - An L1 returns its initial credits only after its first req credit from
+       the L2, which the L2 sends after its reset and initialisation.
+     - ``dv/tests/bank`` ``reset_under_traffic``; not in the models, which
+       start after reset
+   * - N1
+     - A full I/O write to a line that is not in the L2 but still in a
+       matching victim entry commits to memory without allocating, and a
+       later miss refills from the victim entry and reads the old data.
+     - high
+     - A non-allocating I/O write clears the match of every older victim
+       entry of its line, and is ordered behind them by the write-hazard
+       check.
+     - ``alq_msg`` (``FIX_IO_WRITE_UNMATCH``), ``dv/tests/top``
+       ``io_write_over_victim`` once the I/O port is built
+   * - N2
+     - A predecessor found at P2 completes in that same cycle, so at P3 the
+       operation chains onto a freed entry that no completion will wake.
+     - high
+     - At P3, an operation becomes the head when its predecessor has
+       completed since its P2 match or completes in the P3 cycle.
+     - ``alq_pipe`` (``FIX_EARLY_COMPLETION``), ``dv/tests/bank``
+       ``ack_at_p2``
+   * - N3
+     - An owner answers SnpDown keeping the line in S and then evicts it. The
+       Evict is decided before the response arrives, and the response then
+       records the L1 as a sharer of a line it no longer holds.
+     - medium
+     - At the resume, the snooped owner becomes a sharer only while it is
+       still the recorded owner.
+     - ``alq_msg`` (``FIX_EVICT_BEFORE_RESPONSE``), ``dv/tests/bank``
+       ``evict_overtakes_snoop_response``
