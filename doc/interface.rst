@@ -534,7 +534,8 @@ Snoops
      - I
      - when the line was M or E, or a WriteBack of it is outstanding
 
-A holder with a WriteBack of the line outstanding answers every snoop with the
+The L2 sends SnpDown and SnpFwd only to the recorded owner, and SnpInv to
+owners and sharers. A holder with a WriteBack of the line outstanding answers every snoop with the
 data it is writing back, ``dirty`` set and final state I. A holder with an
 Upgrade outstanding answers as an S holder. An L1 that does not hold the line
 answers ``SrspSnpAck`` with final state I. Dirty data returned by a snoop is
@@ -699,6 +700,11 @@ Meeting on one address or resource
      - the holder answers without data and the grant carries the L2 copy
    * - a request to a line being back-invalidated
      - waits for the last back-invalidation response, then misses
+   * - an Evict decided before the same L1's SnpDown response
+     - the L1 is removed and is not recorded again as a sharer by the late
+       response
+   * - an Upgrade whose requester lost its copy while the Upgrade waited
+     - checked when decided, so it becomes a read-exclusive with data
    * - memory accesses to one line
      - issued in the line's serial order; a read or write of a line with a
        memory write outstanding is held until that write's B response,
@@ -742,7 +748,9 @@ invalidate every L1 copy before a write commits, commit the writes of one ID in
 order and return reads in order per ID. The following rules are fixed now. A
 write is sent to its bank only after the previous write of its ID has been
 accepted there. A write to a line with an older I/O write in flight waits in the
-port. An I/O write never waits for a way or a victim entry. When a woken request
+port. An I/O write never waits for a way or a victim entry. A non-allocating I/O
+write that commits makes every older victim entry of its line drain-only, so
+that a later miss cannot refill the older data. When a woken request
 is retried for lack of a way, the first I/O write waiting behind it on that line
 proceeds, to avoid a deadlock between the per-ID commit order and the way
 allocation. Exclusive accesses get ``OKAY``.
