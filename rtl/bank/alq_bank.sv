@@ -163,7 +163,6 @@ module alq_bank
   logic [NumPipes-1:0] pipe_back_invalidate;
   logic [NumPipes-1:0] pipe_victim_hit;
   logic [NumPipes-1:0] pipe_err_valid;
-  err_kind_e [NumPipes-1:0] pipe_err_kind;
   line_addr_t [NumPipes-1:0] pipe_err_line;
   wait_vec_t wait_events;
   wait_vec_t wait_recent;
@@ -301,7 +300,6 @@ module alq_bank
         .pipe_back_invalidate_o      (pipe_back_invalidate[pipe]),
         .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
         .pipe_err_valid_o            (pipe_err_valid[pipe]),
-        .pipe_err_kind_o             (pipe_err_kind[pipe]),
         .pipe_err_line_o             (pipe_err_line[pipe])
     );
 
@@ -526,7 +524,6 @@ module alq_bank
     control_report.kind = ErrProtocol;
     for (int pipe = NumPipes - 1; pipe >= 0; pipe--) begin
       if (pipe_err_valid[pipe]) begin
-        control_report.kind = pipe_err_kind[pipe];
         control_report.line = pipe_err_line[pipe];
       end
     end

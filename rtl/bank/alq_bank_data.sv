@@ -139,8 +139,6 @@ module alq_bank_data
   logic copy_valid;
   slot_beat_t copy;
   logic copy_ready;
-  logic victim_err_valid;
-  err_report_t victim_err;
 
   logic err_valid_q;
   err_report_t err_q;
@@ -375,19 +373,15 @@ module alq_bank_data
       .mem_wr_ready_i(mem_bank_wr_ready_i),
       .mem_wdat_valid_o(bank_mem_wdat_valid_o),
       .mem_wdat_o(bank_mem_wdat_o),
-      .mem_wdat_ready_i(mem_bank_wdat_ready_i),
-      .mem_done_valid_i(mem_bank_wr_done_valid_i),
-      .mem_done_i(mem_bank_wr_done_i),
-      .err_valid_o(victim_err_valid),
-      .err_o(victim_err)
+      .mem_wdat_ready_i(mem_bank_wdat_ready_i)
   );
 
-  // error report, uncorrectable first, then memory write errors, then corrected
+  // error report, uncorrectable first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= (pipe_err_valid != '0) || victim_err_valid;
+      err_valid_q <= pipe_err_valid != '0;
     end
   end
 
@@ -396,8 +390,6 @@ module alq_bank_data
       err_q <= pipe_err[0];
     end else if (pipe_err_valid[1] && (pipe_err[1].kind == ErrEccUncorrected)) begin
       err_q <= pipe_err[1];
-    end else if (victim_err_valid) begin
-      err_q <= victim_err;
     end else if (pipe_err_valid[0]) begin
       err_q <= pipe_err[0];
     end else if (pipe_err_valid[1]) begin
@@ -407,5 +399,9 @@ module alq_bank_data
 
   assign data_ctrl_err_valid_o = err_valid_q;
   assign data_ctrl_err_o = err_q;
+
+  // write responses and their errors belong to the memory interface
+  logic unused;
+  assign unused = ^{mem_bank_wr_done_valid_i, mem_bank_wr_done_i};
 
 endmodule

@@ -70,8 +70,7 @@ module alq_bank_decide
     output logic writeback_o,
     output logic back_invalidate_o,
     output logic victim_hit_o,
-    output logic protocol_error_o,
-    output logic read_error_o
+    output logic protocol_error_o
 );
 
   logic from_port;
@@ -173,7 +172,6 @@ module alq_bank_decide
     back_invalidate_o = 1'b0;
     victim_hit_o = 1'b0;
     protocol_error_o = 1'b0;
-    read_error_o = 1'b0;
 
     unique case (op_i.kind)
       KindRequest, KindWake: begin
@@ -181,6 +179,7 @@ module alq_bank_decide
           // no atomic unit yet, answered without effect
           rsp_valid_o = 1'b1;
           rsp_o.msg.opcode = RspAtomicResult;
+          rsp_o.msg.id = '0;
           rsp_o.msg.status = StatusUnsupported;
         end else if (set_conflict_i) begin
           retry = 1'b1;
@@ -188,6 +187,7 @@ module alq_bank_decide
         end else if (op_i.kind == KindRequest && op_i.req.opcode == OpEvict) begin
           rsp_valid_o = 1'b1;
           rsp_o.msg.opcode = RspEvictAck;
+          rsp_o.msg.id = '0;
           if (hit_i) begin
             row_write_o = 1'b1;
             row_way_o = hit_way_i;
@@ -225,6 +225,7 @@ module alq_bank_decide
           end else begin
             rsp_valid_o = 1'b1;
             rsp_o.msg.opcode = RspWriteBackAck;
+            rsp_o.msg.id = '0;
             if (hit_i && !tail_valid_i) begin
               row_write_o = 1'b1;
               row_way_o = hit_way_i;
@@ -330,8 +331,8 @@ module alq_bank_decide
               end
             end
           end
-        end else if (vb_drain_i) begin
-          // the line is still draining from a victim entry, hold its memory read
+        end else if (vb_drain_i && !vb_refill_i) begin
+          // a drain-only victim entry holds the memory read, but a newer matchable entry refills
           retry = 1'b1;
           retry_cause = ReplayVictimDrain;
           retry_wait = WaitVictim;
@@ -450,7 +451,6 @@ module alq_bank_decide
               row_dir_o.valid = 1'b1;
             end
           end else if (op_i.fill_error) begin
-            read_error_o = 1'b1;
             data_o.opcode = DaSlotGrant;
             data_o.grant_valid = 1'b1;
             data_o.grant.status = StatusBusError;
@@ -514,7 +514,6 @@ module alq_bank_decide
       writeback_o = 1'b0;
       back_invalidate_o = 1'b0;
       victim_hit_o = 1'b0;
-      read_error_o = 1'b0;
       if (op_i.kind != KindRequest) begin
         trk_cmd_o.valid = 1'b1;
         trk_cmd_o.phase = (op_i.kind == KindWake) ? PhaseChained :

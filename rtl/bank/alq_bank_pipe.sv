@@ -81,7 +81,6 @@ module alq_bank_pipe
     output logic pipe_back_invalidate_o,
     output logic pipe_victim_hit_o,
     output logic pipe_err_valid_o,
-    output err_kind_e pipe_err_kind_o,
     output line_addr_t pipe_err_line_o
 );
 
@@ -215,7 +214,6 @@ module alq_bank_pipe
   replay_cause_e replay_cause;
   wait_e replay_wait;
   logic protocol_error;
-  logic read_error;
   logic decide_snp_valid;
   logic decide_data_valid;
   logic decide_vb_alloc_valid;
@@ -559,8 +557,7 @@ module alq_bank_pipe
       .writeback_o       (decide_writeback),
       .back_invalidate_o (decide_back_invalidate),
       .victim_hit_o      (decide_victim_hit),
-      .protocol_error_o  (protocol_error),
-      .read_error_o      (read_error)
+      .protocol_error_o  (protocol_error)
   );
 
   // P3: row write with the replacement touch
@@ -652,8 +649,7 @@ module alq_bank_pipe
   assign pipe_arb_replay_o.req = p3_op_q.req;
   assign pipe_arb_replay_o.cause = replay_cause;
   assign pipe_arb_replay_o.wait_on = replay_wait;
-  assign pipe_err_valid_o = p3_valid_q && (protocol_error || read_error);
-  assign pipe_err_kind_o = read_error ? ErrMemRead : ErrProtocol;
+  assign pipe_err_valid_o = p3_valid_q && protocol_error;
   assign pipe_snp_valid_o = p3_valid_q && decide_snp_valid;
   assign pipe_data_cmd_valid_o = p3_valid_q && decide_data_valid;
   assign pipe_data_vb_alloc_valid_o = p3_valid_q && decide_vb_alloc_valid;

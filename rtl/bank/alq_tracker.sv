@@ -100,6 +100,7 @@ module alq_tracker
   logic [EntryW-1:0] read_entry;
   logic [Trackers-1:0] lowest_free;
   logic [Trackers-1:0] highest_free;
+  logic last_free_turn_q;
 
   // acknowledgments by entry
   always_comb begin
@@ -370,8 +371,20 @@ module alq_tracker
     end
   end
 
-  assign trk_alloc_valid_o[0] = lowest_free != '0;
-  assign trk_alloc_valid_o[1] = highest_free != '0 && highest_free != lowest_free;
+  // The last free entry goes to the pipes in turn. Offered to pipe 0 alone, it sits unused
+  // while pipe 0 has nothing to allocate and pipe 1 replays for want of a tracker.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_free_turn_q <= 1'b0;
+    end else begin
+      last_free_turn_q <= !last_free_turn_q;
+    end
+  end
+
+  assign trk_alloc_valid_o[0] = lowest_free != '0
+      && (highest_free != lowest_free || !last_free_turn_q);
+  assign trk_alloc_valid_o[1] = highest_free != '0
+      && (highest_free != lowest_free || last_free_turn_q);
 
   // re-entry pick per pipe
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pick

@@ -42,11 +42,7 @@ module alq_victim_buffer
     input logic mem_wr_ready_i,
     output logic mem_wdat_valid_o,
     output mem_wr_dat_t mem_wdat_o,
-    input logic mem_wdat_ready_i,
-    input logic mem_done_valid_i,
-    input mem_wr_done_t mem_done_i,
-    output logic err_valid_o,
-    output err_report_t err_o
+    input logic mem_wdat_ready_i
 );
 
   localparam int unsigned Rows = Victims * BeatsPerLine;
@@ -86,7 +82,6 @@ module alq_victim_buffer
   logic [Victims-1:0][EntryW-1:0] copy_entry_q;
   logic [Victims-1:0] drain_started_q;
   logic [Victims-1:0] done_q;
-  line_addr_t [Victims-1:0] written_line_q;
 
   logic [Victims-1:0] settled;
   logic [Victims-1:0] write_needed;
@@ -160,9 +155,6 @@ module alq_victim_buffer
   logic [IndexW-1:0] free_high;
   logic free_multiple;
   logic turn_q;
-
-  logic err_valid_q;
-  err_report_t err_q;
 
   for (genvar victim = 0; victim < Victims; victim++) begin : g_status
     assign settled[victim] = (!read_array_q[victim] || (array_done_q[victim] == '1))
@@ -576,33 +568,5 @@ module alq_victim_buffer
       end
     end
   end
-
-  // memory write errors, logged with the last line written under the tag
-  always_ff @(posedge clk_i) begin
-    if (aw_accept) begin
-      written_line_q[IndexW'(mem_wr_o.tag-EntryW'(VictimIdBase))] <= mem_wr_o.line;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= mem_done_valid_i && mem_done_i.error;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mem_done_valid_i && mem_done_i.error) begin
-      err_q.kind <= ErrMemWrite;
-      err_q.line <= (mem_done_i.tag >= EntryW'(VictimIdBase))
-          ? written_line_q[IndexW'(mem_done_i.tag - EntryW'(VictimIdBase))] : '0;
-      err_q.word <= '0;
-      err_q.syndrome <= '0;
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
 endmodule

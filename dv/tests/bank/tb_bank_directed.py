@@ -542,7 +542,7 @@ async def single_bit_corrected(dut):
 
 @cocotb.test()
 async def memory_read_error(dut):
-    """A read error gives a bus-error grant, no allocation and a log entry."""
+    """A read error gives a bus-error grant and no allocation; the memory interface logs it, not the bank."""
     env = await started(dut)
     line = env.fresh_line(0)
     env.memory.read_errors.add(line)
@@ -551,7 +551,7 @@ async def memory_read_error(dut):
     assert line not in env.agents[0].state
     await env.cycles(50)
     logged = [report.line for _, report in env.adapter.err_reports if report.kind == PKG.ErrMemRead]
-    assert line in logged, f"read error of {line:#x} not logged"
+    assert not logged, f"bank logged read errors {logged}, which the memory interface already logs"
 
     # the line was not allocated, so the next request reads memory again
     env.memory.read_errors.clear()
@@ -564,7 +564,7 @@ async def memory_read_error(dut):
 
 @cocotb.test()
 async def memory_write_error(dut):
-    """A write error on a dirty victim is logged."""
+    """A write error on a dirty victim completes the write; the memory interface logs it, not the bank."""
     env = await started(dut)
     line = env.fresh_line(0)
     await make_l2_dirty(env, line)
@@ -572,8 +572,10 @@ async def memory_write_error(dut):
     fillers = [env.fresh_line(0) for _ in range(env.adapter.ways)]
     await env.run(*[env.agents[1].issue(RS, filler) for filler in fillers])
     await env.drain()
+    written = [entry for entry in env.memory.write_log if entry[1] == line]
+    assert written, f"dirty victim {line:#x} was never written"
     logged = [report.line for _, report in env.adapter.err_reports if report.kind == PKG.ErrMemWrite]
-    assert line in logged, f"write error of {line:#x} not logged"
+    assert not logged, f"bank logged write errors {logged}, which the memory interface already logs"
     for filler in fillers:
         await env.release(filler)
 

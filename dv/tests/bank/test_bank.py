@@ -42,10 +42,7 @@ DIRECTED = [
 FULL_SIZE_DIRECTED = ["subbank_full"]
 
 # design faults found by these tests, each with its case
-KNOWN_FAILURES = {
-    "response_ids": "an Evict is answered by an EvictAck with id 0x40 (a tracker entry of bank 1), where the "
-    "specification's rsp table gives id zero",
-}
+KNOWN_FAILURES = {}
 
 
 # the testbench, not the model, limits the speed of these runs, so the C++ is built unoptimised

@@ -17,9 +17,19 @@ module alq_data_path_chk
     input bank_dat_t [NumPipes-1:0] bank_egr_dat_o
 );
 
-  // the simulator samples the random initial state once at time zero, before reset is driven
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
   logic checking;
-  assign checking = rst_ni && ($time != 0);
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign checking = armed && rst_ni;
 
   localparam int unsigned CountW = $clog2(SubbankQueueDepth + 1);
 

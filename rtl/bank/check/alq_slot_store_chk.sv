@@ -21,9 +21,19 @@ module alq_slot_store_chk
     input logic [EntryW-1:0] event_entry
 );
 
-  // the simulator samples the random initial state once at time zero, before reset is driven
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
   logic checking;
-  assign checking = rst_ni && ($time != 0);
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign checking = armed && rst_ni;
 
   localparam int unsigned NumSources = 4;
 

@@ -18,9 +18,19 @@ module alq_subbank_chk
     input logic credit_o
 );
 
-  // the simulator samples the random initial state once at time zero, before reset is driven
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
   logic checking;
-  assign checking = rst_ni && ($time != 0);
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign checking = armed && rst_ni;
 
   // the pipe holds one credit per entry, so a push always finds a free slot
   queue_never_overflows :

@@ -36,9 +36,19 @@ module alq_victim_buffer_chk
     input mem_wr_dat_t mem_wdat_o
 );
 
-  // the simulator samples the random initial state once at time zero, before reset is driven
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
   logic checking;
-  assign checking = rst_ni && ($time != 0);
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign checking = armed && rst_ni;
 
   // allocation and release of entries
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
