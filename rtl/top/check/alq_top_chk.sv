@@ -34,23 +34,34 @@ module alq_top_chk
     input logic s_io_axi_rlast
 );
 
+  // the first edge can come before reset, with random state, so checks start at reset
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_n) begin
+      armed <= 1'b1;
+    end
+  end
+
   // nothing moves before initialisation ends
   a_quiet_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
       !init_done_q |-> l2_l1_req_credit_o == '0 && l2_l1_srsp_credit_o == '0
           && l2_l1_rsp_valid_o == '0 && l2_l1_dat_valid_o == '0 && l2_l1_snp_valid_o == '0);
   a_io_closed_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
       !init_done_q |-> !s_io_axi_awready && !s_io_axi_wready && !s_io_axi_arready);
 
   // bank messages name a port that exists
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     a_rsp_dst :
-    assert property (@(posedge clk_i) disable iff (!rst_n)
+    assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
         bank_egr_rsp_valid[bank] |-> int'(bank_egr_rsp[bank].dst) < Ports);
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       a_dat_dst :
-      assert property (@(posedge clk_i) disable iff (!rst_n)
+      assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
           bank_egr_dat_valid[bank][pipe] && !bank_egr_dat[bank][pipe].to_io
           |-> int'(bank_egr_dat[bank][pipe].dst) < Ports);
     end
@@ -58,11 +69,11 @@ module alq_top_chk
 
   // the I/O port is not built, so no bank may address it
   a_no_io_dat :
-  assert property (@(posedge clk_i) disable iff (!rst_n) io_lane_valid == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n || !armed) io_lane_valid == '0);
 
   // i/o slave responses hold until taken
   a_io_b_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
       s_io_axi_bvalid && !s_io_axi_bready
       |=> s_io_axi_bvalid && $stable(
       s_io_axi_bid
@@ -70,7 +81,7 @@ module alq_top_chk
       s_io_axi_bresp
   ));
   a_io_r_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
+  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
       s_io_axi_rvalid && !s_io_axi_rready
       |=> s_io_axi_rvalid && $stable(
       s_io_axi_rid
