@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 from xml.etree import ElementTree
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 REPO_ROOT = Path(__file__).resolve().parent.parent
 PACKAGE = "rtl/alq_pkg.sv"
@@ -28,6 +28,29 @@ class SimFailure(AssertionError):
 
 class BuildFailure(RuntimeError):
     pass
+
+
+class _TunedVerilator(Verilator):
+    def __init__(self, ports_only: bool, jobs: int, opt_fast: str | None):
+        super().__init__()
+        self.ports_only = ports_only
+        self.jobs = jobs
+        self.opt_fast = opt_fast
+
+    def _build_command(self):
+        # the runner marks every signal public_flat_rw, which keeps Verilator from optimising the
+        # model and makes it several times slower, so a configuration file exposes the top's ports instead
+        verilate, make = super()._build_command()
+        if self.ports_only:
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"]
+        make[make.index("-j") + 1] = str(self.jobs)
+        if self.opt_fast is not None:
+            make.append(f"OPT_FAST={self.opt_fast}")
+        return [verilate, make]
+
+
+def build_jobs() -> int:
+    return len(os.sched_getaffinity(0))
 
 
 def repo_path(path: str) -> Path:
@@ -53,30 +76,23 @@ def _read_results(results: Path) -> tuple[int, list[str]]:
     return tests, failed
 
 
-def run_sim(
+def build_sim(
     toplevel: str,
-    test_module: str,
     build_dir: str,
     sources: list[str] = (),
     filelists: list[str] = (),
     parameters: dict | None = None,
     defines: dict | None = None,
     extra_build_args: list[str] = (),
-    plusargs: list[str] = (),
-    seed: int = 1,
     timescale=("1ns", "1ps"),
-    test_dir: str | None = None,
     waves: bool = False,
     common_list: bool = True,
+    ports_only: bool = False,
+    jobs: int | None = None,
+    opt_fast: str | None = None,
 ) -> None:
     build_path = _check_build_dir(build_dir)
     build_path.mkdir(parents=True, exist_ok=True)
-
-    # the cocotb module sits beside the pytest file that calls us
-    if test_dir is None:
-        module_dir = Path(inspect.stack()[1].filename).resolve().parent
-    else:
-        module_dir = repo_path(test_dir)
 
     # package first, then the common list, then the caller's lists and files
     package = repo_path(PACKAGE)
@@ -96,13 +112,23 @@ def run_sim(
 
     if repo_path(WAIVERS).is_file():
         build_args.append(WAIVERS)
+    if ports_only:
+        # rewritten only on a change, so that an unchanged design skips Verilator and make
+        visible = build_path / "ports_only.vlt"
+        text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+        if not visible.is_file() or visible.read_text() != text:
+            visible.write_text(text)
+        build_args.append(str(visible))
 
     # many builds share the Verilator runtime objects, so a compiler cache pays off
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
         os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build/ccache"))
 
-    runner = get_runner("verilator")
+    if ports_only or jobs is not None or opt_fast is not None:
+        runner = _TunedVerilator(ports_only, jobs or build_jobs(), opt_fast)
+    else:
+        runner = get_runner("verilator")
     try:
         runner.build(
             sources=source_files,
@@ -119,11 +145,57 @@ def run_sim(
     except (SystemExit, RuntimeError) as error:
         raise BuildFailure(f"{toplevel}: build failed ({error})") from None
 
-    results = build_path / "results.xml"
+
+def run_sim(
+    toplevel: str,
+    test_module: str,
+    build_dir: str,
+    sources: list[str] = (),
+    filelists: list[str] = (),
+    parameters: dict | None = None,
+    defines: dict | None = None,
+    extra_build_args: list[str] = (),
+    plusargs: list[str] = (),
+    seed: int = 1,
+    timescale=("1ns", "1ps"),
+    test_dir: str | None = None,
+    waves: bool = False,
+    common_list: bool = True,
+    build: bool = True,
+    run_dir: str | None = None,
+) -> None:
+    # the cocotb module sits beside the pytest file that calls us
+    if test_dir is None:
+        module_dir = Path(inspect.stack()[1].filename).resolve().parent
+    else:
+        module_dir = repo_path(test_dir)
+
+    if build:
+        build_sim(
+            toplevel,
+            build_dir,
+            sources=sources,
+            filelists=filelists,
+            parameters=parameters,
+            defines=defines,
+            extra_build_args=extra_build_args,
+            timescale=timescale,
+            waves=waves,
+            common_list=common_list,
+        )
+    build_path = _check_build_dir(build_dir)
+    if not (build_path / toplevel).is_file():
+        raise BuildFailure(f"{toplevel}: no simulator in {build_dir}")
+
+    # a run from a shared build keeps its results in its own directory
+    run_path = build_path if run_dir is None else _check_build_dir(run_dir)
+    run_path.mkdir(parents=True, exist_ok=True)
+    results = run_path / "results.xml"
     if results.exists():
         results.unlink()
 
     # the runner hands its own sys.path to the simulator as PYTHONPATH
+    runner = get_runner("verilator")
     added = [str(module_dir), str(REPO_ROOT / "dv")]
     sys.path[:0] = added
     exit_code = 0
@@ -135,7 +207,7 @@ def run_sim(
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
             build_dir=build_path,
-            test_dir=build_path,
+            test_dir=run_path,
             results_xml=str(results),
             waves=waves,
         )

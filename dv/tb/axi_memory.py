@@ -32,6 +32,16 @@ class Burst:
     sent: int = 0
 
 
+def _first_due(queue, cycle, due, count=4):
+    ready = []
+    for item in queue:
+        if due(item) <= cycle:
+            ready.append(item)
+            if len(ready) == count:
+                break
+    return ready
+
+
 class Memory:
     """Sparse word store with per-word poison, shared by both masters."""
 
@@ -81,10 +91,12 @@ class AxiMemoryModel:
 
     def reset(self):
         self.reads = []
+        self.next_read_due = None
         self.read_active = None
         self.write_addrs = deque()
         self.write_beats = deque()
         self.writes_done = []
+        self.next_write_due = None
         self.writes_open = {}
         self.reads_open = {}
         self.drive = {"arready": 0, "awready": 0, "wready": 0, "rvalid": 0, "bvalid": 0}
@@ -159,6 +171,8 @@ class AxiMemoryModel:
             for beat in range(2):
                 burst.beats.append(self.memory.read_beat(addr + 32 * beat))
             self.reads.append(burst)
+            if self.next_read_due is None or burst.due < self.next_read_due:
+                self.next_read_due = burst.due
             self.reads_open[line] = self.reads_open.get(line, 0) + 1
             self.max_reads_open = max(self.max_reads_open, len(self.reads))
             self.read_bursts += 1
@@ -207,6 +221,8 @@ class AxiMemoryModel:
             resp = self._injected(self.write_errors, line_of(addr), config.write_error_rate)
             due = cycle + config.write_latency + self.rng.randint(0, config.write_jitter)
             self.writes_done.append((due, address["id"], resp, line_of(addr)))
+            if self.next_write_due is None or due < self.next_write_due:
+                self.next_write_due = due
             self.write_bursts += 1
             self.lines_written[line_of(addr)] = self.lines_written.get(line_of(addr), 0) + 1
 
@@ -225,12 +241,13 @@ class AxiMemoryModel:
         drive["arready"] = int(self.rng.random() < config.ar_ready)
         drive["awready"] = int(self.rng.random() < config.aw_ready)
         drive["wready"] = int(self.rng.random() < config.w_ready)
-        if self.read_active is None:
-            ready = [burst for burst in self.reads if burst.due <= cycle]
-            if ready:
-                burst = self.rng.choice(ready[:4])
-                self.reads.remove(burst)
-                self.read_active = burst
+        # scan the queues only once their earliest due cycle has come
+        if self.read_active is None and self.reads and self.next_read_due <= cycle:
+            ready = _first_due(self.reads, cycle, lambda burst: burst.due)
+            burst = self.rng.choice(ready)
+            self.reads.remove(burst)
+            self.next_read_due = min((item.due for item in self.reads), default=None)
+            self.read_active = burst
         if self.read_active is not None:
             burst = self.read_active
             data, poison = burst.beats[burst.sent]
@@ -238,12 +255,12 @@ class AxiMemoryModel:
             drive["rvalid"] = 1
         else:
             drive["rvalid"] = 0
-        if self.b_out is None and self.writes_done:
-            ready = [entry for entry in self.writes_done if entry[0] <= cycle]
-            if ready:
-                entry = self.rng.choice(ready[:4])
-                self.writes_done.remove(entry)
-                self.b_out = entry
+        if self.b_out is None and self.writes_done and self.next_write_due <= cycle:
+            ready = _first_due(self.writes_done, cycle, lambda entry: entry[0])
+            entry = self.rng.choice(ready)
+            self.writes_done.remove(entry)
+            self.next_write_due = min((item[0] for item in self.writes_done), default=None)
+            self.b_out = entry
         drive["bvalid"] = int(self.b_out is not None)
         return drive
 

@@ -110,6 +110,7 @@ class Miss:
     reserves_way: bool
     op: MemOp = None
     beats: dict = field(default_factory=dict)
+    set_index: int = -1
 
 
 @dataclass
@@ -140,6 +141,7 @@ class L1Model:
     def reset(self):
         self.sets = [OrderedDict() for _ in range(self.config.sets)]
         self.misses = {}
+        self.reserved_ways = [0] * self.config.sets
         self.by_txn = {}
         self.writebacks = {}
         self.free_txns = deque(range(TXN_COUNT))
@@ -394,8 +396,10 @@ class L1Model:
         if reserves_way and not self._make_room(line):
             return "stall"
         txn = self.free_txns.popleft()
-        miss = Miss(line, opcode, txn, self.cycle, reserves_way, op)
+        miss = Miss(line, opcode, txn, self.cycle, reserves_way, op, set_index=self._index(line))
         self.misses[line] = miss
+        if reserves_way:
+            self.reserved_ways[miss.set_index] += 1
         self.by_txn[txn] = miss
         message = ReqMsg(opcode, addr_of(line) if opcode != ReqOp.ATOMIC else op.addr, txn)
         if opcode == ReqOp.ATOMIC:
@@ -414,8 +418,7 @@ class L1Model:
     def _ways_used(self, line):
         cache_set = self._set_of(line)
         index = self._index(line)
-        reserved = sum(1 for miss in self.misses.values() if miss.reserves_way and self._index(miss.line) == index)
-        return len(cache_set) + reserved
+        return len(cache_set) + self.reserved_ways[index]
 
     def _make_room(self, line) -> bool:
         if self._ways_used(line) < self.config.ways:
@@ -470,7 +473,9 @@ class L1Model:
         upgrade = self.misses.get(line)
         if upgrade is not None and upgrade.opcode == ReqOp.UPGRADE and message.opcode != SnpOp.DOWN:
             # the way stays reserved for the GrantM with data that will replace the upgrade
-            upgrade.reserves_way = True
+            if not upgrade.reserves_way:
+                upgrade.reserves_way = True
+                self.reserved_ways[upgrade.set_index] += 1
         if pending is not None and pending.opcode == ReqOp.WRITE_BACK:
             pending.handed = True
             self._send_line(SrspOp.SNP_DATA, message.id, pending.words, pending.poison, dirty=1, keep_shared=0)
@@ -625,6 +630,8 @@ class L1Model:
 
     def _complete(self, miss: Miss, status):
         del self.misses[miss.line]
+        if miss.reserves_way:
+            self.reserved_ways[miss.set_index] -= 1
         self._free_txn(miss.txn)
         op = miss.op
         self.ops_in_flight -= 1

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from .axi_memory import AxiMemoryModel, Memory, MemoryConfig
@@ -22,14 +22,42 @@ from .protocol import (
 from .reference import COMPLETION_BOUND, CheckFailure, ReferenceModel
 
 CLOCK_PS = 2084
+# decoded by index, because calling an IntEnum for every message is slow
+SNP_OPS = tuple(SnpOp)
+RSP_OPS = tuple(RspOp)
+DAT_OPS = tuple(DatOp)
+STATUSES = tuple(Status)
 
 
 def _field(vector, port, width):
     return (vector >> (port * width)) & ((1 << width) - 1)
 
 
-def _read(handle) -> int:
-    return int(handle.value)
+def _reader(handle):
+    # read the GPI handle directly, because building a LogicArray for every wide read costs several times more
+    sim = getattr(handle, "_handle", None)
+    if sim is None:
+        return lambda: int(handle.value)
+    get = sim.get_signal_val_binstr
+    name = getattr(handle, "_path", "signal")
+
+    def read():
+        text = get()
+        try:
+            return int(text, 2)
+        except ValueError:
+            raise ValueError(f"{name} is {text}, not a known value") from None
+
+    return read
+
+
+def _ports_set(vector):
+    port = 0
+    while vector:
+        if vector & 1:
+            yield port
+        vector >>= 1
+        port += 1
 
 
 class PackedPorts:
@@ -37,6 +65,9 @@ class PackedPorts:
 
     REQ = (("opcode", 3), ("addr", 48), ("txn", 5), ("amo_op", 4), ("amo_size64", 1), ("operand", 64), ("compare", 64))
     SRSP = (("opcode", 2), ("id", 8), ("beat", 1), ("dirty", 1), ("keep_shared", 1), ("poison", 4), ("data", 256))
+    RSP = ("opcode", "txn", "id", "status", "data")
+    DAT = ("opcode", "txn", "id", "beat", "status", "poison", "data")
+    SNP = ("opcode", "addr", "id")
 
     def __init__(self, dut, ports, count=NUM_PORTS):
         self.dut = dut
@@ -49,13 +80,16 @@ class PackedPorts:
         self.credit_in = {channel: getattr(dut, f"l1_l2_{channel}_credit_i") for channel in ("rsp", "dat", "snp")}
         self.req_credit = dut.l2_l1_req_credit_o
         self.srsp_credit = dut.l2_l1_srsp_credit_o
-        self.rsp = {name: getattr(dut, f"l2_l1_rsp_{name}_o") for name in ("valid", "opcode", "txn", "id", "status", "data")}
-        self.dat = {
-            name: getattr(dut, f"l2_l1_dat_{name}_o") for name in ("valid", "opcode", "txn", "id", "beat", "status", "poison", "data")
-        }
-        self.snp = {name: getattr(dut, f"l2_l1_snp_{name}_o") for name in ("valid", "opcode", "addr", "id")}
+        self.rsp = {name: getattr(dut, f"l2_l1_rsp_{name}_o") for name in ("valid", *self.RSP)}
+        self.dat = {name: getattr(dut, f"l2_l1_dat_{name}_o") for name in ("valid", *self.DAT)}
+        self.snp = {name: getattr(dut, f"l2_l1_snp_{name}_o") for name in ("valid", *self.SNP)}
+        self.read_req_credit = _reader(self.req_credit)
+        self.read_srsp_credit = _reader(self.srsp_credit)
+        self.read_rsp = {name: _reader(handle) for name, handle in self.rsp.items()}
+        self.read_dat = {name: _reader(handle) for name, handle in self.dat.items()}
+        self.read_snp = {name: _reader(handle) for name, handle in self.snp.items()}
         self.last = {}
-        self.pending = {}
+        self.pending = []
         self.sent_req = []
         self.dat_beats = 0
         self.dat_beats_by_port = [0] * count
@@ -72,128 +106,123 @@ class PackedPorts:
             self.on_error(cycle, f"port {port}", f"undefined {text}")
 
     def _write(self, handle, value):
-        if self.last.get(handle) != value:
+        # keyed by id, because hashing a cocotb handle runs Python code
+        key = id(handle)
+        if self.last.get(key) != value:
             handle.value = value
-            self.last[handle] = value
+            self.last[key] = value
 
     def zero(self):
         for handle in [self.req_valid, self.srsp_valid, *self.credit_in.values(), *self.req_in.values(), *self.srsp_in.values()]:
             handle.value = 0
-            self.last[handle] = 0
+            self.last[id(handle)] = 0
 
     def drive(self):
-        for handle, value in self.pending.items():
+        for handle, value in self.pending:
             self._write(handle, value)
+        self.pending.clear()
 
     def sample(self, cycle):
         ports = self.ports
-        credit = _read(self.req_credit)
+        credit = self.read_req_credit()
         if credit:
-            for port in range(self.count):
-                if credit >> port & 1:
-                    ports[port].add_credit("req")
-        credit = _read(self.srsp_credit)
+            for port in _ports_set(credit):
+                ports[port].add_credit("req")
+        credit = self.read_srsp_credit()
         if credit:
-            for port in range(self.count):
-                if credit >> port & 1:
-                    ports[port].add_credit("srsp")
+            for port in _ports_set(credit):
+                ports[port].add_credit("srsp")
 
-        valid = _read(self.snp["valid"])
+        # payloads are read only in a cycle with a valid message
+        valid = self.read_snp["valid"]()
         if valid:
-            opcode, addr, ids = (_read(self.snp[name]) for name in ("opcode", "addr", "id"))
-            for port in range(self.count):
-                if valid >> port & 1:
-                    raw = _field(opcode, port, 2)
-                    if raw > max(SnpOp):
-                        self.protocol_error(cycle, port, f"snp opcode {raw}")
-                        continue
-                    line = line_of(_field(addr, port, 48))
-                    ports[port].snp.append(SnpMsg(SnpOp(_field(opcode, port, 2)), line, _field(ids, port, 8)))
-                    self.snoops += 1
+            opcode, addr, ids = (self.read_snp[name]() for name in self.SNP)
+            for port in _ports_set(valid):
+                raw = _field(opcode, port, 2)
+                if raw >= len(SNP_OPS):
+                    self.protocol_error(cycle, port, f"snp opcode {raw}")
+                    continue
+                line = line_of(_field(addr, port, 48))
+                ports[port].snp.append(SnpMsg(SNP_OPS[raw], line, _field(ids, port, 8)))
+                self.snoops += 1
 
-        valid = _read(self.rsp["valid"])
+        valid = self.read_rsp["valid"]()
         if valid:
-            opcode, txn, ids, status, data = (_read(self.rsp[name]) for name in ("opcode", "txn", "id", "status", "data"))
-            for port in range(self.count):
-                if valid >> port & 1:
-                    raw = _field(opcode, port, 3)
-                    if raw > max(RspOp):
-                        self.protocol_error(cycle, port, f"rsp opcode {raw}")
-                        continue
-                    message = RspMsg(
-                        RspOp(raw),
-                        _field(txn, port, 5),
-                        _field(ids, port, 8),
-                        Status(_field(status, port, 2)),
-                        _field(data, port, 64),
-                    )
-                    ports[port].rsp.append(message)
-                    self.rsp_messages += 1
+            opcode, txn, ids, status, data = (self.read_rsp[name]() for name in self.RSP)
+            for port in _ports_set(valid):
+                raw = _field(opcode, port, 3)
+                if raw >= len(RSP_OPS):
+                    self.protocol_error(cycle, port, f"rsp opcode {raw}")
+                    continue
+                message = RspMsg(
+                    RSP_OPS[raw],
+                    _field(txn, port, 5),
+                    _field(ids, port, 8),
+                    STATUSES[_field(status, port, 2)],
+                    _field(data, port, 64),
+                )
+                ports[port].rsp.append(message)
+                self.rsp_messages += 1
 
-        valid = _read(self.dat["valid"])
+        valid = self.read_dat["valid"]()
         if valid:
-            fields = {name: _read(self.dat[name]) for name in ("opcode", "txn", "id", "beat", "status", "poison", "data")}
-            for port in range(self.count):
-                if valid >> port & 1:
-                    raw = _field(fields["opcode"], port, 2)
-                    if raw > max(DatOp):
-                        self.protocol_error(cycle, port, f"dat opcode {raw}")
-                        continue
-                    message = DatMsg(
-                        DatOp(raw),
-                        _field(fields["txn"], port, 5),
-                        _field(fields["id"], port, 8),
-                        _field(fields["beat"], port, 1),
-                        Status(_field(fields["status"], port, 2)),
-                        _field(fields["poison"], port, 4),
-                        _field(fields["data"], port, 256),
-                    )
-                    ports[port].dat.append(message)
-                    self.dat_beats += 1
-                    self.dat_beats_by_port[port] += 1
-                    if self.on_dat is not None:
-                        self.on_dat(port, message, cycle)
+            opcode, txn, ids, beat, status, poison, data = (self.read_dat[name]() for name in self.DAT)
+            for port in _ports_set(valid):
+                raw = _field(opcode, port, 2)
+                if raw >= len(DAT_OPS):
+                    self.protocol_error(cycle, port, f"dat opcode {raw}")
+                    continue
+                message = DatMsg(
+                    DAT_OPS[raw],
+                    _field(txn, port, 5),
+                    _field(ids, port, 8),
+                    _field(beat, port, 1),
+                    STATUSES[_field(status, port, 2)],
+                    _field(poison, port, 4),
+                    _field(data, port, 256),
+                )
+                ports[port].dat.append(message)
+                self.dat_beats += 1
+                self.dat_beats_by_port[port] += 1
+                if self.on_dat is not None:
+                    self.on_dat(port, message, cycle)
+
+    def _pack(self, channel, fields, valid_handle, payload):
+        sent = []
+        valid = 0
+        values = None
+        for port in range(self.count):
+            link = self.ports[port]
+            if not getattr(link, channel):
+                continue
+            message = link.next_message(channel)
+            if message is None:
+                continue
+            if values is None:
+                values = dict.fromkeys(payload, 0)
+            valid |= 1 << port
+            for name, width in fields:
+                values[name] |= (getattr(message, name) & ((1 << width) - 1)) << (port * width)
+            sent.append((port, message))
+        self.pending.append((valid_handle, valid))
+        if valid:
+            for name, handle in payload.items():
+                self.pending.append((handle, values[name]))
+        return sent
 
     def prepare(self, cycle):
-        ports = self.ports
-        pending = {}
-        valid = 0
-        values = {name: 0 for name, _ in self.REQ}
-        for port in range(self.count):
-            message = ports[port].next_message("req")
-            if message is not None:
-                valid |= 1 << port
-                for name, width in self.REQ:
-                    values[name] |= (int(getattr(message, name)) & ((1 << width) - 1)) << (port * width)
-                self.req_sent += 1
-                if self.on_req is not None:
-                    self.on_req(port, message, cycle)
-        pending[self.req_valid] = valid
-        if valid:
-            for name, _ in self.REQ:
-                pending[self.req_in[name]] = values[name]
-
-        valid = 0
-        values = {name: 0 for name, _ in self.SRSP}
-        for port in range(self.count):
-            message = ports[port].next_message("srsp")
-            if message is not None:
-                valid |= 1 << port
-                for name, width in self.SRSP:
-                    values[name] |= (int(getattr(message, name)) & ((1 << width) - 1)) << (port * width)
-                self.srsp_sent += 1
-        pending[self.srsp_valid] = valid
-        if valid:
-            for name, _ in self.SRSP:
-                pending[self.srsp_in[name]] = values[name]
+        for port, message in self._pack("req", self.REQ, self.req_valid, self.req_in):
+            self.req_sent += 1
+            if self.on_req is not None:
+                self.on_req(port, message, cycle)
+        self.srsp_sent += len(self._pack("srsp", self.SRSP, self.srsp_valid, self.srsp_in))
 
         for channel, handle in self.credit_in.items():
             pulses = 0
             for port in range(self.count):
-                if ports[port].take_return(channel):
+                if self.ports[port].returns[channel] and self.ports[port].take_return(channel):
                     pulses |= 1 << port
-            pending[handle] = pulses
-        self.pending = pending
+            self.pending.append((handle, pulses))
 
 
 class AxiPins:
@@ -205,12 +234,12 @@ class AxiPins:
         def signal(name):
             return getattr(dut, f"{prefix}_{name}")
 
-        self.ar = {name: signal(f"ar{name}") for name in self.ADDRESS}
-        self.aw = {name: signal(f"aw{name}") for name in self.ADDRESS}
-        self.w = {name: signal(f"w{name}") for name in ("data", "strb", "last", "user")}
-        self.valid = {name: signal(f"{name}valid") for name in ("ar", "aw", "w")}
-        self.rready = signal("rready")
-        self.bready = signal("bready")
+        self.ar = {name: _reader(signal(f"ar{name}")) for name in self.ADDRESS}
+        self.aw = {name: _reader(signal(f"aw{name}")) for name in self.ADDRESS}
+        self.w = {name: _reader(signal(f"w{name}")) for name in ("data", "strb", "last", "user")}
+        self.read_arvalid, self.read_awvalid, self.read_wvalid = (_reader(signal(f"{name}valid")) for name in ("ar", "aw", "w"))
+        self.read_rready = _reader(signal("rready"))
+        self.read_bready = _reader(signal("bready"))
         self.out = {
             name: signal(name)
             for name in ("arready", "awready", "wready", "rvalid", "rid", "rdata", "rresp", "rlast", "ruser", "bvalid", "bid", "bresp")
@@ -225,23 +254,26 @@ class AxiPins:
 
     def sample(self, drive):
         sampled = {
-            "arvalid": _read(self.valid["ar"]),
-            "awvalid": _read(self.valid["aw"]),
-            "wvalid": _read(self.valid["w"]),
-            "rready": _read(self.rready) if drive["rvalid"] else 1,
-            "bready": _read(self.bready) if drive["bvalid"] else 1,
+            "arvalid": self.read_arvalid(),
+            "awvalid": self.read_awvalid(),
+            "wvalid": self.read_wvalid(),
+            "rready": self.read_rready() if drive["rvalid"] else 1,
+            "bready": self.read_bready() if drive["bvalid"] else 1,
         }
         if sampled["arvalid"] and drive["arready"]:
-            sampled["ar"] = {name: _read(handle) for name, handle in self.ar.items()}
+            sampled["ar"] = {name: read() for name, read in self.ar.items()}
         if sampled["awvalid"] and drive["awready"]:
-            sampled["aw"] = {name: _read(handle) for name, handle in self.aw.items()}
+            sampled["aw"] = {name: read() for name, read in self.aw.items()}
         if sampled["wvalid"] and drive["wready"]:
-            sampled["w"] = {name: _read(handle) for name, handle in self.w.items()}
+            sampled["w"] = {name: read() for name, read in self.w.items()}
         return sampled
 
     def prepare(self, model: AxiMemoryModel):
         drive = model.drive
-        values = {"arready": drive["arready"], "awready": drive["awready"], "wready": drive["wready"]}
+        values = self.pending
+        values["arready"] = drive["arready"]
+        values["awready"] = drive["awready"]
+        values["wready"] = drive["wready"]
         values["rvalid"] = drive["rvalid"]
         if drive["rvalid"]:
             beat = model.r_beat
@@ -249,13 +281,14 @@ class AxiPins:
         values["bvalid"] = drive["bvalid"]
         if drive["bvalid"]:
             values.update(bid=model.b_out[1], bresp=model.b_out[2])
-        self.pending = values
 
     def drive(self):
+        last = self.last
         for name, value in self.pending.items():
-            if self.last.get(name) != value:
+            if last.get(name) != value:
                 self.out[name].value = value
-                self.last[name] = value
+                last[name] = value
+        self.pending.clear()
 
 
 class TopEnv:
@@ -287,6 +320,7 @@ class TopEnv:
         self._loop = None
         self.apb = None
         self.cycle_hooks = []
+        self.waiters = []
 
     # latency of first grant beat
 
@@ -338,29 +372,32 @@ class TopEnv:
         self.in_reset = False
 
     async def _run(self):
-        clock = self.dut.clk_i
+        # one callback per cycle: sample at the rising edge, before the block evaluates it, and
+        # drive the next inputs, which cocotb applies once the edge has been evaluated
+        edge = RisingEdge(self.dut.clk_i)
         while True:
-            await FallingEdge(clock)
+            await edge
+            self._advance()
             self.packed.drive()
             for pins in self.pins:
                 pins.drive()
-            await ReadOnly()
-            self._advance()
+            self._wake()
 
     def _advance(self):
         cycle = self.cycle
-        if not self.in_reset:
+        in_reset = self.in_reset
+        if not in_reset:
             self.packed.sample(cycle)
         sampled = [pins.sample(model.drive) for pins, model in zip(self.pins, self.axi)]
         for l1 in self.l1s:
             l1.step(cycle)
         for model, values in zip(self.axi, sampled):
-            if not self.in_reset:
+            if in_reset:
+                drive = model.drive
+                for name in drive:
+                    drive[name] = 0
+            else:
                 model.step(cycle, values)
-        if self.in_reset:
-            for model in self.axi:
-                for name in model.drive:
-                    model.drive[name] = 0
         self.packed.prepare(cycle)
         for pins, model in zip(self.pins, self.axi):
             pins.prepare(model)
@@ -379,11 +416,33 @@ class TopEnv:
                 raise
         self.cycle += 1
 
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk_i)
+    # waiting, woken by the cycle loop once it has handled the edge
 
-    # waiting
+    def _wake(self):
+        if not self.waiters:
+            return
+        cycle = self.cycle
+        waiting = []
+        for waiter in self.waiters:
+            condition, deadline, event, _ = waiter
+            met = condition is not None and bool(condition())
+            if met or cycle >= deadline:
+                waiter[3] = met
+                event.set()
+            else:
+                waiting.append(waiter)
+        self.waiters = waiting
+
+    async def wait_for(self, condition, limit):
+        """Wait until condition() holds after a cycle, for at most limit cycles, and return whether it held."""
+        waiter = [condition, self.cycle + limit, Event(), False]
+        self.waiters.append(waiter)
+        await waiter[2].wait()
+        return waiter[3]
+
+    async def cycles(self, count):
+        if count > 0:
+            await self.wait_for(None, count)
 
     def idle(self):
         return (
@@ -393,30 +452,30 @@ class TopEnv:
         )
 
     async def wait_idle(self, limit=COMPLETION_BOUND, settle=40):
-        quiet = 0
-        for _ in range(limit):
-            await RisingEdge(self.dut.clk_i)
-            quiet = quiet + 1 if self.idle() else 0
-            if quiet >= settle:
-                return
-            if self.reference.errors:
-                self.check()
+        quiet = [0]
+        reference = self.reference
+
+        def settled():
+            quiet[0] = quiet[0] + 1 if self.idle() else 0
+            return quiet[0] >= settle or bool(reference.errors)
+
+        if await self.wait_for(settled, limit):
+            self.check()
+            return
         self.dut._log.error(self.pending_summary())
         raise CheckFailure(f"not idle after {limit} cycles")
 
     async def wait_started(self, limit=2_000):
-        for _ in range(limit):
-            await RisingEdge(self.dut.clk_i)
-            if all(port.credits["req"] > 0 or l1.started for port, l1 in zip(self.ports, self.l1s)):
-                return
-        raise CheckFailure(f"no req credit on every port within {limit} cycles of reset")
+        def started():
+            return all(port.credits["req"] > 0 or l1.started for port, l1 in zip(self.ports, self.l1s))
+
+        if not await self.wait_for(started, limit):
+            raise CheckFailure(f"no req credit on every port within {limit} cycles of reset")
 
     async def execute(self, port, op, limit=COMPLETION_BOUND):
         self.l1s[port].submit(op)
-        for _ in range(limit):
-            await RisingEdge(self.dut.clk_i)
-            if op.done:
-                return op
+        if await self.wait_for(lambda: op.done, limit):
+            return op
         self.dut._log.error(self.pending_summary())
         raise CheckFailure(f"{op.kind} {op.addr:#x} on port {port} not done after {limit} cycles")
 

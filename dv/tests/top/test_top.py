@@ -5,11 +5,12 @@ from pathlib import Path
 from xml.etree import ElementTree
 
 import pytest
-from sim_util import REPO_ROOT, SimFailure, run_sim
+from sim_util import REPO_ROOT, SimFailure, build_sim, run_sim
 
-# Each group is built and simulated once, and every cocotb test in it is reported
-# as its own pytest item from the group's results file, so that expected failures
-# are marked per test without compiling the block once per test.
+# The block is built once per session and every group runs its own simulation of
+# that build, since the seed is a run-time plusarg. Every cocotb test in a group is
+# reported as its own pytest item from the group's results file, so that expected
+# failures are marked per test without compiling the block once per test.
 GROUPS = {
     "directed": {
         "modules": ["tb_top_smoke", "tb_top_corners", "tb_top_errors", "tb_top_traffic"],
@@ -61,45 +62,73 @@ CASES = {
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
-    "memory_error_counts": "one line read answered SLVERR on both beats and one victim write answered SLVERR: "
-    "CNT_MEM_READ_ERR and CNT_MEM_WRITE_ERR should read 1 each, read 2 each",
-    "use_case1_bandwidth": "random initial state of seed 12 fails a_dat_write_order of alq_port_egress_chk at time 0, "
-    "and on seed 11 the block delivers 2.79 line transfers per cycle against a target of 3.2",
-    "use_case1_hit_latency": "random initial state of seed 12 fails a_dat_write_order of alq_port_egress_chk at time 0",
-    "use_case2_streaming": "random initial state of seed 13 fails a_dat_count of alq_port_egress_chk at time 0, and on "
-    "seed 11 memory reads reach 0.831 lines per cycle against a target of 0.85",
+    "use_case1_bandwidth": "the block delivers 2.79 line transfers per cycle against a target of 3.2",
+    "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
 }
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
+TOP = Path("build/top")
+BUILD_DIR = TOP / "alq_top"
+
+# -O1 compiles the model about three times faster than the default -Os and runs about as fast
+OPT_FAST = "-O1"
+
+
+def _once(lock_name, marker_dir, action):
+    # the first worker of the session runs the action under the lock and the others wait for its outcome
+    marker_path = REPO_ROOT / marker_dir
+    marker_path.mkdir(parents=True, exist_ok=True)
+    marker = marker_path / "session"
+    with open(REPO_ROOT / TOP / lock_name, "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (marker.is_file() and marker.read_text() == SESSION):
+            (marker_path / "error").write_text(action())
+            marker.write_text(SESSION)
+        return (marker_path / "error").read_text()
+
+
+def _build():
+    try:
+        build_sim(
+            toplevel="alq_top",
+            build_dir=str(BUILD_DIR),
+            filelists=["rtl/bank.f", "rtl/top.f"],
+            ports_only=True,
+            opt_fast=OPT_FAST,
+        )
+    except Exception as failure:
+        return f"build failed: {failure}"
+    return ""
 
 
 def _run_group(group):
-    build_dir = Path("build/top") / group
-    build_path = REPO_ROOT / build_dir
-    build_path.mkdir(parents=True, exist_ok=True)
-    marker = build_path / "session"
-    results = build_path / "results.xml"
-    with open(REPO_ROOT / "build/top" / f"{group}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        if not (marker.is_file() and marker.read_text() == SESSION):
-            error = ""
-            try:
-                run_sim(
-                    toplevel="alq_top",
-                    test_module=",".join(GROUPS[group]["modules"]),
-                    build_dir=str(build_dir),
-                    filelists=["rtl/bank.f", "rtl/top.f"],
-                    seed=GROUPS[group]["seed"],
-                )
-            except SimFailure as failure:
-                error = str(failure)
-            except Exception as failure:
-                error = f"build or run failed: {failure}"
-                if results.exists():
-                    results.unlink()
-            (build_path / "error").write_text(error)
-            marker.write_text(SESSION)
-        error = (build_path / "error").read_text()
+    run_dir = TOP / group
+    results = REPO_ROOT / run_dir / "results.xml"
+
+    def simulate():
+        error = _once("build.lock", BUILD_DIR, _build)
+        if error:
+            if results.exists():
+                results.unlink()
+            return error
+        try:
+            run_sim(
+                toplevel="alq_top",
+                test_module=",".join(GROUPS[group]["modules"]),
+                build_dir=str(BUILD_DIR),
+                run_dir=str(run_dir),
+                seed=GROUPS[group]["seed"],
+                build=False,
+            )
+        except SimFailure as failure:
+            return str(failure)
+        except Exception as failure:
+            if results.exists():
+                results.unlink()
+            return f"run failed: {failure}"
+        return ""
+
+    error = _once(f"{group}.lock", run_dir, simulate)
     outcomes = {}
     if results.is_file():
         for case in ElementTree.parse(results).getroot().iter("testcase"):
