@@ -52,9 +52,13 @@ def run_one(row):
     source = target / row["file"]
     lines = source.read_text().split("\n")
     number = int(row["line"])
-    # the formatter may respace a line, which leaves the line itself in place
-    if number > len(lines) or "".join(lines[number - 1].split()) != "".join(row["old"].split()):
-        return row, "line-gone", 0.0, f"{row['file']}:{number} no longer reads '{row['old']}'"
+    # the formatter may respace a line, and an edit above it moves it, so take the
+    # line with the old text nearest the recorded one
+    old_text = "".join(row["old"].split())
+    found = [index + 1 for index, line in enumerate(lines) if "".join(line.split()) == old_text]
+    if not found:
+        return row, "line-gone", 0.0, f"{row['file']} no longer has the line '{row['old']}'"
+    number = min(found, key=lambda candidate: abs(candidate - number))
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     source.write_text("\n".join(lines))
@@ -98,7 +102,7 @@ def main():
         if (not args.ci or row["in_ci"] == "yes")
         and (not args.unit or row["unit"] == args.unit)
         and (not args.id or row["id"] in args.id)
-        and row["state"] != "waived"
+        and row["state"] not in ("waived", "equivalent")
     ]
     if not selected:
         sys.exit("error: no mutant selected")

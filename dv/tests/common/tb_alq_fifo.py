@@ -2,24 +2,17 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly
 
+import clock_reset
 
-async def reset(dut):
-    dut.rst_ni.value = 0
-    dut.push_valid_i.value = 0
-    dut.push_data_i.value = 0
-    dut.pop_ready_i.value = 0
-    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
-    await ClockCycles(dut.clk_i, 3)
-    dut.rst_ni.value = 1
-    await RisingEdge(dut.clk_i)
+RESET_CYCLE = 1500
 
 
 @cocotb.test()
 async def random_traffic(dut):
-    await reset(dut)
+    """Random push and pop with backpressure against a queue model, and a reset in mid-traffic."""
+    await clock_reset.start(dut, {"push_valid_i": 0, "push_data_i": 0, "pop_ready_i": 0})
     depth = int(dut.DEPTH.value)
     width = int(dut.WIDTH.value)
     fall_through = int(dut.FALL_THROUGH.value)
@@ -27,6 +20,9 @@ async def random_traffic(dut):
     popped = 0
     for cycle in range(3000):
         await FallingEdge(dut.clk_i)
+        # reset for two cycles while the inputs keep moving
+        in_reset = RESET_CYCLE <= cycle < RESET_CYCLE + 2
+        dut.rst_ni.value = not in_reset
         push_rate = 0.8 if (cycle // 300) % 2 else 0.3
         push_valid = random.random() < push_rate
         data = random.getrandbits(width)
@@ -34,6 +30,11 @@ async def random_traffic(dut):
         dut.push_data_i.value = data
         dut.pop_ready_i.value = random.random() < 0.5
         await ReadOnly()
+        if in_reset:
+            model.clear()
+            assert int(dut.count_o.value) == 0
+            assert int(dut.pop_valid_o.value) == (fall_through and push_valid)
+            continue
         assert int(dut.count_o.value) == len(model)
         assert int(dut.push_ready_o.value) == (len(model) < depth)
         expect_valid = len(model) > 0 or (fall_through and push_valid)

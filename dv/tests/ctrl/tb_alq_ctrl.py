@@ -516,3 +516,64 @@ async def reset_under_traffic(dut):
         assert await bench.read(regs.at("PORT_MASK", 2)) == 0xFFFF
         await bench.check_counts()
         await bench.check_error_log()
+
+
+@cocotb.test()
+async def inject_quiet_through_reset(dut):
+    """No injection pulse leaves the unit during or after a reset without a trigger write."""
+    bench = Bench(dut)
+    regs = bench.regs
+    pulses = []
+    in_reset = []
+
+    # sample mid-cycle, the value a bank takes at the next edge
+    async def sample():
+        while True:
+            await FallingEdge(dut.clk_i)
+            inject = int(dut.ctrl_bank_inject_o.value)
+            for bank in range(BANKS):
+                fields = (inject >> (bank * INJECT_BITS)) & 0x1F
+                if fields >> 4:
+                    pulses.append((bank, (fields >> 3) & 1, fields & 7, int(dut.rst_ni.value)))
+
+    dut.rst_ni.value = 0
+    dut.init_done_i.value = 0
+    bench.quiet_inputs()
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    await ClockCycles(dut.clk_i, 2)
+    cocotb.start_soon(sample())
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 16)
+    assert pulses == [], pulses
+
+    # one trigger, then a reset in the middle of event traffic
+    cocotb.start_soon(bench.drive_events())
+    await bench.write(regs.at("INJECT", 1), regs.INJECT_TRIGGER | (5 << regs.INJECT_WORD_SHIFT))
+    await ClockCycles(dut.clk_i, 4)
+    assert pulses == [(1, 0, 5, 1)], pulses
+    pulses.clear()
+    for hold in (1, 3):
+        bench.traffic = True
+        await ClockCycles(dut.clk_i, 40)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        bench.traffic = False
+        await ClockCycles(dut.clk_i, hold)
+        bench.quiet_inputs()
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 16)
+        in_reset.append(list(pulses))
+    assert in_reset == [[], []], in_reset
+
+    # a trigger in the first cycle after reset is sent once
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await bench.write(regs.at("INJECT", 3), regs.INJECT_TRIGGER | regs.INJECT_DOUBLE | (2 << regs.INJECT_WORD_SHIFT))
+    await ClockCycles(dut.clk_i, 4)
+    assert pulses == [(3, 1, 2, 1)], pulses
