@@ -101,8 +101,13 @@ candidates=$(awk -v OFS='\t' -v table="$table" '
 
 control_count=$(( (count + 1) / 2 ))
 other_count=$(( count / 2 ))
-control=$(printf '%s\n' "$candidates" | awk -F'\t' '$3 == "control"' | shuf --random-source=<(seeded_stream control) | head -n "$control_count")
-other=$(printf '%s\n' "$candidates" | awk -F'\t' '$3 == "other"' | shuf --random-source=<(seeded_stream other) | head -n "$other_count")
+draw_kind() {
+  [[ $2 -gt 0 ]] || return 0
+  printf '%s\n' "$candidates" | awk -F'\t' -v kind="$1" '$3 == kind' \
+    | shuf --random-source=<(seeded_stream "$1") | head -n "$2"
+}
+control=$(draw_kind control "$control_count")
+other=$(draw_kind other "$other_count")
 if [[ $(printf '%s\n' "$control" | grep -c .) -lt $control_count || $(printf '%s\n' "$other" | grep -c .) -lt $other_count ]]; then
   echo "error: not enough candidate lines in $* for $count draws" >&2
   exit 1
