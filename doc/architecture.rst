@@ -4,10 +4,11 @@ Architecture
 Alenquer-L2 is an inclusive, 16-way, 2 MiB cache shared by eight cores. It is
 split into four banks by an XOR fold of the line address, and each bank is the
 ordering point and the MESI directory for its lines. The directory sits in the
-tag entries (a sharer vector and an owner per way), so a snoop goes only to
-the L1s that the directory names. A bank looks up two requests a cycle, one
-in each of its two lookup pipes, and keeps up to 48 transactions in flight.
-Everything runs on one 480 MHz clock with one active-low asynchronous reset.
+state rows beside the tags (a sharer vector and an owner per way), so a snoop
+goes only to the L1s that the directory names. A bank has two lookup pipes,
+each of which can issue one operation a cycle, and keeps up to 48 transactions
+in flight. Everything runs on one 480 MHz clock with one active-low
+asynchronous reset, which ``alq_top`` synchronizes with a two-flop stage.
 
 What is visible at the ports, the message encodings and the outcome of every
 meeting of requests on one line are given in the interface specification.
@@ -22,97 +23,128 @@ Parameters
    * - Item
      - Value
    * - Banks
-     - 4
+     - 4, bank = XOR of the six 2-bit fields of line-address bits 11:0
    * - Sets, ways, lines per bank
      - 512, 16, 8,192
+   * - Set, tag
+     - set = line-address bits 10:2, tag = bits 41:11 (31 bits)
    * - Lookup pipes per bank
-     - 2, selected by set bit 0
+     - 2, pipe = set bit 0
    * - Trackers per bank
      - 48, shared by both pipes, one 64-byte data slot each
    * - Victim entries per bank
      - 16
    * - Directory per way
-     - valid, dirty, sharer vector of 8, owner valid, owner of 3 bits
+     - valid, dirty, sharer vector of 8, owner valid, owner of 3 bits (14 bits)
    * - Replacement
      - tree pseudo-LRU of 15 bits per set, restricted by a way mask
    * - Memory
      - 2 AXI4 masters, master m serving banks 2m and 2m+1
 
-Ports, banks, sets, ways and trackers are parameters of the top level and
-reach every unit, so that the bank and tracker can be proved formally at two
-ports, four sets, two ways and four trackers.
+``alq_top`` takes the port, set, way, tracker and victim-entry counts as
+parameters, and the bank count is fixed at four by ``alq_pkg``. Message fields
+keep their full-size widths in reduced builds, so every build shares one
+message format.
 
 Units
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 66
+   :widths: 24 12 64
 
-   * - Unit
+   * - Unit (module)
      - Instances
      - Job
-   * - Port ingress
+   * - Port ingress (``alq_port_ingress``)
      - 8
-     - req and srsp credits, bank hash, per-bank request queues, routing of
-       snoop responses and writeback data
-   * - Bank arbiter
+     - req and srsp credits, eight request entries, one queue per bank and
+       pipe, routing of srsp flits to the bank named in their id
+   * - Bank arbiter (``alq_bank_arb``)
+     - 8, one per pipe
+     - oldest-first choice among the queue heads and eight replay slots
+   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_decide``)
+     - 8, one per pipe
+     - tag and state arrays of half the sets, compare, victim choice,
+       protocol decision
+   * - Tracker (``alq_tracker``)
      - 4
-     - up to one new request per lookup pipe a cycle, oldest first, with a
-       starvation bound per source
-   * - Port egress
-     - 8, and 1 for I/O
-     - dat buffer fed by the banks' response lanes, merge of rsp and snp from
+     - 48 entries for both pipes, chaining, wake, acknowledgments, victim
+       lock, memory reads
+   * - Snoop engine (``alq_snoop_engine``)
+     - 4
+     - one snoop record per tracker entry, multicast, response collection
+   * - Snoop response unit (``alq_bank_srsp``)
+     - 4
+     - splits srsp flits into acknowledgments, snoop responses and data
+   * - Data path (``alq_bank_data``)
+     - 4
+     - eight sub-banks with SECDED, ECC stage and response lane per pipe,
+       tracker slots, victim buffer
+   * - Port egress (``alq_port_egress``)
+     - 8, and 1 for lanes marked for the I/O port
+     - dat buffer fed by the eight response lanes, merge of rsp and snp from
        the four banks, credits
-   * - Bank pipeline
-     - 4
-     - two lookup pipes, each issue, array read, compare and decide
-   * - Directory and snoop engine
-     - 4
-     - snoop fan-out, response collection, back-invalidation
-   * - Transaction tracker
-     - 4
-     - 48 entries for both pipes, line lock and chaining, memory reads, data
-       slots
-   * - Data array
-     - 4
-     - eight sub-banks with SECDED per 64-bit word, one response lane per pipe
-   * - Victim buffer
-     - 4
-     - 16 dirty victim lines, memory writes, victim hits
-   * - Atomic unit
-     - 4
-     - read-modify-write beside the data array, same-line forwarding
-   * - Memory interface
+   * - Memory interface (``alq_mem_if``)
      - 2
-     - one AXI4 master each, reads by ID, write hazard table, error mapping
-   * - I/O-coherent port
+     - one AXI4 master each, read and write ids, write hazard table, error
+       reports
+   * - Control (``alq_ctrl``)
      - 1
-     - AXI4 slave, line split, write assembly, per-ID commit order, read
-       reorder
-   * - Prefetcher
+     - APB registers, way masks, ECC injection, error log, event counters
+   * - I/O slave (``alq_io_decerr``)
      - 1
-     - 16 stride streams trained per port, throttled by tracker occupancy
-   * - Control
-     - 1
-     - APB registers, partition masks, maintenance engine, error log, event
-       counters
+     - answers every I/O burst with DECERR
 
-Every RAM is placed behind one of two wrappers, a single-port SRAM and a
-one-read one-write register file. Each has a simulation model and a synthesis
-view that tiles the ASAP7 macros.
+Every RAM is placed behind one of two wrappers, a single-port SRAM
+(``alq_sram_sp``) and a one-read one-write register file (``alq_rf_1r1w``).
+Each has a simulation model and a synthesis view that tiles the ASAP7 macros.
+Both wrappers register the request at their inputs and the data at their
+outputs. A read driven in cycle t is in the input register in t+1, leaves the
+macro in t+2 and is held on the output from t+3 until the next read returns.
+In the register file a read and a write of one row driven in the same cycle
+return the old row, and a read driven one cycle or more after the write
+returns the new one.
+
+Reset and initialisation
+------------------------
+
+After reset each pipe's state array clears its 256 rows, one a cycle, and
+the pipe issues nothing until the walk ends. The tag array is not cleared,
+because the valid bits are in the state rows. A bank reports completion a
+cycle after both pipes, and the top level a cycle after all four banks. Until
+then the port ingresses take no req or srsp transfer and the I/O slave accepts
+no address.
 
 Bank
 ----
 
-Lookup pipes
-~~~~~~~~~~~~
+Issue and the bank arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each bank has two lookup pipes, one for the even and one for the odd sets.
-A pipe owns half of the tag and state arrays, four of the eight data
-sub-banks and one response lane. The tracker, the snoop engine, the victim
-buffer and the atomic unit are shared by both pipes. A pipe runs one
-operation a cycle through four stages.
+Each pipe has its own bank arbiter. Its candidates are the heads of the ten
+source queues of the pipe (eight ports, the I/O port and the prefetcher) and
+eight replay slots. Every request carries a 16-bit age, stamped by a
+free-running counter when the port accepts it. The oldest candidate wins,
+ages being compared modulo 2^16, and the lower index wins a tie, so queue
+heads go ahead of replay slots of the same age. A replay slot is a candidate
+only once it is eligible (see Replay below).
+
+In the issue cycle the pipe takes a tracker re-entry if one is offered and
+otherwise the arbiter's choice. It issues nothing while the state walk runs,
+in the cycle after a miss at P3 (that cycle writes the tag array), or
+while the pipe's rsp queue and the operations in the pipe together fill the
+eight rsp entries, because every operation in flight may add one rsp message.
+The arbiter offers a new request only while the requests in the pipe and the
+occupied replay slots number fewer than eight, so any request in flight can
+be replayed.
+
+Lookup pipe
+~~~~~~~~~~~
+
+Each pipe owns the tag and state arrays of its 256 sets and the four
+sub-banks whose set bit 0 equals the pipe number. The tracker, the snoop
+engine, the slot store and the victim buffer are shared by both pipes.
 
 .. list-table::
    :header-rows: 1
@@ -120,256 +152,518 @@ operation a cycle through four stages.
 
    * - Stage
      - Work
+   * - Issue
+     - Picks the operation and drives the tag SRAM and state register file
+       reads (cycle t).
    * - P0
-     - Picks one operation, in this priority: tracker completions (fill
-       install, resume after snoops, wake of a chained request, writeback
-       data install), maintenance operations, then new requests and
-       prefetches from the bank arbiter. Registers it and drives the array
-       addresses.
+     - Array input registers, macro access.
    * - P1
-     - Reads the tag SRAM and the state register file. Both are registered at
-       their inputs and outputs.
+     - Macro output, captured by the wrapper output registers. Builds the
+       busy-way mask of the set from the tracker entries that hold a way in
+       it.
    * - P2
-     - Compares the 16 tags and selects the hit way's directory entry.
-       Matches the line against the tracker, the victim buffer and the
-       operation in P3 (a registered compare). Builds the set's busy-way mask
-       and chooses a victim under the requester's way mask, invalid ways
-       first and then pseudo-LRU.
+     - Tag and state rows leave the wrapper output registers (t+3). Compares
+       the 16 tags. Chooses a victim under the requester's way mask, invalid
+       ways first and then pseudo-LRU, excluding busy ways and the ways of
+       the operations ahead. Matches the line against every tracker entry
+       that is the tail of its line, every victim lock and every
+       victim-buffer entry.
    * - P3
-     - Applies the protocol table, writes the state row, allocates or chains
-       a tracker entry, and sends snoop, data-array, memory-read and response
-       requests, or replays the operation.
+     - Merges recent row writes, applies the protocol decision, writes the
+       state row with the pseudo-LRU touch, and sends the tracker update,
+       snoop, sub-bank command, victim-buffer allocation or refill and rsp
+       message, or replays the operation.
 
-No result of P3 feeds P2 in the same cycle. At the slow corner a 32-bit add
-takes 1.1 ns of the 2.08 ns cycle, so the tag compare, the protocol decision,
-the 48-entry tracker match and ECC correction each have a stage of their own.
+The tag write of a miss is driven in the cycle after its P3, in the issue
+slot left empty for it. The tag SRAM has no write mask, so the whole row is
+written back with the new tag in the victim way.
 
 Same-line and same-set rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Operations close together on one line or one set follow these rules.
+Operations of one pipe close together on one line or one set follow these
+rules. A line always maps to one pipe.
 
-* An operation whose line matches the operation one stage ahead treats that
-  operation's allocation or chaining as already visible when it reaches P3.
-* An operation becomes the head of its line at P3 when the predecessor it
-  matched at P2 has completed since, or completes in the same cycle. It is
-  then woken like a chained request instead of waiting for a wake that will
-  never come.
-* A state row written at P3 lands in the register file one cycle later, so
-  the operations in P0, P1 and P2 at the time of the write all read the old
-  row. The written row is held in a register and merged into each of them at
-  its P3.
-* A same-set operation in P2 excludes from its victim choice every way held by
-  the operation in P3, using a registered set compare.
-
-The tag array is single-port and is written only when a miss allocates a way.
-The write takes the pipe's tag port for one cycle, so P0 leaves an empty slot,
-and the same-set operations behind the allocation are replayed. After reset an
-initialisation walk clears every state row.
+* An operation whose line matches the operation one stage ahead takes that
+  operation's tracker allocation (head or chained) as the line's tail at P3,
+  because the tracker state read at P2 did not yet contain it.
+* The tail found at P2 is checked again at P3. When it has been released
+  since, or is released by an acknowledgment in the same cycle, the
+  operation is decided at P3 as the head of its line instead of chaining.
+* A state row written at P3 is seen only by reads issued in a later cycle,
+  which reach P3 five or more cycles after the write. P3 therefore keeps the
+  last four row writes of the pipe and uses the newest of them to the
+  operation's row in place of the row it read.
+* An operation whose set had a tag write (a miss allocation) at P3 in the
+  previous four cycles is replayed with ReplaySetAlloc. At P2, a same-set
+  operation excludes from its victim choice every way that the operation in
+  P3 matched, chose as victim or holds, and the way held by the operation
+  that left P3 in the previous cycle.
 
 Replay
 ~~~~~~
 
-A replay returns an operation to its source, the bank arbiter or the tracker,
-with its age kept. A replayed request is eligible again only after an event
-that can clear its cause.
+A request that cannot proceed at P3 goes into a free replay slot of its
+pipe's arbiter with its age kept. A completion (wake, resume, fill install or
+writeback install) that cannot proceed is reposted to its own tracker entry
+instead. Either becomes eligible again after an event that can clear its
+cause. An event in the replay cycle or the four cycles before counts as
+already seen, because the state behind the cause was read up to four cycles
+before P3. Each cause has an event counter.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 45 35
 
    * - Cause
-     - Cleared by
-   * - same-set allocation ahead
-     - the allocation passing P3
-   * - no free tracker
-     - a tracker entry freed
-   * - no free victim entry for a dirty victim
+     - Condition at P3
+     - Eligible again after
+   * - ReplaySetAlloc
+     - tag write to the set in the previous four cycles
+     - at once
+   * - ReplayNoTracker
+     - no tracker entry offered to the pipe, or a prefetch with eight or
+       fewer entries free
+     - a tracker entry freed or a line released
+   * - ReplayNoVictim
+     - the victim is dirty or has an owner and no victim entry is offered
      - a victim entry freed
-   * - every allowed way busy
-     - a transaction of that set completing
-   * - full sub-bank queue
-     - a sub-bank operation started
-   * - miss to a line still draining from a victim entry
-     - that victim entry freed
+   * - ReplayWaysBusy
+     - no allowed way is free
+     - a tracker entry freed or a line released
+   * - ReplayWaysBusy
+     - the line is locked as the victim of a back-invalidation
+     - a back-invalidation completed
+   * - ReplayWaysBusy
+     - a WriteBack from the owner while the line has an active transaction
+     - a tracker entry freed or a line released
+   * - ReplaySubbankFull
+     - no credit for the sub-bank that the operation needs
+     - a credit returned by any sub-bank
+   * - ReplayVictimDrain
+     - a miss whose line is in a victim entry that can no longer be matched,
+       with no matchable entry of that line
+     - a victim entry freed
 
-Prefetches cannot take the last eight trackers.
+A victim entry that can no longer be matched may still be on its way to
+memory. It is freed only after its last beat has been taken by the memory
+interface, which accepted its write request before that. From then on the
+memory interface holds any read of the line behind the write, so a miss
+released by ReplayVictimDrain reads the written data.
 
-Tracker and chaining
-~~~~~~~~~~~~~~~~~~~~
+Protocol decision
+~~~~~~~~~~~~~~~~~
 
-The tracker keeps one active transaction per line. A request whose line
-matches an active entry takes a new entry linked behind the last entry of that
-line, and the entries of a line leave in arrival order. When an entry
-completes it wakes the next one, which re-enters at P0. A hit that needs no
-snoop still takes an entry, from its grant until the completion
-acknowledgment. A demand request that finds a prefetch in flight for its line
-takes over that entry instead of chaining.
+P3 decides a request or a wake in this order.
 
-A miss entry also owns its victim line, which stays locked until the last
-back-invalidation response has arrived. P2 matches the victim line like the
-entry's own line, so a request to it chains behind the lock and misses when
-woken. An entry stays valid until both its acknowledgment and its last
-back-invalidation response have arrived.
+#. An Atomic is answered with ``RspAtomicResult`` and ``StatusUnsupported``
+   and has no effect.
+#. A same-set tag write in the previous four cycles replays the operation.
+#. An Evict is answered with ``RspEvictAck`` and removes the requester from
+   the directory entry on a hit. It never chains.
+#. A WriteBack is decided by the interface specification's WriteBack table.
+   When the requester is the recorded owner and the line is idle, the bank
+   takes a tracker entry, removes the owner, answers ``RspWriteBackGo`` and
+   holds the line until the data has been installed. A WriteBack that must
+   wait is replayed, and a stale one gets ``RspWriteBackAck``. It never
+   chains.
+#. An I/O or maintenance opcode is reported as a protocol error, because
+   neither has a path through the bank yet.
+#. A prefetch that hits, meets an active line or meets a victim lock is
+   dropped.
+#. A line locked as a back-invalidation victim replays the operation.
+#. A demand from a port that finds a prefetch of its line still waiting for
+   data takes over that entry, and an Upgrade becomes a ReadUnique.
+#. A request whose line has an active transaction takes a new entry chained
+   behind the line's tail.
+#. A hit at the head of the line either snoops (below) or is granted from
+   the array. A miss allocates the victim way, as described under Tracker.
 
-WriteBack and Evict never chain. They are decided at their own P3 as the
-interface specification's WriteBack table gives, and a WriteBack that must
-wait is replayed.
+An Upgrade, also after a wake, becomes a ReadUnique when the line is not in
+the L2 or the requester is no longer a sharer. A hit that needs no snoop is
+granted S when other sharers exist, E to a lone ReadShared and M to a
+ReadUnique, and an Upgrade gets ``RspGrantMNoData``. Every read, Upgrade and
+prefetch that proceeds takes a tracker entry at P3, a hit that needs no snoop
+included, and the entry number is the grant id.
 
-Every entry owns one 64-byte data slot with a byte mask and per-word poison.
-The slot receives memory data (the AXI read ID names the bank and the entry),
-snoop data, writeback data and I/O write data, so data arriving for a
-transaction never waits for a buffer.
+Tracker
+~~~~~~~
+
+The tracker has 48 entries for both pipes. Each entry is in one of the phases
+Free, Chained, Fill, Snoop, Ack, WbData, Drain and Unlock, and an entry is
+active while it holds its line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Item
+     - Behaviour
+   * - Allocation
+     - The lowest free entry is offered to pipe 0 and the highest to pipe 1,
+       so both pipes can allocate in one cycle. When one entry is left, it
+       is offered to the pipes in turn, changing every cycle, to avoid
+       leaving it unused while one pipe has nothing to allocate and the other
+       replays. A prefetch may allocate only while more than eight entries
+       are free.
+   * - Chaining
+     - A request to a line with an active transaction takes a new entry in
+       Chained with a pointer to the line's tail, which records that it has
+       a successor. The entries of a line leave in arrival order.
+   * - Wake
+     - A Chained entry is woken when its predecessor releases the line. It
+       takes over the predecessor's way (not after a failed fill) and
+       re-enters its pipe as a wake, to be decided like a request.
+   * - Acknowledgment
+     - ``SrspCompAck`` to an entry in Ack releases the line. The entry is
+       freed at once, or moves to Unlock while its victim lock is held. An
+       acknowledgment to an entry in another phase, or to an entry number
+       of 48 or more, is a protocol error.
+   * - Victim lock
+     - A miss whose victim has holders locks the victim line until the
+       snoop engine completes the back-invalidation. An entry in Unlock is
+       freed then.
+   * - Re-entry
+     - Fill data, snoop completion, writeback data and wakes mark an entry
+       for re-entry. Each pipe picks round robin among the entries of its
+       sets, and re-entries go ahead of new requests.
+   * - Memory reads
+     - A miss entry that needs memory raises a read. One read is offered to
+       the memory interface at a time, round robin, and held until
+       accepted.
+   * - Drain
+     - After a prefetch fill or a writeback install the line is released at
+       once, but the entry is kept until its sub-bank command has started
+       and eight cycles more, so that its slot has been read before reuse.
+   * - Prefetch
+     - A prefetch entry fills with no L1 holder and is released from Drain.
+       A demand takes it over only before its data has arrived.
+
+A miss retags the victim way, clears its directory entry, and takes a tracker
+entry in Fill. It reads memory, or refills from a matchable victim entry of
+the line. A victim that is dirty or has an owner takes a victim entry, and a
+dirty victim is read from the array into that entry. A victim with holders is
+back-invalidated with SnpInv to every recorded sharer. When both fill beats
+are in the slot the entry re-enters, the slot is written into the array and
+the grant (E to a ReadShared, M otherwise) is sent from the slot. The
+installed line is valid and clean, with the requester as owner. Writeback
+data re-enters the same way, is written into the array and marks the line
+dirty. A failed memory read sends the slot with
+``StatusBusError`` and installs nothing.
 
 Snoop engine
 ~~~~~~~~~~~~
 
-The snoop engine takes a target vector, a snoop type and the tracker entry
-from P3, sends the snoops through the port egresses and counts the responses.
-When all have arrived it hands the entry back to P0 with the merged result. At
-that resume the directory is updated from the row as it stands, so a holder
-whose Evict was decided while its snoop was in flight stays removed even when
-its response says it kept the line. A back-invalidation is a SnpInv sent for a
-victim that has holders, and its dirty data goes to the victim's victim-buffer
-entry.
+The snoop engine keeps one record per tracker entry, loaded at P3 with the
+targets, the snoop type and the line. A hit ReadShared sends SnpDown to
+another owner. A ReadUnique or Upgrade sends SnpFwd to another owner, or
+SnpInv to the other sharers. The engine picks one record at a time, round
+robin, offers its message to all its targets at once and keeps offering it
+to those whose egress has not yet taken it. Each
+response clears its port's bit and merges data, dirty and keep-shared into
+the record. A response counts on its last flit, and a response to a record
+that does not wait for that port is a protocol error.
 
-Data array
-~~~~~~~~~~
+One completed record a cycle is handed to the tracker. A snoop entry resumes
+when its responses are in and any snoop data has reached the slot. At the
+resume P3 updates the directory from the row as it stands, removing every
+target that did not keep the line, so a holder whose Evict was decided while
+its snoop was in flight stays removed. The grant is then written from the
+slot when the snoop returned dirty data, and read from the array otherwise.
 
-The data array has eight single-port sub-banks selected by set bits 2:0. A row
-holds one 256-bit beat and its check bits (288 bits), and a line is two rows
-of one sub-bank. Each sub-bank runs its operations in order from a short queue
-whose space P0 reserves. Reads are checked and corrected and leave on their
-pipe's response lane, toward the port egresses, the I/O port, the victim
-buffer or the atomic unit. A corrected write-back rewrites the line unless a
-later write to that line is already queued. Every word marked poisoned is
-written with a check pattern that decodes as uncorrectable.
+A back-invalidation uses the snoop id of its victim entry (48 plus the entry
+number) when it has one, so its data goes to that victim entry. Its
+completion releases the victim lock and the victim entry.
+
+Data path
+---------
+
+Sub-banks
+~~~~~~~~~
+
+The data array of a bank has eight single-port sub-banks, selected by set
+bits 2:0. A row holds one 256-bit beat and the eight check bits of each of
+its four 64-bit words (288 bits), and a line is two rows of one sub-bank.
+Each sub-bank runs commands in order from a four-entry queue. P3 holds four
+credits per sub-bank of its pipe and takes one for each command, and the
+sub-bank returns it when the command starts. A pipe's data path starts at
+most one command a cycle among its four sub-banks, round robin, and only
+when the lane or fill buffer has room for both beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Command
+     - Work
+   * - DaReadGrant
+     - Reads both rows and sends them as a grant on the pipe's response lane.
+   * - DaReadVictim
+     - Reads both rows into a victim entry.
+   * - DaWriteSlot
+     - Reads the tracker slot, writes both rows with fresh check bits, and
+       sends the slot as a grant when one is attached.
+   * - DaSlotGrant
+     - Sends the slot as a grant without writing the array.
+   * - DaReadSlot
+     - Reads both rows into a tracker slot. No P3 decision issues it yet.
+
+A read driven at the start of a command returns three cycles later. The ECC
+stage decodes the row in that cycle and corrects single-bit errors, and the
+beat is written into the lane buffer or the fill buffer. A beat with an
+uncorrectable word carries poison for that word. A single-bit error queues a
+re-read and rewrite of the line in its sub-bank ahead of the queue, which is
+dropped when a write of the same line is queued or running. Rows written from
+a slot get fresh check bits, and a poisoned word is written with its check
+bits XORed with ``PoisonCheckFlip``. The decoder reports that syndrome as
+poison rather than as an ECC error, so a double-bit error with the same
+syndrome reads back as poison too. The
+control unit can arm an ECC injection that flips one or two bits of a chosen
+word in the next slot write of the bank.
+
+Buffers
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Buffer
+     - Entries
+     - Use
+   * - Sub-bank command queue
+     - 4
+     - one per sub-bank, covered by P3 credits
+   * - Response lane buffer
+     - 6 beats
+     - one per pipe, two beats reserved at each start
+   * - Fill buffer
+     - 4 beats
+     - one per pipe, array beats toward slots and victim entries
+   * - Snoop data queue
+     - 2 flits
+     - srsp data toward slots and victim entries
+   * - Tracker slot store
+     - 48 lines
+     - one slot per tracker entry, register file of 96 rows
+   * - Victim line store
+     - 16 lines
+     - register file of 32 rows
+   * - Victim copy buffer
+     - 2 beats
+     - refill copies toward tracker slots
+   * - Victim write queues
+     - 2 requests, 4 beats
+     - memory writes toward the memory interface
+   * - rsp queue
+     - 8
+     - one per pipe, merged one message a cycle toward the egresses
+
+Each pipe has one response lane, and a line takes the ECC stage for two
+cycles, so a pipe can send a line every other cycle.
+
+Tracker slots
+~~~~~~~~~~~~~
+
+A slot holds one line with a byte mask, per-word poison and a memory-error
+flag, and it is cleared when its entry is allocated. A write fills only bytes
+that are still empty, so the first data written to a byte stays. The slot
+store has one write port. Memory data takes it first and is never stalled
+(the AXI read id names the bank and the entry). Array beats of both pipes and
+victim copies share it round robin after that, and snoop and writeback data
+come last. When both beats of one source have been written, the tracker gets
+a slot event one cycle later. The read port is shared by the two pipes' data
+paths, with a start every other cycle and priority alternating between the
+pipes.
 
 Victim buffer
 ~~~~~~~~~~~~~
 
-The victim buffer holds up to 16 dirty victim lines per bank, from the data
-array or from a back-invalidation, and sends them to the memory interface. An
-entry is freed when its write data has been accepted on W. A miss may refill
-from an entry only while that entry holds the only copy of its line. Once it
-has refilled a miss, when it was made by a clean operation, or when a
-non-allocating I/O write to its line has committed, the entry only drains to
-memory and never matches again.
+The victim buffer holds up to 16 victim lines per bank. The lowest free
+entry is offered to pipe 0 and the highest to pipe 1, and a single free entry
+is offered to the pipes in turn. An entry is allocated for a victim that is
+dirty in the L2 or has an owner. Array beats and back-invalidation data are
+written into it, and snoop data wins over array data for the same beat. The
+entry is released for draining when its back-invalidation completes, or at
+once when it has none.
 
-Atomic unit
-~~~~~~~~~~~
+A miss may refill from an entry that holds dirty data and is neither
+drain-only nor finished. The refill marks the entry drain-only and copies the
+line into the miss's tracker slot once the entry is released and its data has
+settled. A drain-only entry never matches again, and a miss that finds only
+such an entry is replayed with ReplayVictimDrain.
 
-The atomic unit executes 32- and 64-bit swap, add, and, or, xor, signed and
-unsigned min and max, and compare-and-swap on the L2 copy while no L1 holds the
-line. An atomic that finds holders first invalidates them all, and one that
-misses first fills. The unit keeps the line it last wrote, so an atomic to the
-same line directly behind uses the forwarded value. Any other write to that
-line clears the kept copy. The ALU may take two stages.
+Entries drain in creation order. An entry without dirty data finishes
+without a memory write. Otherwise its two rows are read into the write queue,
+and the write request goes to the memory interface with the tag 48 plus the
+entry number. Its beats leave only after that request has been accepted. An
+entry is freed, one a cycle, once its last beat has been taken by the memory
+interface and no copy is pending. A refill that arrives in the cycle the
+entry would be freed keeps it.
+
+Ports
+-----
+
+Ingress
+~~~~~~~
+
+Each port ingress holds eight request entries, matching the eight req credits
+that the L2 grants. An accepted request is stored in the lowest free entry,
+and the entry index is pushed into one of eight queues, chosen by the bank
+hash and the line's pipe. The head of each queue is presented to its bank's
+arbiter, and a credit is returned when the bank takes the request. A request
+with an unknown opcode is dropped, returns its credit and is reported as a
+protocol error. A request that arrives with no entry free has no credit
+behind it, and it is dropped and reported as well. The initial credits leave
+one a cycle once initialisation has finished.
+
+Snoop responses, acknowledgments and writeback data enter an eight-entry
+queue in arrival order, matching the eight srsp credits. The head goes to the
+bank named in its id, and a credit is returned when the bank takes it. In the
+bank, acknowledgments and snoop responses act one cycle later, and data flits
+of the eight ports share the slot write path round robin.
+
+Egress
+~~~~~~
+
+Each egress sees the eight response lanes (four banks by two pipes) and takes
+the beats addressed to its port. Every cycle it writes up to two beats from
+different lanes, least recently served lane first, into a four-entry dat
+buffer, and sends one beat a cycle while it holds an L1 credit. rsp and snp
+each pass through a one-entry register, filled round robin from the four
+banks, and leave while an L1 credit is held. A ninth egress takes lanes whose
+beats are marked for the I/O port and holds them, because no I/O port is
+connected to it.
 
 Memory interface
 ----------------
 
-Each master serves two banks and allows 96 reads outstanding. The ARID is made
-of the bank bit and the tracker entry, so read data of any order goes straight
-to its slot. RREADY and BREADY stay high. Writes take IDs from a pool of 96.
-Bursts are line-aligned INCR of two beats.
+Each memory interface serves two banks. Reads and writes keep one stream per
+bank up to the AXI channels, where the two banks are chosen round robin into
+two-entry AR and AW queues. Bursts are line-aligned INCR of two 256-bit
+beats. WSTRB is all ones, and WUSER and RUSER carry the per-word poison.
+RREADY and BREADY are high from the cycle after reset, and R and B are
+registered once on the way in.
 
-AXI orders neither a read against a write nor writes of different IDs, so the
-memory interface keeps the line address of every write until its B response
-and holds any later read or write of that line until then. A line enters this
-check as soon as its victim entry is created or its non-allocating I/O write is
-issued, not when the write reaches AW, so a victim still waiting in the buffer
-is never overtaken.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
 
-I/O-coherent port
------------------
+   * - Item
+     - Rule
+   * - Read id
+     - {bank bit, tracker entry}. Read data goes straight to the slot that
+       the id names, in any order.
+   * - Write id
+     - {bank bit, slot}. Each bank owns 48 of the 96 write ids, because a
+       line only meets writes of its own bank, so every compare covers 48
+       slots.
+   * - Hazard table
+     - A write takes the lowest free slot of its bank when the bank's write
+       request is accepted, before it reaches AW, and its line stays in the
+       table until its B response.
+   * - Read hold
+     - A read is compared with the table one cycle after acceptance and
+       waits in one of two hold entries until every write of its line found
+       there has had its B. The older ready entry issues first, so a held
+       read does not stop the reads behind it.
+   * - Write hold
+     - A write is compared with the other slots of its bank and waits in a
+       single hold entry until every older write of its line has had its B.
+       The writes of one bank reach AW in order.
+   * - Write data
+     - W beats leave in AW order, tracked by a four-entry order queue,
+       because AXI4 has no write interleaving.
+   * - Errors
+     - SLVERR or DECERR on any beat of a read marks the fill failed, and one
+       report is made at its last beat, with the line from a 128-entry
+       table written at AR issue. A failed write keeps its slot until its
+       report has been sent. Read reports go first.
 
-The I/O port splits INCR and WRAP bursts into line requests and assembles
-writes per line with byte strobes. A write goes to its bank, which invalidates
-every L1 holder, merges partial data with the dirty snoop data, the L2 copy or
-a memory fill, and reports ready while it holds the line. The I/O port commits
-the writes of one AXI ID in order, and the bank makes the line visible at
-commit.
+Control
+-------
 
-An I/O write never waits for a way or a victim entry. When none is free at its
-P3 it keeps the merged line in its slot and writes it to memory at commit
-without allocating. Three more rules prevent deadlock. A write is sent to its
-bank only after the previous write of its ID has been accepted there. A write
-to a line with an older I/O write in flight waits in the I/O port. When a
-woken request is replayed for lack of a way, the first I/O write chained
-behind it on that line goes ahead of it, because that write may be the one
-that the holder of the way waits for.
-
-Reads send SnpDown to an owner, allocate on a miss under the I/O class's way
-mask and return in order per ID. Exclusive accesses get OKAY.
-
-Prefetcher, control and maintenance
------------------------------------
-
-The prefetcher trains on each port's requests, keeps 16 streams shared by the
-ports and issues line prefetches ahead of a confirmed stride. A bank accepts a
-prefetch only while its tracker occupancy is below a programmable threshold. A
-prefetch that hits or meets an active line is dropped, and a prefetch fills
-with no L1 holder under the port's way mask.
-
-Maintenance operations (clean, invalidate and clean-and-invalidate by address
-or by set and way, and the whole-cache flush) enter the banks as P0
-operations. Clean sends SnpDown to an owner and writes dirty data to memory.
-Invalidate sends SnpInv to every holder and drops the data. The flush walks
-every set and way of every bank, up to one operation per pipe a cycle, and
-completes when the last memory write has been answered. Way masks apply to
-allocation only, so after repartitioning a line stays where it is until it is
-evicted.
+The control unit is an APB slave. It holds the way masks of the eight ports
+and of the four I/O classes, arms ECC injection per bank, captures the first
+error, counts errors and events (13 counters per bank, port requests and
+memory beats) and raises the interrupt. A mask write that would leave no
+valid way is refused and logged. Requests from a source other than a port
+choose their victim under the mask of I/O class 0. The registers are given in
+the register chapter.
 
 Ordering and forward progress
 -----------------------------
 
 A line's serial order is the order in which its operations pass P3, and a
-grant is sent only after every snoop of its transaction has answered. Messages
-fall into classes that never wait on a class above them. Snoop responses,
-completion acknowledgments, writeback data, AXI R and B are always sunk,
-because their buffers were reserved when the snoop, grant, WriteBackGo or read
-was sent. Completions in the bank come before new work, and a completion never
-needs a new tracker or victim entry, because a miss reserves its victim entry
-at P3 and an I/O write needs none. New requests wait in their queues and are
-replayed in age order.
+grant is sent only after every snoop of its transaction has answered. The
+acknowledgment only closes the transaction, because the directory is written
+when the grant is decided. Snoop responses, acknowledgments and writeback data
+need no new resource in the bank. Their tracker entry, snoop record and slot
+exist from P3 on. R and B are always accepted, and read data is written into
+its slot ahead of every other writer. Re-entries go ahead of new requests,
+and a completion never needs a new tracker or victim entry, because a miss
+takes its victim entry at P3. New requests wait in their queues or replay
+slots and are chosen oldest first.
 
 Arrays and macros
 -----------------
 
-The arrays of one bank and their tiling on the ASAP7 macros are given below.
-The wrappers choose the macro shape, and the bank designers document the
-tracker slots and victim lines.
+The arrays at full size and their tiling on the ASAP7 macros are given below.
+Each wrapper picks the macro shape that gives the least area, charging every
+macro a fixed overhead on top of its bits (16 kbit for an SRAM and 4 kbit for
+a register file), so a tiling of few large macros wins over many small ones.
+Queues and other small storage are flip-flops.
 
 .. list-table::
    :header-rows: 1
 
    * - Array
-     - Per bank
+     - Instances
      - Words by bits
-     - Type
-     - Macro
-     - Macros per bank
+     - Wrapper
+     - Macro tiling
+     - Macros
    * - Tag
-     - 2, one per pipe
+     - 8, one per pipe
      - 256 by 496
-     - single-port SRAM
-     - 256x256, 2 wide
-     - 4
-   * - State
-     - 2, one per pipe
-     - 256 by 239
-     - one-read one-write register file
-     - 128x64, 2 deep by 4 wide
+     - SRAM
+     - ``fakeram7_256x256``, 2 wide
      - 16
-   * - Data sub-bank
-     - 8
-     - 2,048 by 288
-     - single-port SRAM
-     - 2048x39, 8 wide
+   * - State
+     - 8, one per pipe
+     - 256 by 239
+     - register file
+     - ``fakeregfile_128x64``, 2 deep by 4 wide
      - 64
+   * - Data sub-bank
+     - 32, eight per bank
+     - 2,048 by 288
+     - SRAM
+     - ``fakeram7_2048x39``, 8 wide
+     - 256
+   * - Tracker slots
+     - 4, one per bank
+     - 96 by 260
+     - register file with write mask
+     - ``fakeregfile_128x64``, 5 wide
+     - 20
+   * - Victim lines
+     - 4, one per bank
+     - 32 by 260
+     - register file
+     - ``fakeregfile_32x46``, 6 wide
+     - 24
+   * - Read error lines
+     - 2, one per memory interface
+     - 128 by 42
+     - register file
+     - ``fakeregfile_128x64``
+     - 2
 
-A state row holds the 14-bit directory entry of each of the 16 ways and the
-15 pseudo-LRU bits of the set.
+The block uses 272 ``fakeram7`` macros and 110 ``fakeregfile`` macros. A state
+row holds the 14-bit directory entry of each of the 16 ways and the 15
+pseudo-LRU bits of the set. A slot or victim row holds a 256-bit beat and its
+four poison bits.
 
 Budgets
 -------
@@ -379,28 +673,32 @@ Budgets
 
    * - Step
      - Cycle
-   * - request accepted by the port
+   * - request accepted by the port and stored in an ingress entry
      - 0
-   * - ingress queue and bank arbiter
+   * - queue head, bank arbiter, issue, tag and state reads driven
      - 1
-   * - P0 issue
-     - 2
-   * - P1 arrays
-     - 3
+   * - P0, P1
+     - 2, 3
    * - P2 compare
      - 4
-   * - P3 decide, data operation queued
+   * - P3 decide, command into the sub-bank queue
      - 5
-   * - data macro inputs, access, outputs
-     - 6 to 8
-   * - ECC correction
+   * - sub-bank start, row read driven
+     - 6
+   * - wrapper input register, macro
+     - 7, 8
+   * - ECC stage, beat written into the lane buffer
      - 9
-   * - response lane to port egress
+   * - beat at the lane head, written into the dat buffer
      - 10
    * - first beat on dat
      - 11 (limit 14)
 
-.. list-table:: Load per bank
+The top-level tests measure 11 cycles from port acceptance to the first dat
+beat. The bank alone measures 9 cycles from the cycle its queue head is issued
+to the first beat on its response lane.
+
+.. list-table:: Load per bank, estimated from the use cases
    :header-rows: 1
 
    * - Load
@@ -411,7 +709,7 @@ Budgets
      - 0.21 (0.85 for the block)
    * - pipe slots a cycle, of 2
      - about 1.4 (0.67 grants, 0.53 Evicts, 0.13 WriteBacks, resumes)
-     - about 4 per line with prefetch
+     -
    * - data-array beat operations a cycle, over 8 sub-banks
      - about 1.6
      -
@@ -424,9 +722,36 @@ Budgets
      - about 64 with every victim dirty
 
 Each port's dat channel carries about 0.67 beats a cycle in use case 1, its
-rsp channel about 0.33 messages and its req channel about 0.67. The egress must
-not block at the head of a lane, so each port's dat buffer accepts two beats a
-cycle from different banks.
+rsp channel about 0.33 messages and its req channel about 0.67. The egress
+must not block at the head of a lane, which is why each port's dat buffer
+takes two beats a cycle from different lanes.
+
+Not built yet
+-------------
+
+The following units of the plan are not in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - State of the RTL
+   * - I/O-coherent port
+     - The I/O slave answers every write burst and every read beat with
+       DECERR and reads no address, data or attribute. The I/O source queues
+       of the banks are tied off, and no lane beat is marked for the I/O
+       port.
+   * - Atomic unit
+     - Atomic requests are answered with ``StatusUnsupported`` and have no
+       effect.
+   * - Prefetcher
+     - The bank's prefetch handling (reserve, drop, fill with no holder,
+       takeover) is built, but the prefetcher source queues are tied off.
+   * - Maintenance operations
+     - Clean, invalidate, clean-and-invalidate and the whole-cache flush have
+       no engine. Their opcodes would be reported as protocol errors by the
+       bank.
 
 Protocol models
 ---------------
@@ -528,13 +853,15 @@ Decisions
 ~~~~~~~~~
 
 Writing the models needed the following decisions. Each is stated in the
-interface specification or in this chapter.
+interface specification or in this chapter. The decisions on I/O writes (C3,
+N1) belong to the I/O-coherent port, which is not built yet.
 
 * A ReadShared that snooped an owner is granted S, even when the owner
   answered without keeping the line.
-* The directory is updated when each snoop response arrives and when the grant
-  is sent. The acknowledgment only closes the transaction, so an Evict that
-  overtakes the acknowledgment leaves the directory right.
+* The directory is updated when the grant is decided at P3, which after a
+  snoop is the resume with the merged responses. The acknowledgment only
+  closes the transaction, so an Evict that overtakes the acknowledgment leaves
+  the directory right.
 * A snooped owner becomes a sharer only while it is still the recorded owner.
   An Evict decided before its response has removed it for good (N3).
 * An Upgrade is checked when it is decided, also after a wake. When the
@@ -558,7 +885,8 @@ interface specification or in this chapter.
   becomes the line's active transaction and the request is woken again when
   the write commits.
 * An operation that becomes the head at P3 because its predecessor has gone
-  takes a tracker entry and re-enters at P0 like a woken request (R2, N2).
+  takes a tracker entry and is decided at P3 as the head of its line (R2,
+  N2).
 * A miss entry stays valid after its acknowledgment until the last
   back-invalidation response.
 

@@ -712,7 +712,10 @@ Meeting on one address or resource
    * - requests that find no free tracker, victim entry or allowed way
      - retried in age order once a resource is freed; never dropped
    * - requests competing for a lookup pipe
-     - the oldest first by arrival cycle; same-cycle arrivals in a free order
+     - the oldest first by arrival cycle, a replayed request keeping its age;
+       same-cycle arrivals in a free order. A request at the head of its
+       queue is therefore issued after at most the requests older than it at
+       that pipe: 8 per source and 8 replayed, 88 at full size
    * - a way-mask write while requests are in flight
      - applies to allocations decided after the write; a line is never moved
    * - an ECC injection while traffic runs
