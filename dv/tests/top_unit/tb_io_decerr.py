@@ -97,7 +97,8 @@ async def reader(dut, rng, bursts, results):
         results["reads"] += 1
 
 
-@cocotb.test()
+# cycle watchdog: a slave that stops answering fails here instead of hanging
+@cocotb.test(timeout_time=100, timeout_unit="us")
 async def decerr_bursts(dut):
     rng = random.Random(17)
     await start(dut)
