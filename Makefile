@@ -154,3 +154,5 @@ format-check:
 
 clean:
 	rm -rf build
+
+include syn/synth.mk

@@ -1,0 +1,59 @@
+#!/usr/bin/env python3
+import re
+import sys
+
+# One-bit outputs and these names must leave reset known. Wider payloads
+# (addresses, ids, data) are qualified by a valid, so an x there is listed only.
+CONTROL_NAME = re.compile(r"valid|ready|pop|credit|mask|irq|init")
+
+
+def main():
+    netlist, top = sys.argv[1], sys.argv[2]
+    text = open(netlist).read()
+    start = re.search(rf"^module {top}\s*\(", text, re.M)
+    if start is None:
+        sys.exit(f"error: module {top} not found in {netlist}")
+    body = text[start.start():text.index("endmodule", start.start())]
+    ports = re.findall(r"^\s*(input|output)\s*(\[\d+:\d+\])?\s*(\w+)\s*;", body, re.M)
+    if not any(name == "clk_i" for _, _, name in ports) or not any(name == "rst_ni" for _, _, name in ports):
+        sys.exit("error: clk_i or rst_ni not found")
+
+    out = ["`timescale 1ps / 1ps", "module alq_netlist_tb;"]
+    for direction, width, name in ports:
+        out.append(f"  {'reg' if direction == 'input' else 'wire'} {width} {name};")
+    out.append("  integer control_x = 0;")
+    out.append(f"  {top} u_dut (")
+    out.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
+    out.append("  );")
+    out.append("")
+    out.append("  always #1041 clk_i = !clk_i;")
+    out.append("")
+    out.append("  initial begin")
+    out.append("    clk_i = 1'b0;")
+    out.append("    rst_ni = 1'b0;")
+    for direction, _, name in ports:
+        if direction == "input" and name not in ("clk_i", "rst_ni"):
+            out.append(f"    {name} = '0;")
+    out.append("    repeat (4) @(posedge clk_i);")
+    out.append("    #100 rst_ni = 1'b1;")
+    out.append("    repeat (3) @(posedge clk_i);")
+    out.append("    #100;")
+    for direction, width, name in ports:
+        if direction != "output":
+            continue
+        control = not width or CONTROL_NAME.search(name)
+        kind = "control" if control else "payload"
+        out.append(f"    if (^{name} === 1'bx) begin")
+        out.append(f'      $display("{kind} output {name} has x: %b", {name});')
+        if control:
+            out.append("      control_x = control_x + 1;")
+        out.append("    end")
+    out.append('    $display("control outputs with x: %0d", control_x);')
+    out.append("    $finish;")
+    out.append("  end")
+    out.append("endmodule")
+    print("\n".join(out))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,64 @@
+SYN_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SYN_WORK := $(abspath $(SYN_HOME)/../build/syn)
+SYN_CORES ?= 3
+ICARUS ?= iverilog
+PYTHON ?= python3
+
+# builds, each name:top:parameters (parameters as NAME=VALUE,NAME=VALUE)
+SYNTH_BUILDS ?= \
+	alq_port_ingress:alq_port_ingress: \
+	alq_port_egress:alq_port_egress: \
+	alq_io_decerr:alq_io_decerr: \
+	alq_mem_if:alq_mem_if: \
+	alq_ctrl:alq_ctrl: \
+	alq_bank:alq_bank:
+
+PNR_BUILDS ?= \
+	alq_ctrl:alq_ctrl: \
+	alq_mem_if_t16:alq_mem_if:Trackers=16,ReadsOutstanding=32,WritesOutstanding=32 \
+	alq_bank_s64_w4_t8:alq_bank:Sets=64,Ways=4,Trackers=8,Victims=4
+
+SYN_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(SYN_HOME)/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+SYN_MACRO_MODELS = $(abspath $(SYN_HOME)/../dv)/tests/common/asap7_macro_models.sv
+
+.PHONY: synth pnr
+
+synth pnr:
+	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "error: no asap7 platform under $(FLOW_HOME)" >&2; exit 1; }
+	@for tool in openroad yosys $(if $(filter pnr,$@),$(ICARUS) vvp); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool not found on PATH" >&2; exit 1; }; \
+	done
+	@mkdir -p $(SYN_WORK)
+	@status=0; \
+	stage=$(if $(filter synth,$@),synth,final); \
+	rm -f $(SYN_WORK)/$@_summary.txt; \
+	for entry in $(if $(filter synth,$@),$(SYNTH_BUILDS),$(PNR_BUILDS)); do \
+	  IFS=: read -r name top params <<< "$$entry"; \
+	  flow_args=(SYN_UNIT=$$top SYN_VARIANT=$$name "SYN_PARAMS=$${params//[=,]/ }"); \
+	  log=$(SYN_WORK)/$$name.$@.log; \
+	  results=$(SYN_WORK)/results/asap7/alq/$$name; \
+	  summary=$(SYN_WORK)/reports/asap7/alq/$$name/alq_$$stage.txt; \
+	  rm -f $$summary; \
+	  mkdir -p $$(dirname $$summary); \
+	  echo "$@ $$name ($$top $$params), log $$log"; \
+	  start=$$(date +%s); \
+	  if ! $(SYN_ORFS) "$${flow_args[@]}" $(if $(filter synth,$@),synth,finish) > $$log 2>&1; then \
+	    echo "fail flow" >> $$summary; status=1; \
+	  elif ! $(SYN_ORFS) "$${flow_args[@]}" SYN_STAGE=$$stage RUN_SCRIPT=$(SYN_HOME)/timing.tcl \
+	      RUN_LOG_NAME_STEM=alq_timing run >> $$log 2>&1; then \
+	    status=1; \
+	  fi; \
+	  if [ $@ = pnr ] && [ -f $$results/6_final.v ]; then \
+	    $(PYTHON) $(SYN_HOME)/netlist_tb.py $$results/6_final.v $$top > $$results/alq_netlist_tb.v && \
+	    $(ICARUS) -g2012 -o $$results/alq_netlist_tb.vvp $$results/alq_netlist_tb.v $$results/6_final.v \
+	      $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
+	    vvp -n $$results/alq_netlist_tb.vvp > $$results/alq_netlist_tb.out 2>&1 && \
+	    grep -q "^control outputs with x: 0$$" $$results/alq_netlist_tb.out && \
+	    echo "reset_from_x pass" >> $$summary || { echo "fail reset from x" >> $$summary; status=1; }; \
+	  fi; \
+	  { echo "$$name $$(date -u -d @$$(( $$(date +%s) - start )) +%H:%M:%S)"; \
+	    sed 's/^/  /' $$summary 2>/dev/null || echo "  fail no result"; } | tee -a $(SYN_WORK)/$@_summary.txt; \
+	done; \
+	exit $$status

@@ -64,10 +64,15 @@ packages (Debian's build tools, and the pinned Python packages of
 | `make test` | pytest over `dv/tests`: unit tests, the bank testbench and the top-level testbench, fixed seeds, assertions on, random initial state |
 | `make mutants-ci` | the mutants of `dv/mutants/mutants.tsv` marked for CI, each on a copy of the repository |
 
-Outside CI: `make model` runs the two rumur models of the protocol,
-`make mutants` runs every mutant, and `make synth` and `make pnr` run the
-ASAP7 flow (`syn/`). File lists are `rtl/alq.f` for simulation and
-`rtl/alq_syn.f` for synthesis.
+Outside CI: `make model` runs the two rumur models of the protocol and
+`make mutants` runs every mutant. `make synth` synthesizes and times the units
+one by one on ASAP7 with the OpenROAD flow (port ingress, port egress, I/O
+slave, memory interface, control and bank, each at full size), because the
+whole top exceeds a million cells. `make pnr` places and routes `alq_ctrl`
+whole, `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and
+`alq_bank` at 64 sets, 4 ways, 8 trackers and 4 victims, from one config and
+SDC in `syn/`. File lists are `rtl/alq.f` for simulation and `rtl/alq_syn.f`
+for synthesis.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
 rumur, and cocotb 2.1.0, pyuvm 5.0.0, cocotb-coverage 2.0,
@@ -82,6 +87,8 @@ requirements.
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
 | Use case 2, memory read data in lines per cycle | at least 0.85 | 0.840 (missed) | `make test` (`use_case2_streaming`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
+| Worst setup slack after synthesis at 480 MHz, slow corner: ctrl, ingress, egress, I/O slave, memory interface | 0 ps or more | +846, +834, +532, +976, +872 ps | `make synth` |
+| Worst setup slack after synthesis, bank at 64 sets, 4 ways, 8 trackers | 0 ps or more | +22 ps | `make synth` |
 | Message model, two L1s, two lines | completes | 4,093,881 states, no error | `make model` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 
@@ -101,6 +108,8 @@ requirements.
 | A second single-bit error in a sub-bank while a corrected write-back is pending there is not written back | The word is still corrected on every read. |
 | The message model has two L1s, not three, and no liveness run | Three L1s passed six million states without finishing within the model's time limit. The architecture chapter lists what each model leaves out. |
 | Mutants: 17 of the 30 drawn lines are control lines | The draw takes half of each unit's share from control lines, rounding up, so the odd shares tip the total. |
+| The full-size bank has not been synthesized and no block has been routed | The full-size bank synthesis and the first two routing runs did not finish within the time they were given, so design review finding R14 is measured only on the reduced bank. `make pnr` has not yet passed. |
+| The bank's age arbitration has almost no timing margin | At the reduced size the path from a queue head's age through the all-pairs compare to the pop has +22 ps before wires. An age matrix updated when a head changes would remove it. |
 | Coverage, formal proofs and `make pnr` are not part of CI yet | They join CI once every unit runs at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes longer than ten minutes | The top-level model takes about five minutes to build. |
