@@ -68,7 +68,8 @@ Outside CI: `make model` runs the two rumur models of the protocol and
 `make mutants` runs every mutant. `make synth` synthesizes and times the units
 one by one on ASAP7 with the OpenROAD flow (port ingress, port egress, I/O
 slave, memory interface, control and bank, each at full size), because the
-whole top exceeds a million cells. `make pnr` places and routes `alq_ctrl`
+whole top, estimated from the units at over a million cells, is too large
+for the machines here. `make pnr` places and routes `alq_ctrl`
 whole, `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and
 `alq_bank` at 64 sets, 4 ways, 8 trackers and 4 victims, from one config and
 SDC in `syn/`. File lists are `rtl/alq.f` for simulation and `rtl/alq_syn.f`
