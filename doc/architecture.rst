@@ -729,7 +729,7 @@ takes two beats a cycle from different lanes.
 Not built yet
 -------------
 
-The following units of the plan are not in the RTL.
+The following units are not built yet.
 
 .. list-table::
    :header-rows: 1
