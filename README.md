@@ -113,4 +113,4 @@ requirements.
 | The bank's age arbitration has almost no timing margin | At the reduced size the path from a queue head's age through the all-pairs compare to the pop has +22 ps before wires. An age matrix updated when a head changes would remove it. |
 | Coverage, formal proofs and `make pnr` are not part of CI yet | They join CI once every unit runs at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than ten minutes | The top-level model takes about five minutes to build. |
+| CI takes longer than ten minutes | `.ci/run` took 21 minutes on 8 cores from a fresh clone. The top-level model takes about five minutes to build and the top's elaboration about five more. |
