@@ -24,6 +24,11 @@ GROUPS = {
         "modules": ["tb_top_use_case2"],
         "seed": 13,
     },
+    "bringup": {
+        "modules": ["tb_top_bringup"],
+        "seed": 61,
+        "test_dir": "dv/tests/top_unit",
+    },
 }
 
 CASES = {
@@ -57,6 +62,11 @@ CASES = {
     ],
     "use_case2": [
         "use_case2_streaming",
+    ],
+    "bringup": [
+        "ports_open_and_hit_latency",
+        "undefined_opcode_logged",
+        "reset_in_traffic",
     ],
 }
 
@@ -118,6 +128,7 @@ def _run_group(group):
                 build_dir=str(BUILD_DIR),
                 run_dir=str(run_dir),
                 seed=GROUPS[group]["seed"],
+                test_dir=GROUPS[group].get("test_dir", "dv/tests/top"),
                 build=False,
             )
         except SimFailure as failure:

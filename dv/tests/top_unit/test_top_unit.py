@@ -42,13 +42,3 @@ def test_io_decerr():
         sources=TOP_SOURCES,
         seed=53,
     )
-
-
-def test_top_bringup():
-    run_sim(
-        toplevel="alq_top",
-        test_module="tb_top_bringup",
-        build_dir="build/top_unit/top_8",
-        filelists=["rtl/bank.f", "rtl/top.f"],
-        seed=61,
-    )
