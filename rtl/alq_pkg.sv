@@ -204,8 +204,25 @@ package alq_pkg;
     logic                amo_size64;
     logic [WordW-1:0]    operand;
     logic [WordW-1:0]    compare;
+    // way mask of a prefetch's port or of an i/o class
+    logic [PortW-1:0]    mask_index;
+    logic                io_full;
     age_t                age;
   } bank_req_t;
+
+  // i/o port and bank: a write holds its line from ready until its commit
+  typedef struct packed {
+    txn_t              txn;
+    logic [EntryW-1:0] entry;
+    status_e           status;
+  } io_ready_t;
+
+  typedef struct packed {
+    logic [EntryW-1:0]  entry;
+    logic               beat;
+    logic [BeatW/8-1:0] strobe;
+    logic [BeatW-1:0]   data;
+  } io_commit_t;
 
   // messages leaving a bank toward one port egress
   typedef struct packed {

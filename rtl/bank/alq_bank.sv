@@ -34,6 +34,13 @@ module alq_bank
     output snp_msg_t bank_egr_snp_o,
     input logic [Ports-1:0] egr_bank_snp_ready_i,
 
+    // i/o port writes
+    output logic bank_io_ready_valid_o,
+    output io_ready_t bank_io_ready_o,
+    input logic io_bank_commit_valid_i,
+    input io_commit_t io_bank_commit_i,
+    output logic bank_io_commit_ready_o,
+
     // memory interface
     output logic bank_mem_rd_valid_o,
     output mem_rd_req_t bank_mem_rd_o,
@@ -543,6 +550,16 @@ module alq_bank
 
   assign bank_ctrl_err_valid_o = data_ctrl_err_valid || control_pending_q;
   assign bank_ctrl_err_o = data_ctrl_err_valid ? data_ctrl_err : control_report_q;
+
+  // i/o writes are not decided yet, so no write is ever ready or committed
+  assign bank_io_ready_valid_o = 1'b0;
+  assign bank_io_ready_o = '0;
+  assign bank_io_commit_ready_o = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic io_commit_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign io_commit_unused = io_bank_commit_valid_i ^ (^io_bank_commit_i);
 
   logic unused;
   assign unused = ^{rsp_queue_ready};

@@ -321,6 +321,13 @@ module alq_top
   logic         [    NumBanks-1:0]               bank_ctrl_err_valid;
   err_report_t  [    NumBanks-1:0]               bank_ctrl_err;
 
+  // i/o writes, not decided by the banks yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NumBanks-1:0] bank_io_ready_valid;
+  io_ready_t [NumBanks-1:0] bank_io_ready;
+  logic      [NumBanks-1:0] bank_io_commit_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic      [Sources-1:0][NumPipes-1:0] src_req_valid;
     bank_req_t [Sources-1:0][NumPipes-1:0] src_req;
@@ -374,6 +381,11 @@ module alq_top
         .bank_egr_snp_valid_o    (bank_egr_snp_valid[bank]),
         .bank_egr_snp_o          (bank_egr_snp[bank]),
         .egr_bank_snp_ready_i    (egr_bank_snp_ready[bank]),
+        .bank_io_ready_valid_o   (bank_io_ready_valid[bank]),
+        .bank_io_ready_o         (bank_io_ready[bank]),
+        .io_bank_commit_valid_i  (1'b0),
+        .io_bank_commit_i        ('0),
+        .bank_io_commit_ready_o  (bank_io_commit_ready[bank]),
         .bank_mem_rd_valid_o     (bank_mem_rd_valid[bank]),
         .bank_mem_rd_o           (bank_mem_rd[bank]),
         .mem_bank_rd_ready_i     (mem_bank_rd_ready[bank]),
