@@ -44,7 +44,8 @@ class Struct:
 
 BANK_REQ = Struct(
     ("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4),
-    ("amo_size64", 1), ("operand", 64), ("compare", 64), ("age", 16),
+    ("amo_size64", 1), ("operand", 64), ("compare", 64), ("mask_index", 3), ("io_full", 1),
+    ("age", 16),
 )
 SRSP = Struct(
     ("opcode", 2), ("id", 8), ("beat", 1), ("dirty", 1), ("keep_shared", 1), ("poison", 4),
