@@ -431,7 +431,8 @@ Messages
      - ``StatusOk`` 0, ``StatusBusError`` 1, ``StatusPoisoned`` 2,
        ``StatusUnsupported`` 3
    * - ``data``
-     - old memory value of an atomic result
+     - old value of the word for ``RspAtomicResult`` (see Atomics), zero
+       otherwise
 
 .. list-table:: dat
    :header-rows: 1
@@ -510,10 +511,67 @@ and ``dirty`` set. The L2 answers ``RspWriteBackAck`` when the WriteBack is
 stale, and the L1 drops the data. Evict returns an S or E line and is answered
 with ``RspEvictAck``.
 
-Atomic asks the L2 to perform a read-modify-write on its own copy after
-invalidating every L1 copy, including the requester's. The result is
-``RspAtomicResult`` with the old value. The atomic unit is not built yet, so an
-Atomic is answered with ``StatusUnsupported`` and has no effect.
+Atomics
+~~~~~~~
+
+Atomic asks the L2 to perform a read-modify-write of one naturally aligned
+word on its own copy of the line. The bank first invalidates every L1 copy,
+the requester's included, and uses the dirty data that an owner returns. The
+line then stays in the L2, dirty and with no L1 holder, and the next request
+for it is served from the result. The answer is one ``RspAtomicResult`` with
+the request's ``txn``, ``id`` zero, a status and the old value of the word.
+``amo_size64`` selects a 64-bit word, whose address has bits 2:0 clear, or a
+32-bit word, whose address has bits 1:0 clear. A 32-bit operation uses bits
+31:0 of ``operand`` and ``compare``, and its old value is returned in bits
+31:0 of ``data`` with bits 63:32 zero. Data is little-endian, so the 32-bit
+word at an address with bit 2 set is bits 63:32 of its 64-bit word.
+
+.. list-table:: Atomic operations, with old value ``m``, operand ``v`` and compare value ``c``
+   :header-rows: 1
+
+   * - ``amo_op``
+     - New value of the word
+   * - ``AmoSwap``
+     - ``v``
+   * - ``AmoAdd``
+     - ``m + v``, modulo the word size
+   * - ``AmoAnd``, ``AmoOr``, ``AmoXor``
+     - ``m & v``, ``m | v``, ``m ^ v``
+   * - ``AmoMin``, ``AmoMax``
+     - the smaller or larger of ``m`` and ``v`` as two's complement numbers
+   * - ``AmoMinu``, ``AmoMaxu``
+     - the smaller or larger of ``m`` and ``v`` as unsigned numbers
+   * - ``AmoCas``
+     - ``v`` when ``m`` equals ``c``, otherwise ``m``
+
+Every operation returns ``m``, so a compare-and-swap succeeded when the
+returned value equals ``c``. The atomic is ordered in its line's serial order
+like any request and always works on the value left by the last write before
+it in that order, whether that write was a store returned by an L1, a
+WriteBack, a fill from memory or an earlier atomic. Bytes outside the word
+keep their value. A miss allocates a way under the requester's way mask like
+a ReadUnique. Atomics to one line that follow each other closely are served
+from a copy of the line kept beside the data array, and any other write to
+the line removes that copy first, so the outcome is always that of the array.
+
+.. list-table:: Atomic status
+   :header-rows: 1
+
+   * - Status
+     - Cause
+     - Effect
+   * - ``StatusOk``
+     - performed
+     - word written, old value in ``data``
+   * - ``StatusPoisoned``
+     - the word is poisoned or has an uncorrectable error
+     - not performed, ``data`` zero, logged
+   * - ``StatusBusError``
+     - the line missed and memory returned a read error
+     - not performed, line not allocated, ``data`` zero, logged
+   * - ``StatusUnsupported``
+     - address not aligned to the size, or ``amo_op`` above 9
+     - not performed, no snoop, ``data`` zero, logged as a protocol error
 
 Snoops
 ~~~~~~
@@ -629,10 +687,16 @@ snoop of its transaction has been answered.
      - as ReadUnique
      - owner p
    * - Atomic
-     - any
-     - SnpInv to every holder
+     - no holder
+     - none
      - RspAtomicResult
-     - L2 after the operation
+     - L2, or memory or a victim entry on a miss
+     - no holder, dirty
+   * - Atomic
+     - sharers or owner, p among them or not
+     - SnpInv to every holder, p included
+     - RspAtomicResult
+     - the owner when it returned dirty data, else L2
      - no holder, dirty
    * - Evict
      - any
@@ -718,6 +782,14 @@ Meeting on one address or resource
        that pipe: 8 per source and 8 replayed, 88 at full size
    * - a way-mask write while requests are in flight
      - applies to allocations decided after the write; a line is never moved
+   * - atomics from several ports to one line
+     - performed one at a time in the line's serial order, each on the
+       result of the one before; which comes first is free
+   * - an atomic and a store to one word
+     - the store's data reaches the bank through the snoop of the atomic,
+       so the atomic sees it when it is ordered after the store's grant
+   * - a read of a line after an atomic to it
+     - granted the atomic's result, from the L2
    * - an ECC injection while traffic runs
      - applies to the bank's next data-array write, whichever line that is
 
@@ -778,6 +850,16 @@ Errors
      - grant with ``StatusBusError``, line not allocated, logged, interrupt
    * - memory write error (``BRESP`` not OKAY)
      - logged, interrupt
+   * - Atomic whose word is poisoned, or has an uncorrectable error when the
+       array is read
+     - not performed, ``StatusPoisoned``, one report of kind 1 (ECC
+       uncorrected) with the line and word; only an error found in the array
+       read is also counted as uncorrectable
+   * - Atomic with a misaligned address or an ``amo_op`` above 9
+     - not performed, ``StatusUnsupported``, logged as a protocol error with
+       its line
+   * - Atomic miss with a memory read error
+     - not performed, ``StatusBusError``, line not allocated, logged
    * - undefined request opcode
      - dropped, its req credit returned, logged as a protocol error
    * - srsp message for an idle transaction
