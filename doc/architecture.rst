@@ -267,8 +267,8 @@ P3 decides a request or a wake in this order.
    holds the line until the data has been installed. A WriteBack that must
    wait is replayed, and a stale one gets ``RspWriteBackAck``. It never
    chains.
-#. An I/O or maintenance opcode is reported as a protocol error, because
-   neither has a path through the bank yet.
+#. A maintenance opcode is reported as a protocol error, because it has no
+   path through the bank yet.
 #. A prefetch that hits, meets an active line or meets a victim lock is
    dropped.
 #. A line locked as a back-invalidation victim replays the operation.
@@ -350,6 +350,57 @@ installed line is valid and clean, with the requester as owner. Writeback
 data re-enters the same way, is written into the array and marks the line
 dirty. A failed memory read sends the slot with
 ``StatusBusError`` and installs nothing.
+
+I/O reads and writes
+~~~~~~~~~~~~~~~~~~~~
+
+The I/O port's request queues are source ``Ports`` of every arbiter, and I/O
+requests pass P3 like port requests, with an empty requester vector. Every
+I/O request takes a tracker entry, so its grant id names an entry. Wakes keep
+the request's ``mask_index`` and ``io_full`` in the entry.
+
+An I/O read that hits with no owner is answered from the array
+(``DaReadGrant`` with ``to_io``) and its entry goes to Drain at once. One that
+hits an owner sends SnpDown and, at the resume, clears the owner, installs
+dirty snoop data with ``DaWriteSlot`` or reads the array, and goes to Drain. A
+miss fills like a port miss, and the fill installs the line clean with no
+holder and sends it from the slot, or sends ``StatusBusError`` and installs
+nothing.
+
+An I/O write that hits sends SnpInv to every holder. At the resume the
+directory entry is cleared of holders and marked dirty when the snoop
+returned dirty data. The write is then ready if the snoop returned data or
+the write is full, and otherwise reads the L2 copy into its slot with
+``DaReadSlot`` and becomes ready when the slot event arrives. A hit with no
+holder is ready at P3 when full and reads the array otherwise. A miss retags
+its victim way like a port miss and fills from memory, from a matchable victim
+entry, or not at all when full. A full write turns a matchable victim entry
+drain-only without a copy. A miss with no allowed way free, or with a victim
+that needs a victim entry when none is offered, takes the same path with no
+way and no tag write.
+
+A ready write waits in WbData. The tracker sends one ready a cycle from a
+register, lowest entry first, with ``StatusBusError`` after a failed fill.
+Commit beats are written into the slot store after memory data and ahead of
+the other writers, under the byte strobes and over whatever the slot holds,
+and a word's poison bit is written as clear only when all its bytes are
+strobed. One cycle after the second beat the entry re-enters as a writeback
+install. With a way it writes the slot into the array and marks the line
+valid and dirty with no holder, and after a failed fill it only releases the
+line. Without a way it is offered to the victim buffer as a memory write with
+the entry number as tag. The victim buffer starts that write only when no
+entry of the line has yet to start its own drain, reads the slot through the
+slot store's read port into its write queue, and reports the acceptance of
+the write request, which releases the line and moves the entry to Drain.
+
+A woken request that finds no allowed way would otherwise wait for a way held
+by a later I/O write of the same AXI ID, which waits to commit behind an I/O
+write chained behind the request. When the repost of such a wake reaches the
+tracker, the I/O write chained on that line, of which there is at most one
+because the I/O port sends one write per line at a time, is unlinked and
+woken as the line's head, and the request is chained directly behind it. The
+chaining of an I/O write counts as a tracker event, so a request already
+waiting for a way is retried and finds the write.
 
 Snoop engine
 ~~~~~~~~~~~~

@@ -571,7 +571,7 @@ is active at a time. Later requests to that line wait in arrival order and are
 decided when the earlier transaction completes. A grant is sent only after every
 snoop of its transaction has been answered.
 
-.. list-table:: Requests from port p
+.. list-table:: Requests from port p and from the I/O port
    :header-rows: 1
 
    * - Request
@@ -646,6 +646,63 @@ snoop of its transaction has been answered.
      - WriteBackGo or WriteBackAck
      - none
      - see below
+   * - I/O read
+     - no holder, or sharers only
+     - none
+     - line to the I/O port
+     - L2, or memory on a miss
+     - unchanged
+   * - I/O read
+     - owner q
+     - SnpDown to q
+     - line to the I/O port
+     - q when it returned data, else L2
+     - sharer q if it kept the line, else no holder
+   * - I/O write
+     - no holder
+     - none
+     - write ready, then commit
+     - L2, or memory on a miss; none for a full-line write
+     - no holder, dirty
+   * - I/O write
+     - sharers or owner q
+     - SnpInv to every holder
+     - write ready, then commit
+     - q when it returned data, else L2; none for a full-line write
+     - no holder, dirty
+
+I/O requests come from the I/O port and are never recorded as holders, so
+they need no acknowledgment. An I/O read returns the line on the I/O port's
+read data, two beats with the read tag, ``StatusBusError`` when memory
+returned an error, and per-word poison for an uncorrectable error or poisoned
+data. A read that misses installs the line clean with no holder, and dirty
+data returned by SnpDown is installed dirty.
+
+An I/O write holds its line from its decision until its commit. The bank
+sends the write ready (``bank_io_ready_o`` with the write tag and the tracker
+entry) once every holder has answered its SnpInv and the merge source is in the
+write's tracker slot. The merge source is, in this order of preference, the
+data returned by the owner, the L2 copy, a matchable victim entry of the line,
+or a memory read. A write whose strobes cover all 64 bytes (``io_full``) needs
+none and is ready as soon as every holder has answered. The commit then
+writes its strobed bytes over the slot and installs the line dirty with no
+holder. A word whose eight bytes are all strobed loses its poison, and every
+other word keeps the poison of the merge source. A request decided after the
+second commit beat has been accepted sees the written data. When memory
+returns an error for the merge source, the ready carries ``StatusBusError``,
+the commit data is discarded, and the line is released without being
+allocated.
+
+An I/O write that misses and finds no allowed way free, or no victim entry
+for a victim that needs one, does not allocate. It keeps the merged line in
+its slot and writes it to memory after its commit, behind every older write
+of the line still in the victim buffer. It holds the line until the memory
+interface has accepted that write, and from then on the memory interface holds
+every read of the line until the write's B response.
+
+I/O requests allocate under the way mask of the I/O class in the request's
+``mask_index``, and prefetches under the mask of the port in ``mask_index``.
+Requests of every other source use the mask of I/O class 0.
 
 A miss allocates a way in the set under the requester's way mask, choosing an
 invalid way first and otherwise the pseudo-LRU way among the allowed ways that
@@ -720,6 +777,28 @@ Meeting on one address or resource
      - applies to allocations decided after the write; a line is never moved
    * - an ECC injection while traffic runs
      - applies to the bank's next data-array write, whichever line that is
+   * - an I/O write that meets the owner's WriteBack in flight
+     - the owner answers the SnpInv with its WriteBack data, which becomes the
+       merge source, and the WriteBack is then stale; a WriteBack taken before
+       the write is installed first, and the write merges over it
+   * - an I/O read that meets the owner's Evict
+     - the owner answers the SnpDown without data, the read returns the L2
+       copy, and the Evict removes the owner for good
+   * - an I/O write to a line held only in the victim buffer
+     - a partial write refills from a matchable entry, a full write takes no
+       data from it, and either makes the entry drain-only; with only a
+       drain-only entry, a partial write waits until that entry is freed and
+       then reads memory
+   * - an I/O write chained behind a woken request that finds no allowed way
+     - the write goes ahead and becomes the line's active transaction; the
+       request is woken again when the write has completed
+   * - an I/O request to a line locked as a back-invalidation victim
+     - retried until the lock is released, then misses; a retried request
+       holds no line, so nothing waits behind it
+   * - a memory read error for an I/O read or a partial I/O write
+     - the read returns ``StatusBusError``; the write's ready carries
+       ``StatusBusError`` and its commit leaves the line unchanged; neither
+       allocates the line
 
 Every accepted request completes exactly once. With every L1 returning credits
 within 100 cycles and memory answering within 1,000 cycles, a request completes
