@@ -742,21 +742,164 @@ memory must return on ``RUSER`` the poison it was written with.
 I/O slave
 ---------
 
-The I/O-coherent port is not built yet. The slave answers every write burst
-with one B response of ``DECERR`` and every read burst with ``ARLEN`` + 1 beats
-of ``DECERR``, the last with ``RLAST``.
+The I/O slave is an AXI4 slave through which DMA engines read and write memory
+coherently with the L1s. It splits every burst into line requests, one per
+64-byte line that the burst touches, and sends each to the line's bank. A write
+request carries the line's assembled data and byte strobes. The bank invalidates
+every L1 copy, merges partial data over the latest copy of the line (from an
+owner's dirty data, the L2 or a memory fill) and holds the line until the port
+commits the write. A read request returns the latest copy of the line, from the
+owner's dirty data when an L1 holds it modified. Every access is treated as
+coherent and cacheable.
 
-When built, the port will split INCR and WRAP bursts into line requests,
-invalidate every L1 copy before a write commits, commit the writes of one ID in
-order and return reads in order per ID. The following rules are fixed now. A
-write is sent to its bank only after the previous write of its ID has been
+Bursts
+~~~~~~
+
+Every legal AXI4 burst is accepted: ``INCR`` of 1 to 256 beats, ``WRAP`` of 2,
+4, 8 or 16 beats and ``FIXED`` of 1 to 16 beats, with ``AxSIZE`` from 1 to 16
+bytes, aligned or, for ``INCR`` and ``FIXED``, unaligned start addresses, and
+any ``WSTRB`` pattern, all-zero beats included. A burst must not cross a 4 KB
+boundary. The port computes beat addresses within the burst's 4 KB page.
+
+A write beat updates exactly the bytes whose strobes are set. Strobes outside
+the beat's byte lanes must be zero, as AXI requires. A ``FIXED`` write burst
+writes its beats in order, so the last beat's strobed bytes win. A read beat
+carries in ``RDATA`` the whole 16-byte quarter of the line that holds its
+address, so bytes outside the beat's lanes carry line data as well.
+
+The line requests of one burst are made in beat order. A burst that leaves a
+line and comes back to it (a ``WRAP`` burst over several lines) makes a second
+request for that line. A line written with all 64 strobes set is installed
+without reading its old contents.
+
+.. list-table:: Request fields
+   :header-rows: 1
+
+   * - Field
+     - Treatment
+   * - ``AxUSER``
+     - I/O class, selects the way mask (``IO_MASK`` register of that class)
+       under which a miss allocates
+   * - ``AxCACHE``, ``AxPROT``, ``AxQOS``
+     - ignored
+   * - ``AxLOCK``
+     - an exclusive access is performed as a normal access and answered
+       ``OKAY``, never ``EXOKAY``, so the master learns that exclusive
+       accesses are not supported
+   * - ``AxID``
+     - orders the bursts of one ID, see below
+
+Flow control and limits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``WREADY`` is asserted only for the data of a burst whose address has been
+accepted, so a master must not make its first W beat wait for ``AWREADY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Limit
+   * - write bursts accepted on AW whose last W beat has not arrived
+     - 4
+   * - write lines between their first W beat and their commit
+     - 32
+   * - B responses waiting for ``BREADY``
+     - 16
+   * - read bursts accepted on AR whose last R beat has not been sent
+     - 16
+   * - read lines between their request and their last R beat
+     - 32
+
+A beat that starts a new write line waits for a free write line, and a read
+line request waits for a free read line. Neither waits for ``BREADY`` or
+``RREADY`` beyond these limits, and the port never stops taking read data from
+the banks, because every read line owns its buffer from its request on.
+
+Ordering and visibility
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - writes of one ID
+     - committed in ``AW`` order, line by line in beat order; B of a burst is
+       sent after the commit of its last line, so B responses of one ID
+       return in ``AW`` order
+   * - reads of one ID
+     - R beats returned in ``AR`` order
+   * - bursts of different IDs, and reads against writes
+     - no order; a master that needs one waits for B or the last R beat
+   * - a committed write
+     - visible to every later request from any core or from the I/O slave,
+       and no L1 holds an older copy of the line; B follows the commit
+   * - a read of a line held modified in an L1
+     - returns the L1's latest data
+   * - two I/O writes to one line, from any IDs
+     - the younger is sent to the bank only after the older has committed,
+       so they commit in the order of their last W beats of that line
+   * - an I/O write and a core request to one line
+     - decided in the bank's serial order; which comes first is free
+   * - an I/O read and an I/O write to one line in flight together
+     - the read returns the line either before or after the write; which is
+       free
+
+A DMA engine that writes a buffer and then a flag with one ID therefore never
+lets a core see the flag before the buffer, whatever banks they fall in.
+
+The following rules between the port and the banks avoid deadlock and are fixed.
+A write is sent to its bank only after the previous write of its ID has been
 accepted there. A write to a line with an older I/O write in flight waits in the
 port. An I/O write never waits for a way or a victim entry. A non-allocating I/O
 write that commits makes every older victim entry of its line drain-only, so
-that a later miss cannot refill the older data. When a woken request
-is retried for lack of a way, the first I/O write waiting behind it on that line
-proceeds, to avoid a deadlock between the per-ID commit order and the way
-allocation. Exclusive accesses get ``OKAY``.
+that a later miss cannot refill the older data. When a woken request is retried
+for lack of a way, the first I/O write waiting behind it on that line proceeds,
+to avoid a deadlock between the per-ID commit order and the way allocation.
+
+Errors and poison
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - memory read error while reading a line for an I/O read
+     - ``SLVERR`` on every R beat of that line, line not allocated
+   * - uncorrectable data error, or poisoned data, in a 64-bit word
+     - ``SLVERR`` on every R beat whose bytes fall in that word; other beats
+       of the burst are ``OKAY``
+   * - memory fill failure for a partial line write
+     - the line is left unchanged, and B of the burst is ``SLVERR``; the
+       burst's other lines are written
+   * - anything else
+     - ``OKAY``
+
+``RDATA`` of an ``SLVERR`` beat is undefined. A partial write to a line with
+poisoned words clears the poison of every word whose eight bytes it writes,
+and leaves the poison of every other word in place, so a later read of such a
+word still gets ``SLVERR``. A full-line write clears all poison of the line.
+
+Reset
+~~~~~
+
+``AWREADY``, ``WREADY`` and ``ARREADY`` are low during reset and until the
+initialisation walk has finished. A reset discards every burst in flight without
+a response, so the DMA engines must be reset with the block. The first
+transfer after initialisation may be presented in any cycle, including the first
+cycle in which the ready signals rise.
+
+Throughput
+~~~~~~~~~~
+
+Full-line bursts (``INCR``, 16-byte beats, line-aligned) move one 128-bit beat
+a cycle in each direction at once, from one ID or from several. At that rate
+the 32 write lines and the 32 read lines in flight cover a round trip of 128
+cycles from the line's first beat to its commit or to its last R beat. Read
+misses that take about 175 cycles of memory round trip are therefore limited to
+about 0.7 beats a cycle by the 32 read lines.
 
 Errors
 ------
