@@ -57,6 +57,8 @@ BANK_REQ = Layout(
     ("amo_size64", 1),
     ("operand", 64),
     ("compare", 64),
+    ("mask_index", 3),
+    ("io_full", 1),
     ("age", 16),
 )
 SRSP_MSG = Layout(

@@ -68,6 +68,8 @@ class IngressModel:
                 amo_size64=msg["amo_size64"],
                 operand=msg["operand"],
                 compare=msg["compare"],
+                mask_index=0,
+                io_full=0,
                 age=age,
             ),
         )
