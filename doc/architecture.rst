@@ -267,8 +267,7 @@ P3 decides a request or a wake in this order.
    holds the line until the data has been installed. A WriteBack that must
    wait is replayed, and a stale one gets ``RspWriteBackAck``. It never
    chains.
-#. A maintenance opcode is reported as a protocol error, because it has no
-   path through the bank yet.
+#. A maintenance operation is decided as described under Maintenance.
 #. A prefetch that hits, meets an active line or meets a victim lock is
    dropped.
 #. A line locked as a back-invalidation victim replays the operation.
@@ -642,6 +641,46 @@ valid way is refused and logged. Requests from a source other than a port
 choose their victim under the mask of I/O class 0. The registers are given in
 the register chapter.
 
+Maintenance
+-----------
+
+The maintenance engine (``alq_maint``) turns a command from the control unit
+into line operations. An operation by address goes to the pipe of its line in
+its bank. An operation by set and way, or each step of a whole-cache walk,
+goes to the pipe of its set and carries the set in its line field and the way
+in its way field. The walk runs a counter per bank over sets and ways and
+offers each pipe one operation a cycle. A pipe issues re-entries first, then a
+maintenance operation, then new requests. An operation that P3 cannot decide
+yet (same-set tag write, no tracker entry, no victim entry, full sub-bank
+queue) is returned to the engine, which keeps up to four operations per pipe
+in flight or waiting for reissue and holds a returned one for eight cycles.
+
+At P2 an operation by set and way takes its line address from the tag of its
+way, and from then on it is an operation by address on that line. P3 decides
+it in this order.
+
+#. A same-set tag write in the previous four cycles returns it.
+#. A line with an active transaction: the operation takes a tracker entry
+   chained behind the tail, as a request does, and is woken as a by-address
+   operation.
+#. A miss, or an invalid way: every victim entry holding the line is marked,
+   and the operation is done.
+#. A hit with holders to snoop (the owner for a clean, every sharer
+   otherwise): the operation takes a tracker entry and snoops. Its resume
+   writes dirty snoop data into the array for a clean or a
+   clean-and-invalidate, updates the sharers and re-enters as a wake.
+#. A hit with no holder to snoop: a dirty line for a clean or a
+   clean-and-invalidate is read into a new victim entry, and the line is
+   made clean or invalid. An invalidate only makes the line invalid.
+
+A clean's victim entry is drain-only, because the line stays in the L2 and a
+later eviction of it may create a second entry. Marked and maintenance victim
+entries are freed only when every memory write of their tag has been answered,
+so each victim entry counts its writes between AW and B. The bank reports
+itself busy while it holds a maintenance tracker entry or a marked victim
+entry. The engine completes an operation when every line operation has been
+decided and every bank has stayed idle for two cycles.
+
 Ordering and forward progress
 -----------------------------
 
@@ -799,10 +838,6 @@ The following units are not built yet.
    * - Prefetcher
      - The bank's prefetch handling (reserve, drop, fill with no holder,
        takeover) is built, but the prefetcher source queues are tied off.
-   * - Maintenance operations
-     - Clean, invalidate, clean-and-invalidate and the whole-cache flush have
-       no engine. Their opcodes would be reported as protocol errors by the
-       bank.
 
 Protocol models
 ---------------

@@ -876,6 +876,96 @@ Every accepted request completes exactly once. With every L1 returning credits
 within 100 cycles and memory answering within 1,000 cycles, a request completes
 within 20,000 cycles of its acceptance, which is the testbench's watchdog bound.
 
+Maintenance operations
+----------------------
+
+Software starts maintenance operations through the control registers. An
+operation is clean, invalidate or clean-and-invalidate, and it names one line
+by address, one way by bank, set and way, or the whole cache. One operation is
+busy at a time. A whole-cache operation visits every set and way of every bank,
+and a flush is a whole-cache clean-and-invalidate.
+
+.. list-table:: Operations on a line present in the L2
+   :header-rows: 1
+
+   * - Operation
+     - Snoops
+     - Memory write
+     - New state
+   * - clean
+     - SnpDown to the owner, if any
+     - the line, when the owner returned dirty data or the L2 copy is dirty
+     - valid and clean, the owner kept as a sharer if it kept the line,
+       other sharers unchanged
+   * - invalidate
+     - SnpInv to every holder
+     - none
+     - invalid
+   * - clean-and-invalidate
+     - SnpInv to every holder
+     - the line, when a holder returned dirty data or the L2 copy is dirty
+     - invalid
+
+Invalidate discards dirty data, both the L2 copy and the data an owner
+returns with its SnpInv response, so memory keeps its older value of the line.
+A poisoned word is written to memory with ``WUSER`` poison, as in a victim
+write. An
+operation by address on a line that is not in the L2 has no effect on the
+directory. An operation by set and way applies to the line that the way holds
+when the operation is decided, and it has no effect on an invalid way, which
+includes a way taken by a miss whose fill has not arrived.
+
+An operation is complete when every line it visited has been decided, every
+snoop it sent has been answered, and every memory write it caused or found
+has been answered with B, whatever the response. ``MAINT_STATUS`` then clears
+its busy bit and ``IRQ_STATUS`` bit 8 is set. A write error during an operation
+is logged as error kind 3 like any memory write error, sets the write-error bit
+of ``MAINT_STATUS``, and the operation still completes. A command written while
+an operation is busy is refused, has no effect, and is logged as error kind 6
+with the offset of ``MAINT_CMD`` as the captured address. A command written
+during reset or state-array initialisation is held and starts when the banks
+are ready.
+
+A whole-cache operation issues up to one line operation per lookup pipe and
+cycle, eight a cycle in the block, and has no priority over completions in the
+banks, so it proceeds under traffic. Lines allocated after the operation has
+visited their way are not affected. After a flush during which no request is
+sent, no line is valid and memory holds the latest data of every line.
+
+.. list-table:: Maintenance meeting other operations on one line
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - an operation on a line with an active transaction (a request, a
+       WriteBack, an I/O write, an atomic or another line's back-invalidation
+       of it)
+     - the operation waits behind that transaction and is decided after it,
+       in the line's serial order
+   * - a request, WriteBack or I/O write to a line held by an operation that
+       snoops
+     - decided after the operation; after an invalidate or a
+       clean-and-invalidate it misses
+   * - a clean's SnpDown that meets the owner's WriteBack in flight
+     - the owner answers with the data, which is written to memory and kept
+       in the L2; the WriteBack is then stale and gets ``RspWriteBackAck``
+   * - an operation on a line whose dirty copy is in the victim buffer, also
+       while it is back-invalidated
+     - the victim entry's memory write is neither cancelled nor repeated, and
+       the operation completes after that write has been answered; this holds
+       for invalidate too
+   * - an operation by set and way on a way whose line has an active
+       transaction
+     - waits behind that transaction and is then applied to the same line by
+       address
+   * - a request that allocates a line of a set being flushed
+     - the new line stays valid when its way was visited first; the order of
+       the two is free
+   * - a way-mask write during an operation
+     - no effect on the operation, which never allocates
+   * - two commands in a row
+     - the second is refused while the first is busy
+
 Memory masters
 --------------
 
@@ -1088,6 +1178,10 @@ Errors
      - logged as a protocol error and dropped
    * - all-zero way-mask write
      - refused, mask unchanged, logged, interrupt
+   * - maintenance command while an operation is busy
+     - refused, logged as kind 6, interrupt
+   * - memory write error during a maintenance operation
+     - logged, write-error bit set, the operation completes
 
 Each port queues up to 15 protocol-error reports toward the error log. A
 report that arrives while 15 are waiting is lost, so the protocol-error count

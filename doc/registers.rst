@@ -21,8 +21,8 @@ Register map
 
 Indexed registers are given by base and stride, with p the port (0 to 7), c
 the I/O class (0 to 3), b the bank (0 to 3) and m the memory master (0 or 1).
-Unused bits read as zero. The offsets from 0x0100 to 0x03FF are kept for the
-maintenance and prefetch registers and are unmapped in this version.
+Unused bits read as zero. The offsets from 0x0100 to 0x02FF are kept for the
+prefetch registers and are unmapped in this version.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -71,12 +71,12 @@ maintenance and prefetch registers and are unmapped in this version.
      - ``IRQ_STATUS``
      - W1C
      - 0x00000000
-     - one sticky bit per error kind
+     - one sticky bit per error kind, maintenance done in bit 8
    * - 0x0084
      - ``IRQ_ENABLE``
      - RW
-     - 0x0000003E
-     - one enable bit per error kind
+     - 0x0000007E
+     - one enable bit per error kind, maintenance done in bit 8
    * - 0x0088
      - ``ERR_INFO``
      - RO, bit 0 W1C
@@ -122,6 +122,31 @@ maintenance and prefetch registers and are unmapped in this version.
      - RW, bit 0 WO
      - 0x00000000
      - ECC error injection for bank b
+   * - 0x0300
+     - ``MAINT_CMD``
+     - RW
+     - 0x00000000
+     - maintenance command, a write starts an operation
+   * - 0x0304
+     - ``MAINT_ADDR_LO``
+     - RW
+     - 0x00000000
+     - line address bits 31:6 of an operation by address
+   * - 0x0308
+     - ``MAINT_ADDR_HI``
+     - RW
+     - 0x00000000
+     - line address bits 47:32 of an operation by address
+   * - 0x030C
+     - ``MAINT_SET_WAY``
+     - RW
+     - 0x00000000
+     - bank, set and way of an operation by set and way
+   * - 0x0310
+     - ``MAINT_STATUS``
+     - RO
+     - 0x00000000
+     - maintenance busy and write-error bits
    * - 0x0400 + 0x40 × b
      - ``BANK_LOOKUPS(b)``
      - WC
@@ -253,8 +278,9 @@ with the register's offset in the captured address.
 Error log
 ~~~~~~~~~
 
-Every error is of one of six kinds, which number the bits of ``IRQ_STATUS``
-and ``IRQ_ENABLE``.
+Every error is of one of seven kinds, which number the bits of ``IRQ_STATUS``
+and ``IRQ_ENABLE``. Bit 8 of both registers is the maintenance-done interrupt
+described under Maintenance.
 
 .. list-table:: Error kinds
    :header-rows: 1
@@ -280,17 +306,22 @@ and ``IRQ_ENABLE``.
    * - 5
      - way mask
      - an all-zero way-mask write was refused
+   * - 6
+     - maintenance
+     - a maintenance command was refused because an operation was busy
 
 A status bit is set by every error of its kind and stays set until software
 writes one to it. When an error arrives in the same cycle as the clearing
 write, the bit stays set. ``irq_o`` is high while any status bit is set whose
 enable bit is set. It follows the status register with one cycle of delay. The
-enables reset to every kind except ECC corrected.
+enables reset to every kind except ECC corrected, and the maintenance-done
+enable resets to zero.
 
 The first error capture holds one error until software clears it. While bit 0
 of ``ERR_INFO`` is clear, the next error report is captured. When several
 reports arrive in one cycle, the lowest-numbered bank is taken first, then
-memory master 0, then master 1, then a way-mask refusal. Errors that the banks
+memory master 0, then master 1, then a way-mask refusal, then a refused
+maintenance command. Errors that the banks
 count only as ECC events, without a report, are not captured. Writing one to
 bit 0 of ``ERR_INFO`` frees the capture, and a report in the same cycle is
 captured.
@@ -319,12 +350,74 @@ captured.
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the line-aligned physical address of
 the captured error. For a way-mask refusal they hold the mask register's
-offset.
+offset, and for a refused maintenance command the offset of ``MAINT_CMD``.
 
 The ECC counts are taken from the banks' event pulses and can grow by up to two
 per bank and cycle, one for each lookup pipe. The memory and protocol counts
 count error reports, one per failed line read, per failed write and per dropped
 message. All counts wrap at 2^32.
+
+Maintenance
+~~~~~~~~~~~
+
+A write to ``MAINT_CMD`` with a non-zero operation field starts an operation
+on the target that the address or set-and-way registers hold at that moment.
+A write with a zero operation field only updates the register. The operations
+are specified in the interface specification's Maintenance operations section.
+While an operation is busy, a starting write is refused as described under
+Error log, and ``MAINT_CMD`` keeps the command that is busy.
+
+.. list-table:: Maintenance fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Content
+   * - ``MAINT_CMD``
+     - 1:0
+     - operation
+     - 0 none, 1 clean, 2 invalidate, 3 clean-and-invalidate
+   * - ``MAINT_CMD``
+     - 5:4
+     - target
+     - 0 by address, 1 by set and way, 2 whole cache, 3 reserved and
+       treated as whole cache
+   * - ``MAINT_ADDR_LO``
+     - 31:6
+     - address
+     - physical address bits 31:6, bits 5:0 read as zero
+   * - ``MAINT_ADDR_HI``
+     - 15:0
+     - address
+     - physical address bits 47:32
+   * - ``MAINT_SET_WAY``
+     - 3:0
+     - way
+     - way within the set
+   * - ``MAINT_SET_WAY``
+     - 16:8
+     - set
+     - set within the bank
+   * - ``MAINT_SET_WAY``
+     - 25:24
+     - bank
+     - bank
+   * - ``MAINT_STATUS``
+     - 0
+     - busy
+     - set from the cycle after a starting write until the operation is
+       complete
+   * - ``MAINT_STATUS``
+     - 1
+     - write error
+     - a memory write was answered with an error while the last operation was
+       busy, cleared by the next starting write
+
+When an operation completes, busy clears and bit 8 of ``IRQ_STATUS`` is set in
+the same cycle. A flush is written as 0x23. Set s of bank b holds the lines
+of bank b whose line-address bits 10:2 equal s, as given under Addresses and
+banks in the interface specification.
 
 ECC error injection
 ~~~~~~~~~~~~~~~~~~~

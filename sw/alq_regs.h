@@ -37,11 +37,13 @@
 #define ALQ_ERR_MEM_WRITE           3u
 #define ALQ_ERR_PROTOCOL            4u
 #define ALQ_ERR_WAY_MASK            5u
+#define ALQ_ERR_MAINT               6u
 
 /* interrupt */
 #define ALQ_IRQ_STATUS              0x0080u
 #define ALQ_IRQ_ENABLE              0x0084u
-#define ALQ_IRQ_ENABLE_RESET        0x3Eu
+#define ALQ_IRQ_ENABLE_RESET        0x7Eu
+#define ALQ_IRQ_MAINT_DONE_MASK     0x100u
 
 /* first error capture */
 #define ALQ_ERR_INFO                0x0088u
@@ -70,6 +72,32 @@
 #define ALQ_INJECT_DOUBLE           0x2u
 #define ALQ_INJECT_WORD_SHIFT       4u
 #define ALQ_INJECT_WORD_MASK        0x7u
+
+/* maintenance */
+#define ALQ_MAINT_CMD                     0x0300u
+#define ALQ_MAINT_OP_SHIFT                0u
+#define ALQ_MAINT_OP_MASK                 0x3u
+#define ALQ_MAINT_OP_CLEAN_VALUE          1u
+#define ALQ_MAINT_OP_INVALIDATE_VALUE     2u
+#define ALQ_MAINT_OP_CLEAN_INVAL_VALUE    3u
+#define ALQ_MAINT_TARGET_SHIFT            4u
+#define ALQ_MAINT_TARGET_MASK             0x3u
+#define ALQ_MAINT_TARGET_ADDR_VALUE       0u
+#define ALQ_MAINT_TARGET_SET_WAY_VALUE    1u
+#define ALQ_MAINT_TARGET_ALL_VALUE        2u
+#define ALQ_MAINT_FLUSH_VALUE             0x23u
+#define ALQ_MAINT_ADDR_LO                 0x0304u
+#define ALQ_MAINT_ADDR_HI                 0x0308u
+#define ALQ_MAINT_SET_WAY                 0x030Cu
+#define ALQ_MAINT_WAY_SHIFT               0u
+#define ALQ_MAINT_WAY_MASK                0xFu
+#define ALQ_MAINT_SET_SHIFT               8u
+#define ALQ_MAINT_SET_MASK                0x1FFu
+#define ALQ_MAINT_BANK_SHIFT              24u
+#define ALQ_MAINT_BANK_MASK               0x3u
+#define ALQ_MAINT_STATUS                  0x0310u
+#define ALQ_MAINT_STATUS_BUSY_MASK        0x1u
+#define ALQ_MAINT_STATUS_WRITE_ERROR_MASK 0x2u
 
 /* bank event counts */
 #define ALQ_BANK_LOOKUPS(b)               (0x0400u + 0x40u * (b))
