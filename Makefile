@@ -53,6 +53,8 @@ LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 	alq_rf_1r1w:$(RF_SYN):DEPTH=48,WIDTH=20 \
 	alq_bank:rtl/alq.f: \
 	alq_bank:rtl/alq.f:Ports=2,Sets=4,Ways=2,Trackers=4,Victims=2 \
+	alq_maint:rtl/alq_pkg.sv+rtl/common.f+rtl/top/alq_maint.sv+rtl/top/check/alq_maint_chk.sv: \
+	alq_maint:rtl/alq_pkg.sv+rtl/common.f+rtl/top/alq_maint.sv+rtl/top/check/alq_maint_chk.sv:Banks=1,Sets=4,Ways=2 \
 	alq_top:rtl/alq.f:
 
 # elaboration tops from the synthesis view, same format; read_slang turns a

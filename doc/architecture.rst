@@ -636,7 +636,7 @@ Control
 The control unit is an APB slave. It holds the way masks of the eight ports
 and of the four I/O classes, arms ECC injection per bank, captures the first
 error, counts errors and events (13 counters per bank, port requests and
-memory beats) and raises the interrupt. A mask write that would leave no
+memory beats), takes maintenance commands and raises the interrupt. A mask write that would leave no
 valid way is refused and logged. Requests from a source other than a port
 choose their victim under the mask of I/O class 0. The registers are given in
 the register chapter.
@@ -649,22 +649,23 @@ into line operations. An operation by address goes to the pipe of its line in
 its bank. An operation by set and way, or each step of a whole-cache walk,
 goes to the pipe of its set and carries the set in its line field and the way
 in its way field. The walk runs a counter per bank over sets and ways and
-offers each pipe one operation a cycle. A pipe issues re-entries first, then a
-maintenance operation, then new requests. An operation that P3 cannot decide
-yet (same-set tag write, no tracker entry, no victim entry, full sub-bank
-queue) is returned to the engine, which keeps up to four operations per pipe
-in flight or waiting for reissue and holds a returned one for eight cycles.
+offers each pipe one operation a cycle. A pipe issues re-entries first, then
+maintenance operations and new requests in turn while both wait. An operation
+that P3 cannot decide yet (same-set tag write, no tracker entry, no victim
+entry, full sub-bank queue) is returned to the engine, which keeps up to four
+operations per pipe in flight or waiting for reissue and holds a returned one
+for eight cycles.
 
 At P2 an operation by set and way takes its line address from the tag of its
 way, and from then on it is an operation by address on that line. P3 decides
 it in this order.
 
 #. A same-set tag write in the previous four cycles returns it.
+#. An operation by set and way on an invalid way is done.
 #. A line with an active transaction: the operation takes a tracker entry
    chained behind the tail, as a request does, and is woken as a by-address
    operation.
-#. A miss, or an invalid way: every victim entry holding the line is marked,
-   and the operation is done.
+#. A miss: the operation is done.
 #. A hit with holders to snoop (the owner for a clean, every sharer
    otherwise): the operation takes a tracker entry and snoops. Its resume
    writes dirty snoop data into the array for a clean or a
@@ -674,12 +675,17 @@ it in this order.
    made clean or invalid. An invalidate only makes the line invalid.
 
 A clean's victim entry is drain-only, because the line stays in the L2 and a
-later eviction of it may create a second entry. Marked and maintenance victim
-entries are freed only when every memory write of their tag has been answered,
-so each victim entry counts its writes between AW and B. The bank reports
-itself busy while it holds a maintenance tracker entry or a marked victim
-entry. The engine completes an operation when every line operation has been
-decided and every bank has stayed idle for two cycles.
+later eviction of it may create a second entry. Each victim entry counts its
+memory writes between AW and B. Every P3 decision of a maintenance operation
+takes a snapshot of the victim buffer: each entry that is valid or has a write
+open is held in the snapshot until it has been freed and its writes have been
+answered, and a freed entry in the snapshot is not reused before that. A line
+whose dirty copy has left the L2 is therefore covered without a line match,
+at the cost of also waiting for unrelated victim writes of that moment. The
+bank reports itself busy while it holds a maintenance tracker entry or a
+victim entry in the snapshot. The engine completes an operation when every
+line operation has been decided and every bank has stayed idle for four
+cycles.
 
 Ordering and forward progress
 -----------------------------

@@ -927,8 +927,9 @@ during reset or state-array initialisation is held and starts when the banks
 are ready.
 
 A whole-cache operation issues up to one line operation per lookup pipe and
-cycle, eight a cycle in the block, and has no priority over completions in the
-banks, so it proceeds under traffic. Lines allocated after the operation has
+cycle, eight a cycle in the block. Completions in the banks go first, and a
+pipe alternates between line operations and new requests while both wait, so
+an operation proceeds under traffic. Lines allocated after the operation has
 visited their way are not affected. After a flush during which no request is
 sent, no line is valid and memory holds the latest data of every line.
 
@@ -965,6 +966,9 @@ sent, no line is valid and memory holds the latest data of every line.
      - no effect on the operation, which never allocates
    * - two commands in a row
      - the second is refused while the first is busy
+   * - new requests and line operations competing for a lookup pipe
+     - issued in turn, so the issue bound of a request at the head of its
+       queue doubles while an operation runs
 
 Memory masters
 --------------

@@ -309,7 +309,8 @@ package alq_pkg;
     ErrMemRead        = 3'd2,
     ErrMemWrite       = 3'd3,
     ErrProtocol       = 3'd4,
-    ErrWayMask        = 3'd5
+    ErrWayMask        = 3'd5,
+    ErrMaint          = 3'd6
   } err_kind_e;
 
   typedef struct packed {
@@ -366,6 +367,9 @@ package alq_pkg;
     logic       l2_dirty;
     logic       read_array;
     logic       back_invalidate;
+    // maintenance: the entry waits for its write answers, and a clean's entry never refills
+    logic       maint;
+    logic       drain_only;
   } vb_alloc_t;
 
   typedef struct packed {
@@ -387,6 +391,37 @@ package alq_pkg;
     logic              error;
     logic              poisoned;
   } slot_event_t;
+
+  // maintenance: one line operation from the engine into a lookup pipe. by set and way,
+  // the line field carries only the set and the pipe reads the line from the way's tag.
+  typedef enum logic [1:0] {
+    MaintNone       = 2'd0,
+    MaintClean      = 2'd1,
+    MaintInvalidate = 2'd2,
+    MaintCleanInval = 2'd3
+  } maint_kind_e;
+
+  typedef enum logic [1:0] {
+    MaintByAddr   = 2'd0,
+    MaintBySetWay = 2'd1,
+    MaintAll      = 2'd2
+  } maint_target_e;
+
+  typedef struct packed {
+    maint_kind_e      kind;
+    maint_target_e    target;
+    line_addr_t       line;
+    logic [BankW-1:0] bank;
+    logic [SetW-1:0]  set;
+    logic [WayW-1:0]  way;
+  } maint_cmd_t;
+
+  typedef struct packed {
+    bank_op_e        opcode;
+    logic            by_way;
+    line_addr_t      line;
+    logic [WayW-1:0] way;
+  } maint_op_t;
 
   // bank hash, an xor fold of line-address bits 11:0 into two bits
   function automatic logic [BankW-1:0] bank_of(line_addr_t line);

@@ -62,12 +62,29 @@ module alq_bank
     input ecc_inject_t ctrl_bank_inject_i,
     output bank_events_t bank_ctrl_events_o,
     output logic bank_ctrl_err_valid_o,
-    output err_report_t bank_ctrl_err_o
+    output err_report_t bank_ctrl_err_o,
+
+    // maintenance line operations, one per pipe
+    input logic [NumPipes-1:0] maint_bank_valid_i,
+    input maint_op_t [NumPipes-1:0] maint_bank_op_i,
+    output logic [NumPipes-1:0] bank_maint_take_o,
+    output logic [NumPipes-1:0] bank_maint_rsp_valid_o,
+    output logic [NumPipes-1:0] bank_maint_retry_o,
+    output maint_op_t [NumPipes-1:0] bank_maint_rsp_op_o,
+    output logic bank_maint_busy_o
 );
 
   localparam int unsigned Sources = Ports + 2;
   localparam int unsigned RspDepth = 8;
   localparam int unsigned RecentCycles = 4;
+
+  // maintenance
+  logic [NumPipes-1:0] pipe_data_vb_snap;
+  logic trk_maint_busy;
+  logic data_maint_busy;
+  logic data_maint_released;
+
+  assign bank_maint_busy_o = trk_maint_busy || data_maint_busy;
   localparam int unsigned FreeCountW = $clog2(Trackers + 1);
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
 
@@ -191,7 +208,7 @@ module alq_bank
   always_comb begin
     wait_events = '0;
     wait_events[WaitTracker] = trk_free_event;
-    wait_events[WaitVictim] = data_pipe_vb_freed;
+    wait_events[WaitVictim] = data_pipe_vb_freed || data_maint_released;
     wait_events[WaitUnlock] = snp_trk_done_valid && snp_trk_done_back_invalidate;
     wait_events[WaitCredit] = data_pipe_credit != '0;
   end
@@ -307,7 +324,14 @@ module alq_bank
         .pipe_back_invalidate_o      (pipe_back_invalidate[pipe]),
         .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
         .pipe_err_valid_o            (pipe_err_valid[pipe]),
-        .pipe_err_line_o             (pipe_err_line[pipe])
+        .pipe_err_line_o             (pipe_err_line[pipe]),
+        .maint_pipe_valid_i          (maint_bank_valid_i[pipe]),
+        .maint_pipe_op_i             (maint_bank_op_i[pipe]),
+        .pipe_maint_take_o           (bank_maint_take_o[pipe]),
+        .pipe_maint_result_valid_o   (bank_maint_rsp_valid_o[pipe]),
+        .pipe_maint_retry_o          (bank_maint_retry_o[pipe]),
+        .pipe_maint_op_o             (bank_maint_rsp_op_o[pipe]),
+        .pipe_data_vb_snap_o         (pipe_data_vb_snap[pipe])
     );
 
     // rsp messages, sized for every operation in flight
@@ -391,7 +415,8 @@ module alq_bank
       .bank_mem_rd_o                 (bank_mem_rd_o),
       .mem_bank_rd_ready_i           (mem_bank_rd_ready_i),
       .trk_free_event_o              (trk_free_event),
-      .trk_err_valid_o               (trk_err_valid)
+      .trk_err_valid_o               (trk_err_valid),
+      .trk_maint_busy_o              (trk_maint_busy)
   );
 
   alq_snoop_engine #(
@@ -488,7 +513,10 @@ module alq_bank
       .data_ctrl_ecc_corrected_o  (data_ctrl_ecc_corrected),
       .data_ctrl_ecc_uncorrected_o(data_ctrl_ecc_uncorrected),
       .data_ctrl_err_valid_o      (data_ctrl_err_valid),
-      .data_ctrl_err_o            (data_ctrl_err)
+      .data_ctrl_err_o            (data_ctrl_err),
+      .pipe_data_vb_snap_i        (pipe_data_vb_snap),
+      .data_maint_busy_o          (data_maint_busy),
+      .data_maint_released_o      (data_maint_released)
   );
 
   // event pulses

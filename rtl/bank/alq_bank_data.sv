@@ -61,7 +61,12 @@ module alq_bank_data
     output logic [NumPipes-1:0] data_ctrl_ecc_corrected_o,
     output logic [NumPipes-1:0] data_ctrl_ecc_uncorrected_o,
     output logic data_ctrl_err_valid_o,
-    output err_report_t data_ctrl_err_o
+    output err_report_t data_ctrl_err_o,
+
+    // maintenance
+    input logic [NumPipes-1:0] pipe_data_vb_snap_i,
+    output logic data_maint_busy_o,
+    output logic data_maint_released_o
 );
 
   import alq_data_pkg::*;
@@ -373,7 +378,12 @@ module alq_bank_data
       .mem_wr_ready_i(mem_bank_wr_ready_i),
       .mem_wdat_valid_o(bank_mem_wdat_valid_o),
       .mem_wdat_o(bank_mem_wdat_o),
-      .mem_wdat_ready_i(mem_bank_wdat_ready_i)
+      .mem_wdat_ready_i(mem_bank_wdat_ready_i),
+      .maint_snap_i(pipe_data_vb_snap_i),
+      .mem_wr_done_valid_i(mem_bank_wr_done_valid_i),
+      .mem_wr_done_i(mem_bank_wr_done_i),
+      .maint_busy_o(data_maint_busy_o),
+      .maint_released_o(data_maint_released_o)
   );
 
   // error report, uncorrectable first
@@ -399,9 +409,5 @@ module alq_bank_data
 
   assign data_ctrl_err_valid_o = err_valid_q;
   assign data_ctrl_err_o = err_q;
-
-  // write responses and their errors belong to the memory interface
-  logic unused;
-  assign unused = ^{mem_bank_wr_done_valid_i, mem_bank_wr_done_i};
 
 endmodule

@@ -70,7 +70,10 @@ module alq_bank_decide
     output logic writeback_o,
     output logic back_invalidate_o,
     output logic victim_hit_o,
-    output logic protocol_error_o
+    output logic protocol_error_o,
+
+    // maintenance
+    output logic vb_snap_o
 );
 
   logic from_port;
@@ -125,6 +128,60 @@ module alq_bank_decide
     grant.opcode = (opcode == OpReadShared) ? DatGrantS : DatGrantM;
   end
 
+  // maintenance
+  logic maint_op;
+  logic maint_by_way;
+  logic maint_keep_data;
+  logic maint_finish;
+  logic [WayW-1:0] maint_way;
+  dir_entry_t maint_dir;
+  port_vec_t maint_targets;
+  trk_cmd_t maint_trk;
+  snp_req_t maint_snp;
+  darr_cmd_t maint_data;
+
+  assign maint_op = (op_i.req.src == SrcMaint)
+      && (op_i.req.opcode inside {OpClean, OpInvalidate, OpCleanInval});
+  assign maint_by_way = (op_i.kind == KindRequest) && op_i.way_valid;
+  assign maint_keep_data = (op_i.req.opcode != OpInvalidate);
+  assign maint_way = maint_by_way ? op_i.way : hit_way_i;
+
+  always_comb begin
+    maint_dir = hit_i ? hit_dir_i : '0;
+    if (maint_by_way) begin
+      maint_dir = op_way_dir_i;
+    end
+  end
+
+  always_comb begin
+    maint_targets = maint_dir.sharers;
+    if (op_i.req.opcode == OpClean) begin
+      maint_targets = maint_dir.owner_valid ? (port_vec_t'(1) << maint_dir.owner) : '0;
+    end
+    if (!maint_dir.valid) begin
+      maint_targets = '0;
+    end
+  end
+
+  always_comb begin
+    maint_trk = '0;
+    maint_trk.entry = entry;
+    maint_trk.line = op_i.req.line;
+    maint_trk.opcode = op_i.req.opcode;
+    maint_trk.src = op_i.req.src;
+    maint_trk.txn = op_i.req.txn;
+    maint_trk.way = op_i.way;
+    maint_trk.way_valid = op_i.way_valid;
+    maint_trk.subbank = set_i[SubbankW-1:0];
+    maint_snp = '0;
+    maint_snp.entry = entry;
+    maint_snp.line = op_i.req.line;
+    maint_data = '0;
+    maint_data.set = set_i;
+    maint_data.entry = entry;
+    maint_data.line = op_i.req.line;
+  end
+
   always_comb begin
     row_write_o = 1'b0;
     row_way_o = op_i.way;
@@ -172,6 +229,7 @@ module alq_bank_decide
     back_invalidate_o = 1'b0;
     victim_hit_o = 1'b0;
     protocol_error_o = 1'b0;
+    maint_finish = 1'b0;
 
     unique case (op_i.kind)
       KindRequest, KindWake: begin
@@ -494,6 +552,143 @@ module alq_bank_decide
         protocol_error_o = 1'b1;
       end
     endcase
+
+    // maintenance
+    vb_snap_o = maint_op;
+    if (maint_op) begin
+      row_write_o = 1'b0;
+      row_way_o = maint_way;
+      row_dir_o = maint_dir;
+      plru_touch_o = 1'b0;
+      tag_write_o = 1'b0;
+      trk_cmd_o = maint_trk;
+      snp_valid_o = 1'b0;
+      snp_o = maint_snp;
+      data_valid_o = 1'b0;
+      data_o = maint_data;
+      vb_alloc_valid_o = 1'b0;
+      vb_alloc_o = '0;
+      vb_refill_valid_o = 1'b0;
+      vb_refill_o = '0;
+      slot_clear_valid_o = 1'b0;
+      retry = 1'b0;
+      retry_cause = ReplaySetAlloc;
+      retry_wait = WaitNone;
+      rsp_valid_o = 1'b0;
+      lookup_o = 1'b0;
+      hit_o = 1'b0;
+      miss_o = 1'b0;
+      writeback_o = 1'b0;
+      back_invalidate_o = 1'b0;
+      victim_hit_o = 1'b0;
+      protocol_error_o = 1'b0;
+
+      if (op_i.kind == KindResume) begin
+        if (maint_keep_data && op_i.snoop_dirty && !credit_ok_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySubbankFull;
+          retry_wait = WaitCredit;
+        end else begin
+          // apply the snoop result, then decide the line again as a wake
+          row_write_o = 1'b1;
+          row_way_o = op_i.way;
+          row_dir_o = op_way_dir_i;
+          row_dir_o.sharers = op_way_dir_i.sharers & ~resume_drop;
+          row_dir_o.owner_valid = 1'b0;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseChained;
+          trk_cmd_o.repost = 1'b1;
+          trk_cmd_o.repost_kind = KindWake;
+          trk_cmd_o.repost_wait = WaitNone;
+          if (maint_keep_data && op_i.snoop_dirty) begin
+            row_dir_o.dirty = 1'b1;
+            data_valid_o = 1'b1;
+            data_o.opcode = DaWriteSlot;
+            data_o.way = op_i.way;
+          end
+        end
+      end else if (set_conflict_i) begin
+        retry = 1'b1;
+        retry_cause = ReplaySetAlloc;
+      end else if (maint_by_way && !maint_dir.valid) begin
+        // an invalid way, also one that a miss has taken, is left alone
+        maint_finish = 1'b1;
+      end else if (op_i.kind == KindRequest && tail_valid_i) begin
+        if (!alloc_ok) begin
+          retry = 1'b1;
+          retry_cause = ReplayNoTracker;
+          retry_wait = WaitTracker;
+        end else begin
+          slot_clear_valid_o = 1'b1;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.alloc = 1'b1;
+          trk_cmd_o.phase = PhaseChained;
+          trk_cmd_o.way_valid = 1'b0;
+          trk_cmd_o.chain = 1'b1;
+          trk_cmd_o.prev = tail_entry_i;
+        end
+      end else if (!maint_dir.valid) begin
+        // nothing in the l2, and the victim buffer is waited for through the snapshot
+        maint_finish = 1'b1;
+      end else if (maint_targets != '0) begin
+        if (op_i.kind == KindRequest && !alloc_ok) begin
+          retry = 1'b1;
+          retry_cause = ReplayNoTracker;
+          retry_wait = WaitTracker;
+        end else begin
+          snp_valid_o = 1'b1;
+          snp_o.opcode = (op_i.req.opcode == OpClean) ? SnpDown : SnpInv;
+          snp_o.targets = maint_targets;
+          slot_clear_valid_o = (op_i.kind == KindRequest);
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.alloc = (op_i.kind == KindRequest);
+          trk_cmd_o.phase = PhaseSnoop;
+          trk_cmd_o.way_valid = 1'b1;
+          trk_cmd_o.way = maint_way;
+        end
+      end else if (maint_keep_data && maint_dir.dirty) begin
+        if (!vb_free_valid_i) begin
+          retry = 1'b1;
+          retry_cause = ReplayNoVictim;
+          retry_wait = WaitVictim;
+        end else if (!credit_ok_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySubbankFull;
+          retry_wait = WaitCredit;
+        end else begin
+          // the dirty line leaves through a victim entry
+          vb_alloc_valid_o = 1'b1;
+          vb_alloc_o.victim = vb_free_victim_i;
+          vb_alloc_o.line = op_i.req.line;
+          vb_alloc_o.l2_dirty = 1'b1;
+          vb_alloc_o.read_array = 1'b1;
+          vb_alloc_o.maint = 1'b1;
+          vb_alloc_o.drain_only = (op_i.req.opcode == OpClean);
+          data_valid_o = 1'b1;
+          data_o.opcode = DaReadVictim;
+          data_o.way = maint_way;
+          data_o.entry = EntryW'(vb_free_victim_i);
+          row_write_o = 1'b1;
+          row_dir_o.dirty = 1'b0;
+          if (op_i.req.opcode != OpClean) begin
+            row_dir_o = '0;
+          end
+          maint_finish = 1'b1;
+        end
+      end else begin
+        row_write_o = (op_i.req.opcode != OpClean);
+        row_dir_o = '0;
+        maint_finish = 1'b1;
+      end
+
+      // a woken operation frees its entry once its slot has left the sub-bank queue
+      if (maint_finish && op_i.kind == KindWake) begin
+        trk_cmd_o.valid = 1'b1;
+        trk_cmd_o.phase = PhaseDrain;
+        trk_cmd_o.release_line = 1'b1;
+        trk_cmd_o.drain_count = queue_used_i + DrainCountW'(data_valid_o);
+      end
+    end
 
     // a retried request goes back to the arbiter, a retried completion back to its entry
     if (retry) begin

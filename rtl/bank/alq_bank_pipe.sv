@@ -81,7 +81,16 @@ module alq_bank_pipe
     output logic pipe_back_invalidate_o,
     output logic pipe_victim_hit_o,
     output logic pipe_err_valid_o,
-    output line_addr_t pipe_err_line_o
+    output line_addr_t pipe_err_line_o,
+
+    // maintenance
+    input logic maint_pipe_valid_i,
+    input maint_op_t maint_pipe_op_i,
+    output logic pipe_maint_take_o,
+    output logic pipe_maint_result_valid_o,
+    output logic pipe_maint_retry_o,
+    output maint_op_t pipe_maint_op_o,
+    output logic pipe_data_vb_snap_o
 );
 
   // state rows written at P3 reach reads issued four or more cycles later, and
@@ -127,6 +136,13 @@ module alq_bank_pipe
   logic can_issue;
   logic issue_valid;
   pipe_op_t issue_op;
+  bank_req_t maint_issue_req;
+  logic maint_turn_q;
+  logic p3_maint_request;
+  logic decide_vb_snap;
+  logic p2_by_way;
+  line_addr_t p2_line;
+  pipe_op_t p2_op_next;
 
   // stage registers
   logic p0_valid_q;
@@ -241,8 +257,9 @@ module alq_bank_pipe
   // issue, completions first
   assign can_issue = init_done && !tag_write_q && issue_allow_i;
   assign pipe_trk_take_o = can_issue && trk_pipe_valid_i;
-  assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && arb_pipe_valid_i;
-  assign issue_valid = pipe_trk_take_o || pipe_arb_take_o;
+  assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && arb_pipe_valid_i
+      && !(maint_pipe_valid_i && maint_turn_q);
+  assign issue_valid = pipe_trk_take_o || pipe_maint_take_o || pipe_arb_take_o;
 
   always_comb begin
     issue_op = trk_pipe_op_i;
@@ -250,7 +267,32 @@ module alq_bank_pipe
       issue_op = '0;
       issue_op.kind = KindRequest;
       issue_op.req = arb_pipe_req_i;
+      if (pipe_maint_take_o) begin
+        issue_op.req = maint_issue_req;
+        issue_op.way_valid = maint_pipe_op_i.by_way;
+        issue_op.way = maint_pipe_op_i.way;
+      end
     end
+  end
+
+  // maintenance, after re-entries
+  assign pipe_maint_take_o = can_issue && !trk_pipe_valid_i && maint_pipe_valid_i
+      && (maint_turn_q || !arb_pipe_valid_i);
+
+  // maintenance and new requests take turns while both wait, so that a walk does not stall the ports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_turn_q <= 1'b1;
+    end else if (pipe_maint_take_o || pipe_arb_take_o) begin
+      maint_turn_q <= !pipe_maint_take_o;
+    end
+  end
+
+  always_comb begin
+    maint_issue_req = '0;
+    maint_issue_req.opcode = maint_pipe_op_i.opcode;
+    maint_issue_req.src = SrcMaint;
+    maint_issue_req.line = maint_pipe_op_i.line;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,7 +320,7 @@ module alq_bank_pipe
       p2_op_q <= p1_op_q;
     end
     if (p2_valid_q) begin
-      p3_op_q <= p2_op_q;
+      p3_op_q <= p2_op_next;
     end
   end
 
@@ -341,10 +383,22 @@ module alq_bank_pipe
     end
   end
 
+  // P2: an operation by set and way takes its line from the way's tag
+  assign p2_by_way = p2_op_q.kind == KindRequest && p2_op_q.req.src == SrcMaint
+      && p2_op_q.way_valid;
+  assign p2_line = p2_by_way ? line_of(
+      {tag_row[p2_op_q.way[WayBits-1:0]], set_of(p2_op_q.req.line)}, BankId
+  ) : p2_op_q.req.line;
+
+  always_comb begin
+    p2_op_next = p2_op_q;
+    p2_op_next.req.line = p2_line;
+  end
+
   // P2: tag compare
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      p2_tag_match[way]  = (tag_row[way] == tag_of(p2_op_q.req.line));
+      p2_tag_match[way]  = (tag_row[way] == tag_of(p2_line));
       p2_valid_ways[way] = state_row.dir[way].valid;
     end
   end
@@ -388,8 +442,8 @@ module alq_bank_pipe
   always_comb begin
     p2_tail_entry = '0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      p2_tail_match[entry]  = trk_tail_i[entry] && trk_line_i[entry] == p2_op_q.req.line;
-      p2_vlock_match[entry] = trk_vlock_i[entry] && trk_vline_i[entry] == p2_op_q.req.line;
+      p2_tail_match[entry]  = trk_tail_i[entry] && trk_line_i[entry] == p2_line;
+      p2_vlock_match[entry] = trk_vlock_i[entry] && trk_vline_i[entry] == p2_line;
       if (p2_tail_match[entry]) begin
         p2_tail_entry = p2_tail_entry | EntryW'(entry);
       end
@@ -400,9 +454,9 @@ module alq_bank_pipe
     p2_vb_refill_idx = '0;
     for (int unsigned victim = 0; victim < Victims; victim++) begin
       p2_vb_refill_match[victim] = data_pipe_vb_valid_i[victim] && data_pipe_vb_matchable_i[victim]
-          && data_pipe_vb_line_i[victim] == p2_op_q.req.line;
+          && data_pipe_vb_line_i[victim] == p2_line;
       p2_vb_drain_match[victim] = data_pipe_vb_valid_i[victim] && !data_pipe_vb_matchable_i[victim]
-          && data_pipe_vb_line_i[victim] == p2_op_q.req.line;
+          && data_pipe_vb_line_i[victim] == p2_line;
       if (p2_vb_refill_match[victim]) begin
         p2_vb_refill_idx = p2_vb_refill_idx | 4'(victim);
       end
@@ -422,7 +476,7 @@ module alq_bank_pipe
       p3_vb_refill_q <= p2_vb_refill_match != '0;
       p3_vb_refill_idx_q <= p2_vb_refill_idx;
       p3_vb_drain_q <= p2_vb_drain_match != '0;
-      p3_same_line_q <= p3_valid_q && p3_op_q.req.line == p2_op_q.req.line;
+      p3_same_line_q <= p3_valid_q && p3_op_q.req.line == p2_line;
     end
   end
 
@@ -557,7 +611,8 @@ module alq_bank_pipe
       .writeback_o       (decide_writeback),
       .back_invalidate_o (decide_back_invalidate),
       .victim_hit_o      (decide_victim_hit),
-      .protocol_error_o  (protocol_error)
+      .protocol_error_o  (protocol_error),
+      .vb_snap_o         (decide_vb_snap)
   );
 
   // P3: row write with the replacement touch
@@ -645,7 +700,7 @@ module alq_bank_pipe
     pipe_trk_cmd_o.valid = p3_valid_q && trk_cmd.valid;
   end
 
-  assign pipe_arb_replay_valid_o = p3_valid_q && replay_valid;
+  assign pipe_arb_replay_valid_o = p3_valid_q && replay_valid && !p3_maint_request;
   assign pipe_arb_replay_o.req = p3_op_q.req;
   assign pipe_arb_replay_o.cause = replay_cause;
   assign pipe_arb_replay_o.wait_on = replay_wait;
@@ -663,6 +718,16 @@ module alq_bank_pipe
   assign pipe_back_invalidate_o = p3_valid_q && decide_back_invalidate;
   assign pipe_victim_hit_o = p3_valid_q && decide_victim_hit;
   assign pipe_err_line_o = p3_op_q.req.line;
+
+  // maintenance results, a returned operation goes back to the engine
+  assign p3_maint_request = p3_op_q.kind == KindRequest && p3_op_q.req.src == SrcMaint;
+  assign pipe_maint_result_valid_o = p3_valid_q && p3_maint_request;
+  assign pipe_maint_retry_o = replay_valid;
+  assign pipe_maint_op_o.opcode = p3_op_q.req.opcode;
+  assign pipe_maint_op_o.by_way = p3_op_q.way_valid;
+  assign pipe_maint_op_o.line = p3_op_q.req.line;
+  assign pipe_maint_op_o.way = p3_op_q.way;
+  assign pipe_data_vb_snap_o = p3_valid_q && decide_vb_snap;
 
   logic unused;
   assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,

@@ -48,7 +48,10 @@ module alq_tracker
     input logic mem_bank_rd_ready_i,
 
     output logic trk_free_event_o,
-    output logic trk_err_valid_o
+    output logic trk_err_valid_o,
+
+    // maintenance
+    output logic trk_maint_busy_o
 );
 
   // the data path reads a slot a few cycles after the command leaves its
@@ -501,5 +504,14 @@ module alq_tracker
   end
 
   assign trk_err_valid_o = ack_error != '0 || ack_unknown;
+
+  // maintenance entries
+  logic [Trackers-1:0] maint_entry;
+
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_maint
+    assign maint_entry[entry] = valid[entry] && src_q[entry] == SrcMaint;
+  end
+
+  assign trk_maint_busy_o = maint_entry != '0;
 
 endmodule

@@ -42,7 +42,14 @@ module alq_victim_buffer
     input logic mem_wr_ready_i,
     output logic mem_wdat_valid_o,
     output mem_wr_dat_t mem_wdat_o,
-    input logic mem_wdat_ready_i
+    input logic mem_wdat_ready_i,
+
+    // maintenance
+    input logic [NumPipes-1:0] maint_snap_i,
+    input logic mem_wr_done_valid_i,
+    input mem_wr_done_t mem_wr_done_i,
+    output logic maint_busy_o,
+    output logic maint_released_o
 );
 
   localparam int unsigned Rows = Victims * BeatsPerLine;
@@ -156,6 +163,12 @@ module alq_victim_buffer
   logic free_multiple;
   logic turn_q;
 
+  // maintenance
+  logic [Victims-1:0] maint_q;
+  logic [Victims-1:0] maint_blocked;
+  logic [Victims-1:0] maint_blocked_q;
+  logic [Victims-1:0][1:0] writes_open_q;
+
   for (genvar victim = 0; victim < Victims; victim++) begin : g_status
     assign settled[victim] = (!read_array_q[victim] || (array_done_q[victim] == '1))
         && ((snoop_q[victim] == '0) || (snoop_q[victim] == '1)) && (snoop_queued_q[victim] == '0);
@@ -167,7 +180,7 @@ module alq_victim_buffer
   assign line_o = line_q;
 
   // free entries, the lowest to pipe 0 and the highest to pipe 1
-  assign free_vector = ~valid_q;
+  assign free_vector = ~valid_q & ~maint_blocked;
 
   always_comb begin
     free_low  = '0;
@@ -460,6 +473,59 @@ module alq_victim_buffer
     end
   end
 
+  // maintenance: every entry that is valid, or still has a write open, when a maintenance
+  // operation is decided is waited for until its writes have been answered. A freed entry
+  // is not reused meanwhile, so the writes counted on its tag are its own.
+  assign maint_busy_o = maint_q != '0;
+  assign maint_released_o = (maint_blocked_q & ~maint_blocked) != '0;
+
+  // write errors are logged by the memory interface
+  logic unused_maint;
+  assign unused_maint = mem_wr_done_i.error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_blocked_q <= '0;
+    end else begin
+      maint_blocked_q <= maint_blocked;
+    end
+  end
+
+  for (genvar victim = 0; victim < Victims; victim++) begin : g_maint
+    logic [NumPipes-1:0] alloc_hit;
+    logic write_open;
+    logic write_close;
+
+    for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+      assign alloc_hit[pipe] = alloc_valid_i[pipe] && (alloc_i[pipe].victim == 4'(victim));
+    end
+
+    assign write_open = aw_accept && mem_wr_o.tag == EntryW'(VictimIdBase + victim);
+    assign write_close = mem_wr_done_valid_i && mem_wr_done_i.tag == EntryW'(VictimIdBase + victim);
+    assign maint_blocked[victim] = maint_q[victim] && !valid_q[victim] && writes_open_q[victim] != '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        maint_q[victim] <= 1'b0;
+      end else if (alloc_hit != '0) begin
+        maint_q[victim] <= alloc_hit[0] ? alloc_i[0].maint : alloc_i[1].maint;
+      end else if (maint_snap_i != '0 && (valid_q[victim] || writes_open_q[victim] != '0)) begin
+        maint_q[victim] <= 1'b1;
+      end else if (!valid_q[victim] && writes_open_q[victim] == '0) begin
+        maint_q[victim] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        writes_open_q[victim] <= '0;
+      end else if (write_open != write_close) begin
+        writes_open_q[victim] <= write_open ? writes_open_q[victim] + 1'b1
+            : writes_open_q[victim] - 1'b1;
+      end
+    end
+  end
+
   // per-entry state
   for (genvar victim = 0; victim < Victims; victim++) begin : g_entry
     logic [NumPipes-1:0] alloc_hit;
@@ -513,6 +579,7 @@ module alq_victim_buffer
           copy_pending_q[victim] <= 1'b0;
           drain_started_q[victim] <= 1'b0;
           done_q[victim] <= 1'b0;
+          drain_only_q[victim] <= alloc_hit[0] ? alloc_i[0].drain_only : alloc_i[1].drain_only;
         end else begin
           if (free_hit) begin
             valid_q[victim] <= 1'b0;

@@ -37,7 +37,14 @@ module alq_ctrl
     input err_report_t [1:0] mem_ctrl_err_i,
     input logic [1:0] mem_ctrl_rbeat_i,
     input logic [1:0] mem_ctrl_wbeat_i,
-    input logic [Ports-1:0] ing_ctrl_req_i
+    input logic [Ports-1:0] ing_ctrl_req_i,
+
+    // maintenance
+    output logic ctrl_maint_start_o,
+    output maint_cmd_t ctrl_maint_cmd_o,
+    input logic maint_ctrl_busy_i,
+    input logic maint_ctrl_done_i,
+    input logic maint_ctrl_wr_err_i
 );
 
   localparam int unsigned Masters = 2;
@@ -47,7 +54,7 @@ module alq_ctrl
   localparam int unsigned NumErrCounters = 5;
   localparam int unsigned EccIncW = $clog2(NumPipes * Banks + 1);
   localparam int unsigned ErrIncW = $clog2(Sources + 1);
-  localparam int unsigned NumKinds = 6;
+  localparam int unsigned NumKinds = 7;
   localparam int unsigned BankSelW = (Banks > 1) ? $clog2(Banks) : 1;
   localparam int unsigned PortSelW = (Ports > 1) ? $clog2(Ports) : 1;
 
@@ -73,6 +80,12 @@ module alq_ctrl
   localparam logic [RegAddrW-1:0] AddrBankCount = RegAddrW'('h100);
   localparam logic [RegAddrW-1:0] AddrPortCount = RegAddrW'('h140);
   localparam logic [RegAddrW-1:0] AddrBeatCount = RegAddrW'('h150);
+  localparam logic [RegAddrW-1:0] AddrMaintCmd = RegAddrW'('h0C0);
+  localparam logic [RegAddrW-1:0] AddrMaintAddrLo = RegAddrW'('h0C1);
+  localparam logic [RegAddrW-1:0] AddrMaintAddrHi = RegAddrW'('h0C2);
+  localparam logic [RegAddrW-1:0] AddrMaintSetWay = RegAddrW'('h0C3);
+  localparam logic [RegAddrW-1:0] AddrMaintStatus = RegAddrW'('h0C4);
+  localparam int unsigned IrqMaintDone = 8;
 
   // error counter order
   localparam int unsigned CntEccCorrected = 0;
@@ -81,7 +94,7 @@ module alq_ctrl
   localparam int unsigned CntMemWrite = 3;
   localparam int unsigned CntProtocol = 4;
 
-  localparam logic [NumKinds-1:0] IrqEnableReset = 6'b11_1110;
+  localparam logic [NumKinds-1:0] IrqEnableReset = 7'b111_1110;
   localparam way_mask_t ValidWays = way_mask_t'((17'd1 << Ways) - 17'd1);
 
   typedef struct packed {
@@ -276,6 +289,107 @@ module alq_ctrl
 
   assign ctrl_bank_inject_o = inject_q;
 
+  // maintenance command and target
+  logic maint_cmd_write;
+  logic maint_addr_lo_write;
+  logic maint_addr_hi_write;
+  logic maint_set_way_write;
+  logic maint_start;
+  logic maint_refused_q;
+  maint_kind_e maint_kind_q;
+  maint_target_e maint_target_q;
+  logic [31:LineOffW] maint_addr_lo_q;
+  logic [PaW-1:32] maint_addr_hi_q;
+  logic [WayW-1:0] maint_way_q;
+  logic [SetW-1:0] maint_set_q;
+  logic [BankW-1:0] maint_bank_q;
+  logic maint_done_q;
+  logic maint_done_enable_q;
+
+  assign maint_cmd_write = apb_write && word_q == AddrMaintCmd && s_apb_pstrb_i[0];
+  assign maint_addr_lo_write = apb_write && word_q == AddrMaintAddrLo;
+  assign maint_addr_hi_write = apb_write && word_q == AddrMaintAddrHi;
+  assign maint_set_way_write = apb_write && word_q == AddrMaintSetWay;
+  assign maint_start = maint_cmd_write && !maint_ctrl_busy_i && s_apb_pwdata_i[1:0] != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_kind_q   <= MaintNone;
+      maint_target_q <= MaintByAddr;
+    end else if (maint_cmd_write && !maint_ctrl_busy_i) begin
+      maint_kind_q   <= maint_kind_e'(s_apb_pwdata_i[1:0]);
+      maint_target_q <= maint_target_e'(s_apb_pwdata_i[5:4]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_addr_lo_q <= '0;
+      maint_addr_hi_q <= '0;
+      maint_way_q <= '0;
+      maint_set_q <= '0;
+      maint_bank_q <= '0;
+    end else begin
+      if (maint_addr_lo_write) begin
+        maint_addr_lo_q <= (maint_addr_lo_q & ~byte_mask[31:LineOffW]) | write_ones[31:LineOffW];
+      end
+      if (maint_addr_hi_write) begin
+        maint_addr_hi_q <= (maint_addr_hi_q & ~byte_mask[PaW-33:0]) | write_ones[PaW-33:0];
+      end
+      if (maint_set_way_write && s_apb_pstrb_i[0]) begin
+        maint_way_q <= s_apb_pwdata_i[WayW-1:0];
+      end
+      if (maint_set_way_write && s_apb_pstrb_i[1]) begin
+        maint_set_q[7:0] <= s_apb_pwdata_i[15:8];
+      end
+      if (maint_set_way_write && s_apb_pstrb_i[2]) begin
+        maint_set_q[SetW-1:8] <= s_apb_pwdata_i[8+SetW-1:16];
+      end
+      if (maint_set_way_write && s_apb_pstrb_i[3]) begin
+        maint_bank_q <= s_apb_pwdata_i[24+:BankW];
+      end
+    end
+  end
+
+  // a start while busy is refused and logged with the command register's offset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_refused_q <= 1'b0;
+    end else begin
+      maint_refused_q <= maint_cmd_write && maint_ctrl_busy_i && s_apb_pwdata_i[1:0] != '0;
+    end
+  end
+
+  always_comb begin
+    ctrl_maint_cmd_o = '0;
+    ctrl_maint_cmd_o.kind = maint_kind_e'(s_apb_pwdata_i[1:0]);
+    ctrl_maint_cmd_o.target = maint_target_e'(s_apb_pwdata_i[5:4]);
+    ctrl_maint_cmd_o.line = {maint_addr_hi_q, maint_addr_lo_q};
+    ctrl_maint_cmd_o.bank = maint_bank_q;
+    ctrl_maint_cmd_o.set = maint_set_q;
+    ctrl_maint_cmd_o.way = maint_way_q;
+  end
+
+  assign ctrl_maint_start_o = maint_start;
+
+  // completion interrupt
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_done_q <= 1'b0;
+    end else if (maint_ctrl_done_i || irq_status_write) begin
+      maint_done_q <= maint_ctrl_done_i || (maint_done_q && !(irq_status_write
+          && write_ones[IrqMaintDone]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_done_enable_q <= 1'b0;
+    end else if (irq_enable_write && s_apb_pstrb_i[IrqMaintDone/8]) begin
+      maint_done_enable_q <= s_apb_pwdata_i[IrqMaintDone];
+    end
+  end
+
   // error reports, registered at the boundary
   logic [Sources-1:0] report_valid_q;
   err_report_t [Sources-1:0] report_q;
@@ -334,6 +448,7 @@ module alq_ctrl
     kind_seen[ErrEccCorrected] |= ecc_corrected_q != '0;
     kind_seen[ErrEccUncorrected] |= ecc_uncorrected_q != '0;
     kind_seen[ErrWayMask] |= mask_refused_q;
+    kind_seen[ErrMaint] |= maint_refused_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,7 +472,7 @@ module alq_ctrl
     if (!rst_ni) begin
       irq_q <= 1'b0;
     end else begin
-      irq_q <= (irq_status_q & irq_enable_q) != '0;
+      irq_q <= (irq_status_q & irq_enable_q) != '0 || (maint_done_q && maint_done_enable_q);
     end
   end
 
@@ -374,6 +489,10 @@ module alq_ctrl
     capture_next.valid = 1'b1;
     capture_next.kind = ErrWayMask;
     capture_next.addr = mask_refused_addr_q;
+    if (maint_refused_q && !mask_refused_q) begin
+      capture_next.kind = ErrMaint;
+      capture_next.addr = PaW'({AddrMaintCmd, 2'b00});
+    end
     for (int source = Sources - 1; source >= 0; source--) begin
       if (report_valid_q[source]) begin
         capture_next.kind = report_q[source].kind;
@@ -387,7 +506,7 @@ module alq_ctrl
   end
 
   assign capture_clear = err_info_write && write_ones[0];
-  assign capture_take = (report_valid_q != '0 || mask_refused_q) &&
+  assign capture_take = (report_valid_q != '0 || mask_refused_q || maint_refused_q) &&
       (!capture_q.valid || capture_clear);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -582,8 +701,10 @@ module alq_ctrl
       read_data = 32'(io_mask_q[word_low[1:0]]);
     end else if (apb_word == AddrIrqStatus) begin
       read_data = 32'(irq_status_q);
+      read_data[IrqMaintDone] = maint_done_q;
     end else if (apb_word == AddrIrqEnable) begin
       read_data = 32'(irq_enable_q);
+      read_data[IrqMaintDone] = maint_done_enable_q;
     end else if (apb_word == AddrErrInfo) begin
       read_data = {
         capture_q.syndrome,
@@ -615,6 +736,16 @@ module alq_ctrl
       read_data = port_count[PortSelW'(word_low[2:0])];
     end else if (apb_word[RegAddrW-1:2] == AddrBeatCount[RegAddrW-1:2]) begin
       read_data = beat_count[word_low[1]][word_low[0]];
+    end else if (apb_word == AddrMaintCmd) begin
+      read_data = {26'b0, maint_target_q, 2'b0, maint_kind_q};
+    end else if (apb_word == AddrMaintAddrLo) begin
+      read_data = {maint_addr_lo_q, LineOffW'(0)};
+    end else if (apb_word == AddrMaintAddrHi) begin
+      read_data = 32'(maint_addr_hi_q);
+    end else if (apb_word == AddrMaintSetWay) begin
+      read_data = 32'({6'b0, maint_bank_q, 7'b0, maint_set_q, 4'b0, maint_way_q});
+    end else if (apb_word == AddrMaintStatus) begin
+      read_data = {30'b0, maint_ctrl_wr_err_i, maint_ctrl_busy_i};
     end else begin
       read_hit = 1'b0;
     end

@@ -323,10 +323,24 @@ module alq_top
 
   // i/o writes, not decided by the banks yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [NumBanks-1:0] bank_io_ready_valid;
-  io_ready_t [NumBanks-1:0] bank_io_ready;
-  logic      [NumBanks-1:0] bank_io_commit_ready;
+  logic         [    NumBanks-1:0]               bank_io_ready_valid;
+  io_ready_t    [    NumBanks-1:0]               bank_io_ready;
+  logic         [    NumBanks-1:0]               bank_io_commit_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // maintenance
+  logic                                          ctrl_maint_start;
+  maint_cmd_t                                    ctrl_maint_cmd;
+  logic                                          maint_ctrl_busy;
+  logic                                          maint_ctrl_done;
+  logic                                          maint_ctrl_wr_err;
+  logic         [    NumBanks-1:0][NumPipes-1:0] maint_bank_valid;
+  maint_op_t    [    NumBanks-1:0][NumPipes-1:0] maint_bank_op;
+  logic         [    NumBanks-1:0][NumPipes-1:0] bank_maint_take;
+  logic         [    NumBanks-1:0][NumPipes-1:0] bank_maint_rsp_valid;
+  logic         [    NumBanks-1:0][NumPipes-1:0] bank_maint_retry;
+  maint_op_t    [    NumBanks-1:0][NumPipes-1:0] bank_maint_rsp_op;
+  logic         [    NumBanks-1:0]               bank_maint_busy;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic      [Sources-1:0][NumPipes-1:0] src_req_valid;
@@ -404,7 +418,14 @@ module alq_top
         .ctrl_bank_inject_i      (ctrl_bank_inject[bank]),
         .bank_ctrl_events_o      (bank_ctrl_events[bank]),
         .bank_ctrl_err_valid_o   (bank_ctrl_err_valid[bank]),
-        .bank_ctrl_err_o         (bank_ctrl_err[bank])
+        .bank_ctrl_err_o         (bank_ctrl_err[bank]),
+        .maint_bank_valid_i      (maint_bank_valid[bank]),
+        .maint_bank_op_i         (maint_bank_op[bank]),
+        .bank_maint_take_o       (bank_maint_take[bank]),
+        .bank_maint_rsp_valid_o  (bank_maint_rsp_valid[bank]),
+        .bank_maint_retry_o      (bank_maint_retry[bank]),
+        .bank_maint_rsp_op_o     (bank_maint_rsp_op[bank]),
+        .bank_maint_busy_o       (bank_maint_busy[bank])
     );
   end
 
@@ -748,7 +769,37 @@ module alq_top
       .mem_ctrl_err_i       (mem_ctrl_err),
       .mem_ctrl_rbeat_i     (mem_ctrl_rbeat),
       .mem_ctrl_wbeat_i     (mem_ctrl_wbeat),
-      .ing_ctrl_req_i       (ing_ctrl_req)
+      .ing_ctrl_req_i       (ing_ctrl_req),
+      .ctrl_maint_start_o   (ctrl_maint_start),
+      .ctrl_maint_cmd_o     (ctrl_maint_cmd),
+      .maint_ctrl_busy_i    (maint_ctrl_busy),
+      .maint_ctrl_done_i    (maint_ctrl_done),
+      .maint_ctrl_wr_err_i  (maint_ctrl_wr_err)
+  );
+
+  // maintenance engine
+  alq_maint #(
+      .Banks(NumBanks),
+      .Sets (Sets),
+      .Ways (Ways)
+  ) u_maint (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .init_done_i              (init_done_q),
+      .ctrl_maint_start_i       (ctrl_maint_start),
+      .ctrl_maint_cmd_i         (ctrl_maint_cmd),
+      .maint_ctrl_busy_o        (maint_ctrl_busy),
+      .maint_ctrl_done_o        (maint_ctrl_done),
+      .maint_ctrl_wr_err_o      (maint_ctrl_wr_err),
+      .maint_bank_valid_o       (maint_bank_valid),
+      .maint_bank_op_o          (maint_bank_op),
+      .bank_maint_take_i        (bank_maint_take),
+      .bank_maint_rsp_valid_i   (bank_maint_rsp_valid),
+      .bank_maint_retry_i       (bank_maint_retry),
+      .bank_maint_rsp_op_i      (bank_maint_rsp_op),
+      .bank_maint_busy_i        (bank_maint_busy),
+      .mem_maint_wr_done_valid_i(mem_bank_wr_done_valid),
+      .mem_maint_wr_done_i      (mem_bank_wr_done)
   );
 
   // i/o slave

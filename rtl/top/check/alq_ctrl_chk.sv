@@ -4,7 +4,7 @@ module alq_ctrl_chk
     parameter int unsigned Ports = NumPorts,
     parameter int unsigned Banks = NumBanks,
     parameter int unsigned Ways = NumWays,
-    localparam int unsigned NumKinds = 6
+    localparam int unsigned NumKinds = 7
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,7 +25,12 @@ module alq_ctrl_chk
     input logic irq_status_write,
     input logic [NumKinds-1:0] irq_status_ones,
     input logic capture_valid,
-    input logic capture_clear
+    input logic capture_clear,
+
+    // maintenance
+    input logic maint_irq,
+    input logic ctrl_maint_start_o,
+    input logic maint_ctrl_busy_i
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -86,7 +91,13 @@ module alq_ctrl_chk
   irq_follows_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) ##1 irq_o == ($past(
       irq_status_q & irq_enable_q
-  ) != '0));
+  ) != '0 || $past(
+      maint_irq
+  )));
+
+  maint_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      ctrl_maint_start_o |-> !maint_ctrl_busy_i);
 
   for (genvar kind = 0; kind < NumKinds; kind++) begin : g_kind
     status_sticky :
@@ -125,5 +136,8 @@ bind alq_ctrl alq_ctrl_chk #(
     .irq_status_write(irq_status_write),
     .irq_status_ones(write_ones[NumKinds-1:0]),
     .capture_valid(capture_q.valid),
-    .capture_clear(capture_clear)
+    .capture_clear(capture_clear),
+    .maint_irq(maint_done_q && maint_done_enable_q),
+    .ctrl_maint_start_o(ctrl_maint_start_o),
+    .maint_ctrl_busy_i(maint_ctrl_busy_i)
 );

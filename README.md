@@ -47,9 +47,12 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
   a write hazard table, and error mapping.
 - APB registers: identification, way masks, error log, interrupt, ECC
   injection and event counters, with the C header `sw/alq_regs.h`.
+- Maintenance: clean, invalidate and clean-and-invalidate by address, by set
+  and way and over the whole cache, started over APB and run under traffic,
+  with a completion interrupt.
 
-Not built yet: the I/O-coherent port, the atomic unit, the prefetcher and the
-maintenance operations (see known issues).
+Not built yet: the I/O-coherent port, the atomic unit and the prefetcher (see
+known issues).
 
 ## Build and test
 
@@ -101,7 +104,8 @@ requirements.
 | Use case 2 reaches 0.840 memory lines per cycle against 0.85 | Measured twice (0.831, then 0.840). Each bank's 48 trackers are nearly all busy for the round trip of a miss. The test is an expected failure. |
 | The I/O-coherent port is not built | The I/O slave answers every transaction with DECERR. The rules it must follow are in the interface specification. |
 | The atomic unit is not built | An Atomic request is answered with `StatusUnsupported` and has no effect. |
-| The prefetcher and the maintenance operations are not built | Use case 2 is measured without prefetch, and there are no clean, invalidate or flush operations yet. |
+| The prefetcher is not built | Use case 2 is measured without prefetch. |
+| A maintenance operation waits for every victim write open when it is decided | The bank matches no line against victim writes in flight, so an operation also waits for unrelated writes of that moment, and freed victim entries are not reused meanwhile. |
 | A request to a victim-locked line is replayed until the lock is released rather than chained | This waits correctly, but the I/O write bypass rule of the specification assumes a chained request. It must be revisited with the I/O port. |
 | Bank requests carry no I/O class | The bank applies the mask of I/O class 0 to every source other than a port. Only the I/O port and prefetcher will use it. |
 | Two pipes replaying for the same cause in one cycle count once | The replay event counters can read low under heavy replay. |
