@@ -35,6 +35,7 @@ RD_DAT = PKG.mem_rd_dat_t
 WR_REQ = PKG.mem_wr_req_t
 WR_DAT = PKG.mem_wr_dat_t
 WR_DONE = PKG.mem_wr_done_t
+MAINT_OP = PKG.maint_op_t
 EVENTS = PKG.bank_events_t
 ERR = PKG.err_report_t
 INJECT = PKG.ecc_inject_t
@@ -256,6 +257,7 @@ class BankAdapter:
         self.responses = []
         self.written = {}
         self.handles = {}
+        self.maint = MaintLanes(self)
 
     # set-up
 
@@ -294,6 +296,7 @@ class BankAdapter:
 
     def clear(self):
         # the ports and the memory lose everything in flight when the block resets
+        self.maint.clear()
         for queues in self.req_queues:
             for queue in queues:
                 queue.clear()
@@ -331,6 +334,8 @@ class BankAdapter:
         dut.ctrl_bank_port_mask_i.value = pack_array(self.port_masks, PKG.NumWays)
         dut.ctrl_bank_io_mask_i.value = pack_array(self.io_masks, PKG.NumWays)
         dut.ctrl_bank_inject_i.value = 0
+        dut.maint_bank_valid_i.value = 0
+        dut.maint_bank_op_i.value = 0
 
     # traffic entry points used by the L1 side
 
@@ -445,6 +450,8 @@ class BankAdapter:
         else:
             self._write("mem_bank_wr_done_valid_i", 1)
             self._write("mem_bank_wr_done_i", WR_DONE.pack(tag=done[0], error=int(done[1])))
+
+        self.maint.drive()
 
         if self.inject is not None:
             self._write("ctrl_bank_inject_i", INJECT.pack(self.inject))
@@ -567,6 +574,8 @@ class BankAdapter:
         if self._read("bank_ctrl_err_valid_o"):
             self.err_reports.append((cycle, ERR.unpack(self._read("bank_ctrl_err_o"))))
 
+        self.maint.sample(cycle)
+
         for monitor in self.monitors:
             monitor(cycle)
 
@@ -673,3 +682,83 @@ class BankAdapter:
         if errors:
             shown = "\n".join(str(error) for error in errors[:20])
             raise AssertionError(f"{len(errors)} boundary errors, first:\n{shown}")
+
+
+# maintenance
+
+
+class MaintLanes:
+    """The engine side of the bank's maintenance lanes: one operation offered per pipe, returned ones
+    offered again, and the bank's busy flag watched until it has stayed low a few cycles."""
+
+    IDLE_CYCLES = 4
+
+    def __init__(self, adapter):
+        self.adapter = adapter
+        self.queues = [deque() for _ in range(PIPES)]
+        self.in_flight = [0] * PIPES
+        self.results = []
+        self.retries = 0
+        self.idle_cycles = 0
+        self.busy_seen = 0
+
+    def clear(self):
+        for queue in self.queues:
+            queue.clear()
+        self.in_flight = [0] * PIPES
+        self.idle_cycles = 0
+
+    def issue(self, opcode, line=None, set_index=None, way=None):
+        if line is not None:
+            op = {"opcode": int(opcode), "by_way": 0, "line": line, "way": 0}
+            pipe = pipe_of(line)
+        else:
+            op = {"opcode": int(opcode), "by_way": 1, "line": set_index << 2, "way": way}
+            pipe = set_index & 1
+        self.queues[pipe].append(op)
+        self.idle_cycles = 0
+
+    def idle(self):
+        return (not any(self.queues) and not any(self.in_flight)
+                and self.idle_cycles >= self.IDLE_CYCLES)
+
+    def drive(self):
+        valid = 0
+        ops = 0
+        for pipe in range(PIPES):
+            if self.queues[pipe]:
+                valid |= 1 << pipe
+                ops |= MAINT_OP.pack(self.queues[pipe][0]) << (pipe * MAINT_OP.width)
+        self.adapter._write("maint_bank_valid_i", valid)
+        self.adapter._write("maint_bank_op_i", ops)
+
+    def sample(self, cycle):
+        adapter = self.adapter
+        taken = adapter._read("bank_maint_take_o")
+        valid = adapter.written["maint_bank_valid_i"]
+        if taken & ~valid:
+            adapter.error(f"maintenance take {taken:#x} without an operation offered ({valid:#x})")
+        results = adapter._read("bank_maint_rsp_valid_o")
+        retries = adapter._read("bank_maint_retry_o")
+        returned = adapter._read("bank_maint_rsp_op_o") if results else 0
+        for pipe in range(PIPES):
+            if (taken >> pipe) & 1 and self.queues[pipe]:
+                self.queues[pipe].popleft()
+                self.in_flight[pipe] += 1
+            if (results >> pipe) & 1:
+                if not self.in_flight[pipe]:
+                    adapter.error(f"maintenance result on pipe {pipe} with nothing in flight")
+                    continue
+                self.in_flight[pipe] -= 1
+                op = MAINT_OP.unpack((returned >> (pipe * MAINT_OP.width)) & ((1 << MAINT_OP.width) - 1))
+                retried = bool((retries >> pipe) & 1)
+                self.results.append((cycle, pipe, op, retried))
+                if retried:
+                    self.retries += 1
+                    self.queues[pipe].append(vars(op))
+        busy = adapter._read("bank_maint_busy_o")
+        self.busy_seen += busy
+        if busy or taken or any(self.in_flight):
+            self.idle_cycles = 0
+        else:
+            self.idle_cycles += 1

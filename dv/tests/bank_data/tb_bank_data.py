@@ -174,6 +174,8 @@ class Bench:
         dut.mem_bank_wr_done_i.value = 0
         dut.egr_bank_dat_ready_i.value = 0
         dut.ctrl_bank_inject_i.value = 0
+        # maintenance snapshots idle
+        dut.pipe_data_vb_snap_i.value = 0
 
     async def start(self):
         self.idle_inputs()

@@ -350,6 +350,9 @@ class BankBench:
         dut.ctrl_bank_port_mask_i.value = (1 << (16 * self.ports)) - 1
         dut.ctrl_bank_io_mask_i.value = (1 << 64) - 1
         dut.ctrl_bank_inject_i.value = 0
+        # maintenance lanes idle
+        dut.maint_bank_valid_i.value = 0
+        dut.maint_bank_op_i.value = 0
 
     def send(self, port, kind, line, txn):
         pipe = (line >> 2) & 1

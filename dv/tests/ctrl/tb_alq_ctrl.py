@@ -202,6 +202,9 @@ class Bench:
         dut.mem_ctrl_rbeat_i.value = 0
         dut.mem_ctrl_wbeat_i.value = 0
         dut.ing_ctrl_req_i.value = 0
+        dut.maint_ctrl_busy_i.value = 0
+        dut.maint_ctrl_done_i.value = 0
+        dut.maint_ctrl_wr_err_i.value = 0
 
     async def drive_events(self):
         dut = self.dut

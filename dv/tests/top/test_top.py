@@ -24,6 +24,10 @@ GROUPS = {
         "modules": ["tb_top_use_case2"],
         "seed": 13,
     },
+    "maint": {
+        "modules": ["tb_top_maint"],
+        "seed": 14,
+    },
     "bringup": {
         "modules": ["tb_top_bringup"],
         "seed": 61,
@@ -62,6 +66,11 @@ CASES = {
     ],
     "use_case2": [
         "use_case2_streaming",
+    ],
+    "maint": [
+        "flush_after_traffic",
+        "flush_refused_while_busy",
+        "flush_time_full_cache",
     ],
     "bringup": [
         "ports_open_and_hit_latency",

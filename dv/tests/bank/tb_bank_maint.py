@@ -1,0 +1,291 @@
+import inspect
+
+import cocotb
+
+from tb.bank_env import BankEnv, prepare
+from tb.protocol import ReqOp, SnpOp
+
+RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
+
+CLEAN, INVALIDATE, CLEAN_INVAL = 12, 13, 14
+NAMES = {CLEAN: "clean", INVALIDATE: "invalidate", CLEAN_INVAL: "clean-and-invalidate"}
+HELPER = 3
+LIMIT = 5000
+
+
+async def started(dut, **options):
+    name = inspect.stack()[1].function
+    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
+    await env.start()
+    return env
+
+
+async def maintain(env, opcode, line=None, set_index=None, ways=None):
+    """Run one operation by address, or one per way of a set, until the bank has gone quiet."""
+    lanes = env.adapter.maint
+    if line is not None:
+        lanes.issue(opcode, line=line)
+    else:
+        for way in ways:
+            lanes.issue(opcode, set_index=set_index, way=way)
+    await env.wait_for(lanes.idle, LIMIT, f"{NAMES[opcode]} completion")
+
+
+def set_of(env, line):
+    return (line >> 2) & (env.adapter.sets - 1)
+
+
+def memory_value(env, line):
+    return env.memory.line(line)
+
+
+def expected_after(opcode, states, l2_dirty):
+    """Snoops, a memory write and final L1 states, as the maintenance table gives them."""
+    owners = [port for port, state in states.items() if state in ("E", "M")]
+    dirty = l2_dirty or any(state == "M" for state in states.values())
+    if opcode == CLEAN:
+        snoops = {port: SnpOp.DOWN for port in owners}
+        final = {port: "S" for port in states}
+        writes = dirty
+    else:
+        snoops = {port: SnpOp.INV for port in states}
+        final = {}
+        writes = dirty and opcode == CLEAN_INVAL
+    return snoops, writes, final
+
+
+async def setup_line(env, line, where):
+    """A line in the L2 held as named: M or E in port 1, S in ports 1 and 2, clean or dirty with no holder."""
+    if where == "M":
+        await prepare(env, line, {1: "M"}, helper=HELPER)
+        return {1: "M"}, False
+    if where == "E":
+        await prepare(env, line, {1: "E"}, helper=HELPER)
+        return {1: "E"}, False
+    if where == "S":
+        await prepare(env, line, {1: "S", 2: "S"}, helper=HELPER)
+        return {1: "S", 2: "S"}, False
+    if where == "clean":
+        await env.access(HELPER, RS, line)
+        await env.release(line)
+        return {}, False
+    await env.access(HELPER, RU, line)
+    env.agents[HELPER].store(line)
+    await env.release(line)
+    return {}, True
+
+
+async def empty_set(env, set_index):
+    """Clean-and-invalidate every way of a set, so that only the next line of the set is valid."""
+    await maintain(env, CLEAN_INVAL, set_index=set_index, ways=range(env.adapter.ways))
+
+
+async def check_line(env, opcode, line, where, by_way):
+    states, l2_dirty = await setup_line(env, line, where)
+    before = list(memory_value(env, line)[0])
+    start = env.cycle
+    writes_before = len(env.memory.write_log)
+    if by_way:
+        await maintain(env, opcode, set_index=set_of(env, line), ways=range(env.adapter.ways))
+    else:
+        await maintain(env, opcode, line=line)
+    text = f"{NAMES[opcode]} {'by set and way' if by_way else 'by address'} of a line {where}"
+    snoops, writes, final = expected_after(opcode, states, l2_dirty)
+
+    seen = dict(env.snoops_since(start, line))
+    assert seen == snoops, f"{text}: snoops {seen}, expected {snoops}"
+    written = [entry for entry in env.memory.write_log[writes_before:] if entry[1] == line]
+    assert bool(written) == writes, f"{text}: {len(written)} memory writes, expected {int(writes)}"
+    held = {agent.port: agent.state[line] for agent in env.agents if line in agent.state}
+    assert held == final, f"{text}: final states {held}, expected {final}"
+
+    # memory holds the latest value after a write, and its old value after an invalidate
+    words = memory_value(env, line)[0]
+    if opcode == INVALIDATE:
+        assert words == before, f"{text}: memory changed"
+        env.check.write(line, words)
+    else:
+        assert words == env.check.value(line)[0], f"{text}: memory does not hold the latest value"
+
+    # a later read misses exactly when the line was dropped
+    await env.release(line)
+    probe = env.cycle
+    await env.access(HELPER, RS, line)
+    missed = bool(env.memory_reads_since(probe, line))
+    assert missed == (opcode != CLEAN), f"{text}: later read {'missed' if missed else 'hit'}"
+    await env.release(line)
+
+
+@cocotb.test()
+async def maint_by_address(dut):
+    env = await started(dut)
+    for opcode in (CLEAN, INVALIDATE, CLEAN_INVAL):
+        for index, where in enumerate(("M", "E", "S", "clean", "dirty")):
+            await check_line(env, opcode, env.fresh_line(index % env.adapter.sets), where, by_way=False)
+    await env.finish()
+
+
+@cocotb.test()
+async def maint_by_set_way(dut):
+    env = await started(dut)
+    for opcode in (CLEAN, INVALIDATE, CLEAN_INVAL):
+        for index, where in enumerate(("M", "E", "S", "clean", "dirty")):
+            set_index = index % env.adapter.sets
+            await empty_set(env, set_index)
+            await check_line(env, opcode, env.fresh_line(set_index), where, by_way=True)
+    await env.finish()
+
+
+@cocotb.test()
+async def maint_invalid_way_and_miss(dut):
+    """Operations on an invalid way or an absent line do nothing and complete."""
+    env = await started(dut)
+    for opcode in (CLEAN, INVALIDATE, CLEAN_INVAL):
+        for set_index in range(env.adapter.sets):
+            await empty_set(env, set_index)
+            start = env.cycle
+            writes_before = len(env.memory.write_log)
+            await maintain(env, opcode, set_index=set_index, ways=range(env.adapter.ways))
+            await maintain(env, opcode, line=env.fresh_line(set_index))
+            assert not any(entry[0] >= start and entry[1] == "snp" for agent in env.agents for entry in agent.log), (
+                f"{NAMES[opcode]} of an empty set snooped")
+            assert len(env.memory.write_log) == writes_before, f"{NAMES[opcode]} of an empty set wrote memory"
+    results = env.adapter.maint.results
+    assert results and not any(retried for *_, retried in results[-4:]), "operations were not decided"
+    await env.finish()
+
+
+@cocotb.test()
+async def maint_active_transaction(dut):
+    """An operation behind a miss in flight waits for it and then applies to the line."""
+    env = await started(dut, read_latency=(150, 150))
+    for opcode in (CLEAN, INVALIDATE, CLEAN_INVAL):
+        for by_way in (False, True):
+            set_index = 1
+            await empty_set(env, set_index)
+            line = env.fresh_line(set_index)
+            request = env.agents[1].issue(RU, line)
+            await env.cycles(30)
+            assert request.finished is None, "the miss finished before the operation was sent"
+            start = env.cycle
+            if by_way:
+                # the miss has taken a way but its fill has not arrived, so that way counts as invalid
+                await maintain(env, opcode, set_index=set_index, ways=range(env.adapter.ways))
+                assert request.finished is None, "the operation by set and way waited for the miss"
+                await env.run(request)
+                assert env.agents[1].state.get(line) == "M", "the operation touched a way being filled"
+            else:
+                lanes = env.adapter.maint
+                lanes.issue(opcode, line=line)
+                await env.run(request)
+                await env.wait_for(lanes.idle, LIMIT, "operation behind a miss")
+                granted = request.finished
+                snoops = [entry for entry in env.agents[1].log if entry[1] == "snp" and entry[3] == line
+                          and entry[0] >= start]
+                assert snoops and snoops[0][0] > granted, "the operation did not wait for the miss"
+                expected = SnpOp.DOWN if opcode == CLEAN else SnpOp.INV
+                assert snoops[0][2] == expected, f"{NAMES[opcode]} sent {snoops[0][2]}"
+                if opcode == INVALIDATE:
+                    env.check.write(line, memory_value(env, line)[0])
+            await env.release(line)
+    await env.finish()
+
+
+@cocotb.test()
+async def maint_victim_buffer(dut):
+    """A line whose dirty copy is only in the victim buffer completes after its write is answered."""
+    env = await started(dut, write_latency=(200, 200))
+    answered = {}
+    memory = env.memory
+    original = memory.next_write_done
+
+    def next_write_done(cycle):
+        done = original(cycle)
+        if done is not None:
+            answered.setdefault(cycle, []).append(done[0])
+        return done
+
+    memory.next_write_done = next_write_done
+    occurred = 0
+    for opcode in (CLEAN, INVALIDATE, CLEAN_INVAL):
+        set_index = 2
+        await empty_set(env, set_index)
+        await env.cycles(400)
+        line = env.fresh_line(set_index)
+        await env.access(HELPER, RU, line)
+        env.agents[HELPER].store(line)
+        await env.release(line)
+
+        # fill every way of the set, so that the dirty line becomes a victim
+        others = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
+        for other in others:
+            await env.access(0, RS, other)
+        writes = [entry for entry in memory.write_log if entry[1] == line]
+        assert writes, "the dirty line was not evicted"
+        start = env.cycle
+        before = len(answered)
+        await maintain(env, opcode, line=line)
+        done = env.cycle
+        open_write = memory.writes_open and line in memory.writes_open.values()
+        assert not open_write, f"{NAMES[opcode]} completed with the victim write of {line:#x} unanswered"
+        if any(start <= cycle <= done for cycle in answered):
+            occurred += 1
+        assert len(answered) >= before
+        assert memory_value(env, line)[0] == env.check.value(line)[0], "the victim data did not reach memory"
+        for other in others:
+            await env.release(other)
+    assert occurred, "no operation waited for a victim write"
+    await env.finish()
+
+
+@cocotb.test()
+async def maint_meets_traffic(dut):
+    """Operations by address interleaved with reads and writes of the same lines."""
+    env = await started(dut)
+    lines = [env.fresh_line(index % env.adapter.sets) for index in range(6)]
+    lanes = env.adapter.maint
+    for round_index in range(12):
+        requests = []
+        for port, line in enumerate(lines[:4]):
+            agent = env.agents[port]
+            if line in agent.busy:
+                continue
+            state = agent.state.get(line)
+            if state in ("E", "M"):
+                agent.store(line)
+                requests.append(agent.drop(line))
+            elif state is None:
+                requests.append(agent.issue(RU if round_index % 2 else RS, line))
+        opcode = (CLEAN, CLEAN_INVAL, CLEAN)[round_index % 3]
+        for line in lines:
+            lanes.issue(opcode, line=line)
+        await env.run(*requests)
+        await env.wait_for(lanes.idle, LIMIT, "operations under traffic")
+        for line in lines:
+            await env.release(line)
+    await env.finish()
+
+
+@cocotb.test()
+async def maint_write_error(dut):
+    """A clean whose memory write is answered with an error still completes."""
+    env = await started(dut)
+    line = env.fresh_line(3)
+    await env.access(HELPER, RU, line)
+    env.agents[HELPER].store(line)
+    await env.release(line)
+    env.memory.write_errors.add(line)
+    before = list(memory_value(env, line)[0])
+    writes_before = len(env.memory.write_log)
+    await maintain(env, CLEAN, line=line)
+    written = [entry for entry in env.memory.write_log[writes_before:] if entry[1] == line]
+    assert written, "the clean wrote nothing"
+    assert memory_value(env, line)[0] == before, "a failed write changed memory"
+    env.memory.write_errors.discard(line)
+
+    # the line stays valid and clean in the L2, so the data survives in the cache
+    probe = env.cycle
+    await env.access(HELPER, RS, line)
+    assert not env.memory_reads_since(probe, line), "the clean dropped the line"
+    await env.release(line)
+    await env.finish()
