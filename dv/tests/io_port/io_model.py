@@ -1,0 +1,320 @@
+import random
+from collections import deque
+from types import SimpleNamespace
+
+from cocotb.triggers import FallingEdge
+
+NUM_BANKS = 4
+NUM_PIPES = 2
+LINE_BYTES = 64
+LINE_BITS = 42
+SRC_IO = 8
+OP_IO_READ = 8
+OP_IO_WRITE = 9
+STATUS_OK = 0
+STATUS_BUS_ERROR = 1
+ENTRIES = 48
+
+
+class Layout:
+    """A packed struct, first field most significant."""
+
+    def __init__(self, *fields):
+        self.fields = []
+        offset = sum(width for _, width in fields)
+        self.width = offset
+        for name, width in fields:
+            offset -= width
+            self.fields.append((name, offset, width))
+
+    def pack(self, **values):
+        packed = 0
+        for name, offset, width in self.fields:
+            packed |= (values.get(name, 0) & ((1 << width) - 1)) << offset
+        return packed
+
+    def unpack(self, packed):
+        return SimpleNamespace(
+            **{name: (packed >> offset) & ((1 << width) - 1) for name, offset, width in self.fields}
+        )
+
+
+BANK_REQ = Layout(
+    ("opcode", 4),
+    ("src", 4),
+    ("line", LINE_BITS),
+    ("offset", 6),
+    ("txn", 5),
+    ("amo_op", 4),
+    ("amo_size64", 1),
+    ("operand", 64),
+    ("compare", 64),
+    ("mask_index", 3),
+    ("io_full", 1),
+    ("age", 16),
+)
+IO_READY = Layout(("txn", 5), ("entry", 6), ("status", 2))
+IO_COMMIT = Layout(("entry", 6), ("beat", 1), ("strobe", 32), ("data", 256))
+DAT_MSG = Layout(
+    ("opcode", 2),
+    ("txn", 5),
+    ("id", 8),
+    ("beat", 1),
+    ("status", 2),
+    ("poison", 4),
+    ("data", 256),
+)
+
+
+def bank_of(line):
+    bank = 0
+    for shift in range(0, 12, 2):
+        bank ^= (line >> shift) & 3
+    return bank
+
+
+def initial_line(line):
+    """Memory contents before any write, the same for the banks and the reference."""
+    return bytearray(((line * 131 + index * 7 + (line >> 5)) & 0xFF) for index in range(LINE_BYTES))
+
+
+def io_class_of(line):
+    """The testbench sends AxUSER as bits 13:12 of the burst address."""
+    return (line >> 6) & 3
+
+
+class Memory:
+    def __init__(self):
+        self.lines = {}
+
+    def line(self, line):
+        if line not in self.lines:
+            self.lines[line] = initial_line(line)
+        return self.lines[line]
+
+    def read(self, addr, count):
+        return bytes(self.line((addr + k) >> 6)[(addr + k) & 63] for k in range(count))
+
+    def write_byte(self, addr, value):
+        self.line(addr >> 6)[addr & 63] = value
+
+
+class BankModel:
+    """The four banks as the I/O port sees them: request pops, write ready and commit, read data
+    through the I/O egress against the port's credits."""
+
+    def __init__(self, dut, rng, latency=(8, 8), pop_rate=1.0, commit_rate=1.0, ready_rate=1.0):
+        self.dut = dut
+        self.rng = rng
+        self.latency = latency
+        self.pop_rate = pop_rate
+        self.commit_rate = commit_rate
+        self.ready_rate = ready_rate
+        self.memory = Memory()
+        self.read_errors = set()
+        self.poison = {}
+        self.fill_fail = set()
+        self.cycle = 0
+        self.errors = []
+        self.commits = []
+        self.on_commit = None
+        self.check_class = True
+        self.reset_state()
+
+    def reset_state(self):
+        self.credits = 0
+        self.shown = {}
+        self.write_lines = {}
+        self.free_entries = [list(range(ENTRIES)) for _ in range(NUM_BANKS)]
+        self.entries = [dict() for _ in range(NUM_BANKS)]
+        self.readies = [deque() for _ in range(NUM_BANKS)]
+        self.dat_pending = []
+        self.read_tags = set()
+        self.write_tags = set()
+        self.commit_open = [None] * NUM_BANKS
+        self.stats = {"reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0}
+
+    def fail(self, text):
+        self.errors.append(f"cycle {self.cycle}: {text}")
+
+    def check(self):
+        assert not self.errors, "; ".join(self.errors[:5])
+
+    def _latency(self):
+        low, high = self.latency
+        return self.rng.randint(low, high)
+
+    # requests
+    def _pop(self, queue, req):
+        bank, pipe = divmod(queue, NUM_PIPES)
+        if bank_of(req.line) != bank or (req.line >> 2) & 1 != pipe:
+            self.fail(f"line {req.line:#x} shown at bank {bank} pipe {pipe}")
+        if req.src != SRC_IO or req.offset != 0:
+            self.fail(f"request src {req.src} offset {req.offset}")
+        if self.check_class and req.mask_index != io_class_of(req.line):
+            self.fail(f"line {req.line:#x} class {req.mask_index}")
+        due = self.cycle + self._latency()
+        if req.opcode == OP_IO_READ:
+            if req.txn in self.read_tags:
+                self.fail(f"read tag {req.txn} reused while in flight")
+            self.read_tags.add(req.txn)
+            self.stats["reads"] += 1
+            self.dat_pending.append([due, req.txn, req.line, 0])
+            self.dat_pending.append([due, req.txn, req.line, 1])
+        elif req.opcode == OP_IO_WRITE:
+            if req.txn in self.write_tags:
+                self.fail(f"write tag {req.txn} reused while in flight")
+            if req.line in self.write_lines:
+                self.fail(f"write to line {req.line:#x} sent with an older write in flight")
+            self.write_tags.add(req.txn)
+            self.stats["writes"] += 1
+            if not self.free_entries[bank]:
+                self.fail("bank out of entries")
+                return
+            entry = self.free_entries[bank].pop(0)
+            status = STATUS_BUS_ERROR if (req.line in self.fill_fail and not req.io_full) else STATUS_OK
+            self.entries[bank][entry] = SimpleNamespace(
+                txn=req.txn, line=req.line, full=req.io_full, status=status, ready=False, beats=[],
+                popped=self.stats["writes"],
+            )
+            self.write_lines[req.line] = (bank, entry)
+            self.readies[bank].append((due, entry))
+        else:
+            self.fail(f"opcode {req.opcode}")
+
+    # commits
+    def _commit(self, bank, commit):
+        entry = self.entries[bank].get(commit.entry)
+        if entry is None or not entry.ready:
+            self.fail(f"commit to bank {bank} entry {commit.entry} before its ready")
+            return
+        expected_beat = len(entry.beats)
+        if commit.beat != expected_beat or (commit.beat == 1 and self.commit_open[bank] != commit.entry):
+            self.fail(f"commit beat {commit.beat} of entry {commit.entry} out of order")
+        self.commit_open[bank] = commit.entry if commit.beat == 0 else None
+        entry.beats.append(commit)
+        if commit.beat == 0:
+            return
+        strobe = entry.beats[0].strobe | (entry.beats[1].strobe << 32)
+        data = entry.beats[0].data | (entry.beats[1].data << 256)
+        if entry.full and strobe != (1 << 64) - 1:
+            self.fail(f"line {entry.line:#x} marked full with strobes {strobe:#x}")
+        if entry.status == STATUS_OK:
+            contents = self.memory.line(entry.line)
+            for index in range(LINE_BYTES):
+                if (strobe >> index) & 1:
+                    contents[index] = (data >> (8 * index)) & 0xFF
+            poison = self.poison.get(entry.line, 0)
+            for word in range(8):
+                if (strobe >> (8 * word)) & 0xFF == 0xFF:
+                    poison &= ~(1 << word)
+            self.poison[entry.line] = poison
+        del self.entries[bank][commit.entry]
+        self.free_entries[bank].append(commit.entry)
+        del self.write_lines[entry.line]
+        self.write_tags.discard(entry.txn)
+        self.stats["commits"] += 1
+        self.commits.append((self.cycle, entry.line, entry.status))
+        if self.on_commit is not None:
+            self.on_commit(entry.line, entry.status, self.cycle)
+
+    def _dat_beat(self, txn, line, beat):
+        contents = self.memory.line(line)
+        data = int.from_bytes(contents[32 * beat : 32 * beat + 32], "little")
+        status = STATUS_BUS_ERROR if line in self.read_errors else STATUS_OK
+        poison = (self.poison.get(line, 0) >> (4 * beat)) & 0xF
+        return DAT_MSG.pack(opcode=0, txn=txn, id=0, beat=beat, status=status, poison=poison, data=data)
+
+    async def run(self):
+        dut = self.dut
+        pop_bits = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            if not dut.rst_ni.value:
+                self.reset_state()
+                self._drive(0, 0, [None] * NUM_BANKS, None)
+                continue
+            self.cycle += 1
+            if dut.io_egr_dat_credit_o.value:
+                self.credits += 1
+                if self.credits > 15:
+                    self.fail("more than 15 dat credits")
+
+            # request heads
+            valid = int(dut.io_bank_req_valid_o.value)
+            heads = int(dut.io_bank_req_o.value)
+            pop_bits = 0
+            for queue in range(NUM_BANKS * NUM_PIPES):
+                if not (valid >> queue) & 1:
+                    if queue in self.shown:
+                        self.fail(f"queue {queue} head withdrawn before its pop")
+                        del self.shown[queue]
+                    continue
+                raw = (heads >> (queue * BANK_REQ.width)) & ((1 << BANK_REQ.width) - 1)
+                if queue in self.shown and self.shown[queue] != raw:
+                    self.fail(f"queue {queue} head changed before its pop")
+                req = BANK_REQ.unpack(raw)
+                if req.opcode == OP_IO_WRITE and req.line in self.write_lines:
+                    self.fail(f"write to line {req.line:#x} shown with an older write in flight")
+                if self.rng.random() < self.pop_rate:
+                    pop_bits |= 1 << queue
+                    self.shown.pop(queue, None)
+                    self._pop(queue, req)
+                else:
+                    self.shown[queue] = raw
+
+            # commits
+            commit_ready = 0
+            commit_valid = int(dut.io_bank_commit_valid_o.value)
+            if commit_valid & (commit_valid - 1):
+                self.fail(f"commit valid to several banks {commit_valid:#x}")
+            for bank in range(NUM_BANKS):
+                ready = self.rng.random() < self.commit_rate
+                commit_ready |= int(ready) << bank
+                if (commit_valid >> bank) & 1 and ready:
+                    self._commit(bank, IO_COMMIT.unpack(int(dut.io_bank_commit_o.value)))
+
+            # write ready, one per bank a cycle
+            ready_out = [None] * NUM_BANKS
+            for bank in range(NUM_BANKS):
+                queue = self.readies[bank]
+                due = [item for item in queue if item[0] <= self.cycle]
+                if due and self.rng.random() < self.ready_rate:
+                    item = self.rng.choice(due)
+                    queue.remove(item)
+                    entry = self.entries[bank][item[1]]
+                    entry.ready = True
+                    if any(not other.ready and other.popped < entry.popped
+                           for entries in self.entries for other in entries.values()):
+                        self.stats["ready_ahead"] += 1
+                    ready_out[bank] = IO_READY.pack(txn=entry.txn, entry=item[1], status=entry.status)
+
+            # read data through the egress, one beat a cycle
+            dat = None
+            if self.credits > 0:
+                due = [item for item in self.dat_pending if item[0] <= self.cycle]
+                if due:
+                    item = self.rng.choice(due)
+                    self.dat_pending.remove(item)
+                    _, txn, line, beat = item
+                    dat = self._dat_beat(txn, line, beat)
+                    self.credits -= 1
+                    self.stats["dat_beats"] += 1
+                    if not any(pending[1] == txn for pending in self.dat_pending):
+                        self.read_tags.discard(txn)
+            self._drive(pop_bits, commit_ready, ready_out, dat)
+
+    def _drive(self, pop_bits, commit_ready, ready_out, dat):
+        dut = self.dut
+        dut.bank_io_req_pop_i.value = pop_bits
+        dut.bank_io_commit_ready_i.value = commit_ready
+        valid = 0
+        packed = 0
+        for bank, ready in enumerate(ready_out):
+            if ready is not None:
+                valid |= 1 << bank
+                packed |= ready << (bank * IO_READY.width)
+        dut.bank_io_ready_valid_i.value = valid
+        dut.bank_io_ready_i.value = packed
+        dut.egr_io_dat_valid_i.value = int(dat is not None)
+        dut.egr_io_dat_i.value = dat or 0

@@ -1,0 +1,276 @@
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotbext.axi import AxiBurstType, AxiLockType, AxiResp
+
+from io_env import FIXED, INCR, INIT_CYCLES, SLVERR, WRAP, IoEnv
+from io_model import STATUS_OK
+
+WRAP_BEATS = (2, 4, 8, 16)
+
+
+def legal_burst(rng, burst):
+    size = rng.randrange(5)
+    step = 1 << size
+    if burst == WRAP:
+        beats = rng.choice(WRAP_BEATS)
+        total = beats * step
+        page = rng.randrange(16) << 12
+        addr = page + rng.randrange(0x1000 // step) * step
+        return addr, beats, size
+    beats = rng.randint(1, 16) if burst == FIXED else rng.choice((1, 2, 3, 5, 8, 16, 37, 64, 256))
+    page = rng.randrange(16) << 12
+    span = beats * step if burst == INCR else step
+    if span > 0x1000:
+        beats = 0x1000 // step
+        span = 0x1000
+    offset = rng.randrange(0x1000 - span + 1)
+    return page + offset, beats, size
+
+
+@cocotb.test()
+async def bursts_every_type(dut):
+    env = IoEnv(dut, 101, latency=(2, 30))
+    await env.start()
+    written = []
+    for round_index in range(60):
+        burst = (FIXED, INCR, WRAP)[round_index % 3]
+        addr, beats, size = legal_burst(env.rng, burst)
+        strobe = ("random", "all", "none")[round_index % 7 % 3]
+        env.write_burst(round_index % 4, addr, beats, size, burst, strobe=strobe)
+        written.append((addr, beats, size, burst))
+        if round_index % 8 == 7:
+            await env.drain()
+    await env.drain()
+    env.compare_memory()
+    for index, (addr, beats, size, burst) in enumerate(written):
+        env.read_burst(index % 5, addr, beats, size, burst)
+        if index % 6 == 5:
+            await env.drain()
+    await env.drain()
+    env.check()
+    assert env.b_seen == len(written), env.b_seen
+    dut._log.info(f"bank model {env.model.stats}")
+
+
+@cocotb.test()
+async def backpressure_every_channel(dut):
+    env = IoEnv(dut, 102, latency=(1, 60), pop_rate=0.5, commit_rate=0.5, ready_rate=0.6)
+    await env.start()
+    env.pause_all(0.4)
+    regions = [0x10000 * (k + 1) for k in range(4)]
+    for round_index in range(40):
+        awid = round_index % 4
+        base = regions[awid] + ((round_index * 0x140) & 0xFFF)
+        burst = (INCR, WRAP, FIXED)[round_index % 3]
+        _, beats, size = legal_burst(env.rng, burst)
+        if burst == WRAP:
+            base -= base % (beats << size)
+        elif burst == INCR:
+            beats = min(beats, (0x1000 - (base & 0xFFF)) >> size)
+        env.write_burst(awid, base, max(beats, 1), size, burst)
+    await env.drain(limit=60_000)
+    env.compare_memory()
+    for round_index in range(40):
+        base = regions[round_index % 4] + ((round_index * 0x140) & 0xFFF)
+        base -= base % 64
+        env.read_burst(round_index % 3, base, min(12, (0x1000 - (base & 0xFFF)) // 16), 4, INCR)
+    await env.drain(limit=60_000)
+    env.check()
+    assert env.model.stats["commits"] > 0
+
+
+@cocotb.test()
+async def per_id_write_order(dut):
+    env = IoEnv(dut, 103, latency=(1, 80))
+    await env.start()
+    lines = [0x20000 + 64 * k for k in range(48)]
+    for k, line_addr in enumerate(lines):
+        env.write_burst(7, line_addr, 4, 4, INCR, strobe="all")
+        env.write_burst(9, 0x30000 + 64 * k, 2, 3, INCR)
+    await env.drain()
+    env.check()
+    assert len(env.model.commits) == 96
+    # readies came back out of order, so the port held commits back
+    assert env.model.stats["ready_ahead"] > 10, env.model.stats
+
+
+@cocotb.test()
+async def same_line_write_waits(dut):
+    env = IoEnv(dut, 104, latency=(40, 40))
+    await env.start()
+    for k in range(6):
+        line_addr = 0x40000 + 64 * (k % 2)
+        env.write_burst(k % 3, line_addr + 8 * k, 1, 3, INCR, strobe="all")
+        env.write_burst((k + 1) % 3, line_addr, 4, 4, INCR)
+    await env.drain()
+    env.compare_memory()
+    env.check()
+    assert env.waits >= 4, f"a younger write to a line waited {env.waits} times"
+
+
+@cocotb.test()
+async def read_error_and_poison(dut):
+    env = IoEnv(dut, 105, latency=(3, 20))
+    await env.start()
+    error_line = 0x50040 >> 6
+    poison_line = 0x50100 >> 6
+    env.model.read_errors.add(error_line)
+    env.model.poison[poison_line] = 0b0010_0100
+    env.read_burst(1, 0x50000, 16, 4, INCR)
+    env.read_burst(2, 0x50100, 16, 2, INCR)
+    env.read_burst(3, 0x50108, 1, 3, INCR)
+    env.read_burst(3, 0x50100, 8, 3, WRAP)
+    await env.drain()
+    env.check()
+    assert env.r_beats == 16 + 16 + 1 + 8
+    # a partial write clears the poison of whole words it writes and keeps the rest
+    env.write_burst(4, 0x50110, 1, 3, INCR, strobe="all")
+    env.write_burst(4, 0x50128, 1, 2, INCR, strobe="all")
+    await env.drain()
+    assert env.model.poison[poison_line] == 0b0010_0000, bin(env.model.poison[poison_line])
+    env.read_burst(5, 0x50100, 4, 4, INCR)
+    await env.drain()
+    env.check()
+
+
+@cocotb.test()
+async def failed_fill_answers_slverr(dut):
+    env = IoEnv(dut, 106, latency=(3, 20))
+    await env.start()
+    env.model.fill_fail.add(0x60040 >> 6)
+    failed = env.write_burst(2, 0x60000, 16, 4, INCR)
+    partial = env.write_burst(2, 0x60040, 1, 2, INCR, strobe="all")
+    full = env.write_burst(3, 0x60040, 4, 4, INCR, strobe="all")
+    await env.drain()
+    env.compare_memory()
+    env.check()
+    assert failed.resp == SLVERR and partial.resp == SLVERR
+    assert full.resp != SLVERR
+    assert any(status != STATUS_OK for _, _, status in env.model.commits)
+
+
+@cocotb.test()
+async def exclusive_and_class(dut):
+    env = IoEnv(dut, 107)
+    await env.start(raw=False)
+    master = env.master
+    for page in range(4):
+        addr = 0x70000 + (page << 12)
+        payload = bytes((page * 17 + k) & 0xFF for k in range(64))
+        written = await master.write(addr, payload, awid=page, lock=AxiLockType.EXCLUSIVE, user=page)
+        assert written.resp == AxiResp.OKAY, written.resp
+        read = await master.read(addr, 64, arid=page, lock=AxiLockType.EXCLUSIVE, user=page)
+        assert read.resp == AxiResp.OKAY, read.resp
+        assert read.data == payload
+    env.check()
+    assert env.model.stats["writes"] == 4 and env.model.stats["reads"] == 4
+
+
+async def stream(env, write, ids, lines, base):
+    master = env.master
+    tasks = []
+    per_id = lines // len(ids)
+    for index, awid in enumerate(ids):
+        addr = base + index * per_id * 64
+        if write:
+            payload = bytes((addr + k) & 0xFF for k in range(per_id * 64))
+            tasks.append(cocotb.start_soon(master.write(addr, payload, awid=awid, user=(addr >> 12) & 3)))
+        else:
+            tasks.append(cocotb.start_soon(master.read(addr, per_id * 64, arid=awid, user=(addr >> 12) & 3)))
+    return tasks
+
+
+async def measure(env, write_ids, read_ids, lines=256):
+    dut = env.dut
+    counts = {"w": 0, "r": 0}
+    first = {}
+    last = {}
+    running = True
+
+    async def count():
+        while running:
+            await FallingEdge(dut.clk_i)
+            for name in ("w", "r"):
+                handshake = getattr(dut, f"s_axi_{name}valid_{'i' if name == 'w' else 'o'}").value and getattr(
+                    dut, f"s_axi_{name}ready_{'o' if name == 'w' else 'i'}"
+                ).value
+                if handshake:
+                    counts[name] += 1
+                    first.setdefault(name, env.cycle)
+                    last[name] = env.cycle
+
+    counter = cocotb.start_soon(count())
+    tasks = []
+    if write_ids:
+        tasks += await stream(env, True, write_ids, lines, 0x100000)
+    if read_ids:
+        tasks += await stream(env, False, read_ids, lines, 0x200000)
+    for task in tasks:
+        await task
+    running = False
+    await ClockCycles(dut.clk_i, 2)
+    counter.cancel()
+    return {name: counts[name] / (last[name] - first[name] + 1) for name in counts if name in first}
+
+
+@cocotb.test()
+async def throughput(dut):
+    env = IoEnv(dut, 108, latency=(20, 20))
+    await env.start(raw=False)
+    env.model.pop_rate = 1.0
+    results = {}
+    results["write one id"] = (await measure(env, [0], []))["w"]
+    results["read one id"] = (await measure(env, [], [0]))["r"]
+    both = await measure(env, [1], [2])
+    results["write with reads, one id each"] = both["w"]
+    results["read with writes, one id each"] = both["r"]
+    several = await measure(env, [0, 1, 2, 3], [4, 5, 6, 7])
+    results["write with reads, four ids each"] = several["w"]
+    results["read with writes, four ids each"] = several["r"]
+    for name, rate in results.items():
+        dut._log.info(f"throughput {name}: {rate:.3f} beats a cycle")
+    env.check()
+    for name, rate in results.items():
+        assert rate >= 0.95, f"{name}: {rate:.3f} beats a cycle"
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    env = IoEnv(dut, 109, latency=(5, 40))
+    await env.start()
+    for k in range(24):
+        env.write_burst(k % 4, 0x80000 + 0x100 * k, 16, 4, INCR)
+        env.read_burst(k % 3, 0x90000 + 0x100 * k, 16, 4, INCR)
+    await ClockCycles(dut.clk_i, 150)
+    assert env.model.stats["commits"] > 0 and env.r_beats > 0, "reset came before any traffic"
+    assert env.outstanding > 0, "traffic finished before the reset"
+
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    dut.init_done_i.value = 0
+    for channel in (env.aw, env.w, env.ar, env.b, env.r):
+        channel.clear()
+    env.clear_bookkeeping()
+    await ClockCycles(dut.clk_i, 7)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+    # bursts wait on AW, W and AR through initialisation
+    env.ref.lines = {line: bytearray(data) for line, data in env.model.memory.lines.items()}
+    env.write_burst(5, 0xA0000, 4, 4, INCR, strobe="all")
+    env.read_burst(6, 0xB0000, 4, 4, INCR)
+    await ClockCycles(dut.clk_i, INIT_CYCLES)
+    await FallingEdge(dut.clk_i)
+    dut.init_done_i.value = 1
+    await Timer(500, unit="ps")
+    seen = {
+        name: bool(getattr(dut, f"s_axi_{name}valid_i").value and getattr(dut, f"s_axi_{name}ready_o").value)
+        for name in ("aw", "ar")
+    }
+    assert seen == {"aw": True, "ar": True}, f"first cycle after initialisation: {seen}"
+    # the first W beat follows its address a cycle later
+    await FallingEdge(dut.clk_i)
+    assert dut.s_axi_wvalid_i.value and dut.s_axi_wready_o.value, "W not taken in the second cycle"
+    await env.drain()
+    env.compare_memory()
+    env.check()

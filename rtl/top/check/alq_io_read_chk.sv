@@ -1,0 +1,103 @@
+module alq_io_read_chk
+  import alq_pkg::*;
+  import alq_io_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [IoPtrW-1:0] alloc_ptr_q,
+    input logic [IoPtrW-1:0] head_ptr_q,
+    input logic [IoTags-1:0][1:0] arrived_q,
+
+    input logic       rd_req_valid_o,
+    input logic       rd_req_ready_i,
+    input logic       egr_io_dat_valid_i,
+    input txn_t       egr_io_dat_txn,
+    input logic       egr_io_dat_beat,
+    input logic       io_egr_dat_credit_o,
+    input logic       data_rvalid,
+    input logic [3:0] r_count,
+    input logic       r_ready_i,
+    input logic       r_valid_o
+);
+
+  localparam int unsigned CreditCountW = $clog2(MaxL1Credits + 1);
+
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  // ring of read lines
+  logic [IoPtrW-1:0] in_use;
+  logic [IoPtrW-1:0] dat_age;
+  logic              dat_tag_live;
+
+  assign in_use = alloc_ptr_q - head_ptr_q;
+  assign dat_age = {1'b0, egr_io_dat_txn - head_ptr_q[TxnW-1:0]};
+  assign dat_tag_live = dat_age < in_use;
+
+  a_ring_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) in_use <= IoPtrW'(IoTags));
+  a_request_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      rd_req_valid_o |-> in_use < IoPtrW'(IoTags));
+
+  // data only for a requested line, each beat once
+  a_dat_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      egr_io_dat_valid_i |-> dat_tag_live);
+  a_dat_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      egr_io_dat_valid_i |-> !arrived_q[egr_io_dat_txn][egr_io_dat_beat]);
+
+  // credits held by the egress never exceed the port's
+  logic [CreditCountW-1:0] credits_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_out_q <= '0;
+    end else if (io_egr_dat_credit_o != egr_io_dat_valid_i) begin
+      credits_out_q <= io_egr_dat_credit_o ? credits_out_q + 1'b1 : credits_out_q - 1'b1;
+    end
+  end
+
+  a_dat_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      egr_io_dat_valid_i |-> credits_out_q != '0);
+  a_credit_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      credits_out_q <= CreditCountW'(IoDatCredits));
+
+  // r queue
+  a_r_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      data_rvalid |-> r_count < 4'd8 || (r_valid_o && r_ready_i));
+  a_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o);
+
+endmodule
+
+bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .alloc_ptr_q        (alloc_ptr_q),
+    .head_ptr_q         (head_ptr_q),
+    .arrived_q          (arrived_q),
+    .rd_req_valid_o     (rd_req_valid_o),
+    .rd_req_ready_i     (rd_req_ready_i),
+    .egr_io_dat_valid_i (egr_io_dat_valid_i),
+    .egr_io_dat_txn     (egr_io_dat_i.txn),
+    .egr_io_dat_beat    (egr_io_dat_i.beat),
+    .io_egr_dat_credit_o(io_egr_dat_credit_o),
+    .data_rvalid        (data_rvalid),
+    .r_count            (r_count),
+    .r_ready_i          (r_ready_i),
+    .r_valid_o          (r_valid_o)
+);

@@ -1,0 +1,141 @@
+module alq_io_write_chk
+  import alq_pkg::*;
+  import alq_io_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [IoPtrW-1:0] done_ptr_q,
+    input logic [IoPtrW-1:0] send_ptr_q,
+    input logic [IoPtrW-1:0] read_ptr_q,
+    input logic [IoPtrW-1:0] commit_ptr_q,
+    input logic [IoTags-1:0] sent_q,
+
+    input logic       wr_req_valid_o,
+    input logic       wr_req_pop_i,
+    input logic       w_fire,
+    input logic       line_record,
+    input logic       data_read,
+    input logic       data_rvalid,
+    input logic       commit_accept,
+    input logic       commit_done,
+    input txn_t       commit_head_tag,
+    input logic       commit_head_beat,
+    input logic [2:0] commit_count,
+
+    input logic       [NumBanks-1:0] bank_io_ready_valid_i,
+    input io_ready_t  [NumBanks-1:0] bank_io_ready_i,
+    input logic       [NumBanks-1:0] io_bank_commit_valid_o,
+    input io_commit_t                io_bank_commit_o,
+    input logic       [NumBanks-1:0] bank_io_commit_ready_i,
+    input logic                      b_push,
+    input logic                      b_space
+);
+
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  // ring order: commit <= read <= send <= done, at most every tag in use
+  logic [IoPtrW-1:0] in_use;
+  logic [IoPtrW-1:0] sent_count;
+  logic [IoPtrW-1:0] read_count;
+
+  assign in_use = done_ptr_q - commit_ptr_q;
+  assign sent_count = send_ptr_q - commit_ptr_q;
+  assign read_count = read_ptr_q - commit_ptr_q;
+
+  a_ring_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) in_use <= IoPtrW'(IoTags));
+  a_ring_send :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) sent_count <= in_use);
+  a_ring_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) read_count <= sent_count);
+  a_sent_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $countones(
+      sent_q
+  ) <= int'(sent_count));
+
+  // requests and readies
+  a_pop_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) wr_req_pop_i |-> wr_req_valid_o);
+  a_assembly_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      line_record |-> w_fire && in_use < IoPtrW'(IoTags));
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    a_ready_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+        bank_io_ready_valid_i[bank] |-> sent_q[bank_io_ready_i[bank].txn]);
+    a_commit_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+        io_bank_commit_valid_o[bank] && !bank_io_commit_ready_i[bank]
+        |=> io_bank_commit_valid_o[bank] && $stable(
+        io_bank_commit_o
+    ));
+  end
+
+  // commits leave in ring order, beat 0 then 1
+  a_commit_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      commit_accept |-> commit_head_tag == commit_ptr_q[TxnW-1:0] && sent_q[commit_head_tag]);
+  logic commit_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_open_q <= 1'b0;
+    end else if (commit_accept) begin
+      commit_open_q <= !commit_head_beat;
+    end
+  end
+
+  a_commit_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      commit_accept |-> commit_head_beat == commit_open_q);
+  a_commit_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      commit_done == (commit_accept && commit_head_beat));
+  a_commit_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      data_rvalid |-> commit_count < 3'd4 || commit_accept);
+  a_read_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      data_read |-> read_ptr_q != send_ptr_q);
+  a_b_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) b_push |-> b_space);
+
+endmodule
+
+bind alq_io_write alq_io_write_chk u_alq_io_write_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .done_ptr_q            (done_ptr_q),
+    .send_ptr_q            (send_ptr_q),
+    .read_ptr_q            (read_ptr_q),
+    .commit_ptr_q          (commit_ptr_q),
+    .sent_q                (sent_q),
+    .wr_req_valid_o        (wr_req_valid_o),
+    .wr_req_pop_i          (wr_req_pop_i),
+    .w_fire                (w_fire),
+    .line_record           (line_record),
+    .data_read             (data_read),
+    .data_rvalid           (data_rvalid),
+    .commit_accept         (commit_accept),
+    .commit_done           (commit_done),
+    .commit_head_tag       (head.tag),
+    .commit_head_beat      (head.commit.beat),
+    .commit_count          (commit_count),
+    .bank_io_ready_valid_i (bank_io_ready_valid_i),
+    .bank_io_ready_i       (bank_io_ready_i),
+    .io_bank_commit_valid_o(io_bank_commit_valid_o),
+    .io_bank_commit_o      (io_bank_commit_o),
+    .bank_io_commit_ready_i(bank_io_commit_ready_i),
+    .b_push                (b_push),
+    .b_space               (b_space)
+);
