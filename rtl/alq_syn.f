@@ -31,7 +31,10 @@ rtl/bank/alq_bank_data.sv
 rtl/bank/alq_bank.sv
 rtl/top/alq_port_ingress.sv
 rtl/top/alq_port_egress.sv
-rtl/top/alq_io_decerr.sv
+rtl/top/alq_io_pkg.sv
+rtl/top/alq_io_write.sv
+rtl/top/alq_io_read.sv
+rtl/top/alq_io_port.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
 rtl/top/alq_ctrl.sv

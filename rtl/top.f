@@ -1,12 +1,18 @@
 rtl/top/alq_port_ingress.sv
 rtl/top/alq_port_egress.sv
-rtl/top/alq_io_decerr.sv
+rtl/top/alq_io_pkg.sv
+rtl/top/alq_io_write.sv
+rtl/top/alq_io_read.sv
+rtl/top/alq_io_port.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
 rtl/top/alq_ctrl.sv
 rtl/top/alq_top.sv
 rtl/top/check/alq_port_ingress_chk.sv
 rtl/top/check/alq_port_egress_chk.sv
+rtl/top/check/alq_io_write_chk.sv
+rtl/top/check/alq_io_read_chk.sv
+rtl/top/check/alq_io_port_chk.sv
 rtl/top/check/alq_mem_if_chk.sv
 rtl/top/check/alq_ctrl_chk.sv
 rtl/top/check/alq_top_chk.sv

@@ -8,7 +8,7 @@ PYTHON ?= python3
 SYNTH_BUILDS ?= \
 	alq_port_ingress:alq_port_ingress: \
 	alq_port_egress:alq_port_egress: \
-	alq_io_decerr:alq_io_decerr: \
+	alq_io_port:alq_io_port: \
 	alq_mem_if:alq_mem_if: \
 	alq_ctrl:alq_ctrl: \
 	alq_bank:alq_bank:

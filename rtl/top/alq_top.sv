@@ -143,9 +143,6 @@ module alq_top
     output logic                m1_axi_rready,
 
     // i/o slave
-    // until the I/O-coherent port is built, every burst is answered with DECERR
-    // and the address, data and attribute fields are not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [    IoIdW-1:0] s_io_axi_awid,
     input  logic [      PaW-1:0] s_io_axi_awaddr,
     input  logic [          7:0] s_io_axi_awlen,
@@ -185,7 +182,6 @@ module alq_top
     output logic                 s_io_axi_rlast,
     output logic                 s_io_axi_rvalid,
     input  logic                 s_io_axi_rready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // control
     input  logic [  ApbAddrW-1:0] s_apb_paddr,
@@ -321,20 +317,23 @@ module alq_top
   logic         [    NumBanks-1:0]               bank_ctrl_err_valid;
   err_report_t  [    NumBanks-1:0]               bank_ctrl_err;
 
-  // i/o writes, not decided by the banks yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [NumBanks-1:0] bank_io_ready_valid;
-  io_ready_t [NumBanks-1:0] bank_io_ready;
-  logic      [NumBanks-1:0] bank_io_commit_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // i/o port requests, write ready and commit
+  logic         [    NumBanks-1:0][NumPipes-1:0] io_bank_req_valid;
+  bank_req_t    [    NumBanks-1:0][NumPipes-1:0] io_bank_req;
+  logic         [    NumBanks-1:0][NumPipes-1:0] bank_io_req_pop;
+  logic         [    NumBanks-1:0]               bank_io_ready_valid;
+  io_ready_t    [    NumBanks-1:0]               bank_io_ready;
+  logic         [    NumBanks-1:0]               io_bank_commit_valid;
+  io_commit_t                                    io_bank_commit;
+  logic         [    NumBanks-1:0]               bank_io_commit_ready;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic      [Sources-1:0][NumPipes-1:0] src_req_valid;
     bank_req_t [Sources-1:0][NumPipes-1:0] src_req;
     logic      [  Ports-1:0]               port_srsp_valid;
     logic      [  Ports-1:0]               port_srsp_ready;
-    // the I/O port and the prefetcher are not built yet, so their queues stay
-    // empty and the bank never pops them
+    // the prefetcher is not built yet, so its queue stays empty and the bank
+    // never pops it
     /* verilator lint_off UNUSEDSIGNAL */
     logic      [Sources-1:0][NumPipes-1:0] src_req_pop;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -344,6 +343,10 @@ module alq_top
         assign src_req_valid[src] = ing_bank_req_valid[src][bank];
         assign src_req[src] = ing_bank_req[src][bank];
         assign bank_ing_req_pop[src][bank] = src_req_pop[src];
+      end else if (src == Ports) begin : g_io
+        assign src_req_valid[src] = io_bank_req_valid[bank];
+        assign src_req[src] = io_bank_req[bank];
+        assign bank_io_req_pop[bank] = src_req_pop[src];
       end else begin : g_idle
         assign src_req_valid[src] = '0;
         assign src_req[src] = '0;
@@ -383,8 +386,8 @@ module alq_top
         .egr_bank_snp_ready_i    (egr_bank_snp_ready[bank]),
         .bank_io_ready_valid_o   (bank_io_ready_valid[bank]),
         .bank_io_ready_o         (bank_io_ready[bank]),
-        .io_bank_commit_valid_i  (1'b0),
-        .io_bank_commit_i        ('0),
+        .io_bank_commit_valid_i  (io_bank_commit_valid[bank]),
+        .io_bank_commit_i        (io_bank_commit),
         .bank_io_commit_ready_o  (bank_io_commit_ready[bank]),
         .bank_mem_rd_valid_o     (bank_mem_rd_valid[bank]),
         .bank_mem_rd_o           (bank_mem_rd[bank]),
@@ -488,14 +491,13 @@ module alq_top
     assign l2_l1_snp_id_o[port] = l1_snp.id;
   end
 
-  // i/o egress
-  // with no I/O port built yet, this egress only gives lanes marked to_io a
-  // destination and holds their beats for lack of credits
+  // i/o egress, whose rsp and snp channels carry nothing
   logic     [   Lanes-1:0] io_lane_valid;
   logic     [   Lanes-1:0] io_lane_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                    io_dat_valid;
   dat_msg_t                io_dat;
+  logic                    io_dat_credit;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [NumBanks-1:0] io_rsp_ready;
   logic     [NumBanks-1:0] io_snp_ready;
   logic                    io_rsp_valid;
@@ -523,7 +525,7 @@ module alq_top
       .egr_bank_snp_ready_o(io_snp_ready),
       .egr_l1_dat_valid_o  (io_dat_valid),
       .egr_l1_dat_o        (io_dat),
-      .l1_egr_dat_credit_i (1'b0),
+      .l1_egr_dat_credit_i (io_dat_credit),
       .egr_l1_rsp_valid_o  (io_rsp_valid),
       .egr_l1_rsp_o        (io_rsp),
       .l1_egr_rsp_credit_i (1'b0),
@@ -752,30 +754,61 @@ module alq_top
   );
 
   // i/o slave
-  alq_io_decerr u_io_decerr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .init_done_i    (init_done_q),
-      .s_axi_awid_i   (s_io_axi_awid),
-      .s_axi_awvalid_i(s_io_axi_awvalid),
-      .s_axi_awready_o(s_io_axi_awready),
-      .s_axi_wlast_i  (s_io_axi_wlast),
-      .s_axi_wvalid_i (s_io_axi_wvalid),
-      .s_axi_wready_o (s_io_axi_wready),
-      .s_axi_bid_o    (s_io_axi_bid),
-      .s_axi_bresp_o  (s_io_axi_bresp),
-      .s_axi_bvalid_o (s_io_axi_bvalid),
-      .s_axi_bready_i (s_io_axi_bready),
-      .s_axi_arid_i   (s_io_axi_arid),
-      .s_axi_arlen_i  (s_io_axi_arlen),
-      .s_axi_arvalid_i(s_io_axi_arvalid),
-      .s_axi_arready_o(s_io_axi_arready),
-      .s_axi_rid_o    (s_io_axi_rid),
-      .s_axi_rdata_o  (s_io_axi_rdata),
-      .s_axi_rresp_o  (s_io_axi_rresp),
-      .s_axi_rlast_o  (s_io_axi_rlast),
-      .s_axi_rvalid_o (s_io_axi_rvalid),
-      .s_axi_rready_i (s_io_axi_rready)
+  alq_io_port u_io_port (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .init_done_i           (init_done_q),
+      .age_i                 (age_q),
+      .s_axi_awid_i          (s_io_axi_awid),
+      .s_axi_awaddr_i        (s_io_axi_awaddr),
+      .s_axi_awlen_i         (s_io_axi_awlen),
+      .s_axi_awsize_i        (s_io_axi_awsize),
+      .s_axi_awburst_i       (s_io_axi_awburst),
+      .s_axi_awlock_i        (s_io_axi_awlock),
+      .s_axi_awcache_i       (s_io_axi_awcache),
+      .s_axi_awprot_i        (s_io_axi_awprot),
+      .s_axi_awqos_i         (s_io_axi_awqos),
+      .s_axi_awuser_i        (s_io_axi_awuser),
+      .s_axi_awvalid_i       (s_io_axi_awvalid),
+      .s_axi_awready_o       (s_io_axi_awready),
+      .s_axi_wdata_i         (s_io_axi_wdata),
+      .s_axi_wstrb_i         (s_io_axi_wstrb),
+      .s_axi_wlast_i         (s_io_axi_wlast),
+      .s_axi_wvalid_i        (s_io_axi_wvalid),
+      .s_axi_wready_o        (s_io_axi_wready),
+      .s_axi_bid_o           (s_io_axi_bid),
+      .s_axi_bresp_o         (s_io_axi_bresp),
+      .s_axi_bvalid_o        (s_io_axi_bvalid),
+      .s_axi_bready_i        (s_io_axi_bready),
+      .s_axi_arid_i          (s_io_axi_arid),
+      .s_axi_araddr_i        (s_io_axi_araddr),
+      .s_axi_arlen_i         (s_io_axi_arlen),
+      .s_axi_arsize_i        (s_io_axi_arsize),
+      .s_axi_arburst_i       (s_io_axi_arburst),
+      .s_axi_arlock_i        (s_io_axi_arlock),
+      .s_axi_arcache_i       (s_io_axi_arcache),
+      .s_axi_arprot_i        (s_io_axi_arprot),
+      .s_axi_arqos_i         (s_io_axi_arqos),
+      .s_axi_aruser_i        (s_io_axi_aruser),
+      .s_axi_arvalid_i       (s_io_axi_arvalid),
+      .s_axi_arready_o       (s_io_axi_arready),
+      .s_axi_rid_o           (s_io_axi_rid),
+      .s_axi_rdata_o         (s_io_axi_rdata),
+      .s_axi_rresp_o         (s_io_axi_rresp),
+      .s_axi_rlast_o         (s_io_axi_rlast),
+      .s_axi_rvalid_o        (s_io_axi_rvalid),
+      .s_axi_rready_i        (s_io_axi_rready),
+      .io_bank_req_valid_o   (io_bank_req_valid),
+      .io_bank_req_o         (io_bank_req),
+      .bank_io_req_pop_i     (bank_io_req_pop),
+      .bank_io_ready_valid_i (bank_io_ready_valid),
+      .bank_io_ready_i       (bank_io_ready),
+      .io_bank_commit_valid_o(io_bank_commit_valid),
+      .io_bank_commit_o      (io_bank_commit),
+      .bank_io_commit_ready_i(bank_io_commit_ready),
+      .egr_io_dat_valid_i    (io_dat_valid),
+      .egr_io_dat_i          (io_dat),
+      .io_egr_dat_credit_o   (io_dat_credit)
   );
 
 endmodule

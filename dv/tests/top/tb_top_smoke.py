@@ -1,6 +1,5 @@
 import cocotb
 from cocotb.triggers import RisingEdge
-from cocotbext.axi import AxiBus, AxiMaster, AxiResp
 
 from tb.l1_model import Atomic, Load, Store
 from tb.protocol import AmoOp, Status, line_of
@@ -152,17 +151,6 @@ async def io_port_held_during_initialisation(dut):
         ready = [int(getattr(dut, f"s_io_axi_{name}ready").value) for name in ("aw", "w", "ar")]
         assert ready == [0, 0, 0], f"I/O slave ready (aw, w, ar) = {ready} {cycle} cycles after reset"
     await env.wait_started()
-    await finish(env)
-
-
-@cocotb.test()
-async def io_port_answers_decerr(dut):
-    env = await start_env(dut)
-    master = AxiMaster(AxiBus.from_prefix(dut, "s_io_axi"), dut.clk_i, dut.rst_ni, reset_active_level=False)
-    written = await master.write(0x4_0000, bytes(range(64)))
-    assert written.resp == AxiResp.DECERR, written.resp
-    read = await master.read(0x4_0000, 64)
-    assert read.resp == AxiResp.DECERR, read.resp
     await finish(env)
 
 

@@ -37,7 +37,6 @@ CASES = {
         "three_processor_sequence",
         "first_access_after_reset",
         "io_port_held_during_initialisation",
-        "io_port_answers_decerr",
         "atomic_answered_unsupported",
         "lr_sc_counter_exact",
         "upgrade_loses_race",

@@ -6,9 +6,9 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
-from cocotbext.axi import AxiBus, AxiMaster, AxiRam, AxiResp
+from cocotbext.axi import AxiBus, AxiRam
 
-from messages import AXI_DECERR, L2_REQ_CREDITS, L2_SRSP_CREDITS, bank_of, field
+from messages import L2_REQ_CREDITS, L2_SRSP_CREDITS, bank_of, field
 
 L1_CREDITS = 4
 INIT_LIMIT = 5000
@@ -251,14 +251,6 @@ async def ports_open_and_hit_latency(dut):
     rng = random.Random(8)
     top, memory_image = await bring_up(dut, rng)
     dut._log.info("initial credits out at cycle %d", top.init_cycle)
-    io_master = AxiMaster(AxiBus.from_prefix(dut, "s_io_axi"), dut.clk_i, dut.rst_ni,
-                          reset_active_level=False)
-
-    # the interim i/o slave answers with DECERR
-    read = await io_master.read(0x1000, 64)
-    assert read.resp == AxiResp(AXI_DECERR)
-    write = await io_master.write(0x2000, bytes(48))
-    assert write.resp == AxiResp(AXI_DECERR)
 
     # one line per bank from a different port: a miss, an evict, then a hit
     worst = 0
@@ -329,11 +321,26 @@ async def reset_in_traffic(dut):
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
 
-    # the i/o slave is asked in the first cycle after reset and answers once initialisation ends
-    io_master = AxiMaster(AxiBus.from_prefix(dut, "s_io_axi"), dut.clk_i, dut.rst_ni,
-                          reset_active_level=False)
-    io_read = cocotb.start_soon(io_master.read(0x3000, 32))
+    # the i/o slave is asked in the first cycle after reset and takes the address once
+    # initialisation ends
+    dut.s_io_axi_arid.value = 3
+    dut.s_io_axi_araddr.value = 0x3000
+    dut.s_io_axi_arlen.value = 1
+    dut.s_io_axi_arsize.value = 4
+    dut.s_io_axi_arburst.value = 1
+    dut.s_io_axi_aruser.value = 0
+    dut.s_io_axi_arvalid.value = 1
+    dut.s_io_axi_rready.value = 1
+    taken = None
+    for _ in range(INIT_LIMIT):
+        await FallingEdge(dut.clk_i)
+        if dut.s_io_axi_arready.value:
+            taken = top.cycle
+            await FallingEdge(dut.clk_i)
+            break
+    dut.s_io_axi_arvalid.value = 0
+    assert taken is not None, "the i/o slave never took the address"
     await wait_for_credits(top)
-    assert (await io_read).resp == AxiResp(AXI_DECERR)
+    assert taken >= INIT_WALK, f"address taken at cycle {taken}, before initialisation"
     for index, line in enumerate(lines):
         await read_line(top, top.l1[index % len(top.l1)], line << 6, 5, memory_image)

@@ -4,7 +4,6 @@ from sim_util import run_sim
 TOP_SOURCES = [
     "rtl/top/alq_port_ingress.sv",
     "rtl/top/alq_port_egress.sv",
-    "rtl/top/alq_io_decerr.sv",
     "rtl/top/check/alq_port_ingress_chk.sv",
     "rtl/top/check/alq_port_egress_chk.sv",
 ]
@@ -33,12 +32,3 @@ def test_port_egress(depth):
         seed=41 + depth,
     )
 
-
-def test_io_decerr():
-    run_sim(
-        toplevel="alq_io_decerr",
-        test_module="tb_io_decerr",
-        build_dir="build/top_unit/io_decerr",
-        sources=TOP_SOURCES,
-        seed=53,
-    )
