@@ -431,7 +431,8 @@ Messages
      - ``StatusOk`` 0, ``StatusBusError`` 1, ``StatusPoisoned`` 2,
        ``StatusUnsupported`` 3
    * - ``data``
-     - old memory value of an atomic result
+     - old value of the word for ``RspAtomicResult`` (see Atomics), zero
+       otherwise
 
 .. list-table:: dat
    :header-rows: 1
@@ -510,10 +511,67 @@ and ``dirty`` set. The L2 answers ``RspWriteBackAck`` when the WriteBack is
 stale, and the L1 drops the data. Evict returns an S or E line and is answered
 with ``RspEvictAck``.
 
-Atomic asks the L2 to perform a read-modify-write on its own copy after
-invalidating every L1 copy, including the requester's. The result is
-``RspAtomicResult`` with the old value. The atomic unit is not built yet, so an
-Atomic is answered with ``StatusUnsupported`` and has no effect.
+Atomics
+~~~~~~~
+
+Atomic asks the L2 to perform a read-modify-write of one naturally aligned
+word on its own copy of the line. The bank first invalidates every L1 copy,
+the requester's included, and uses the dirty data that an owner returns. The
+line then stays in the L2, dirty and with no L1 holder, and the next request
+for it is served from the result. The answer is one ``RspAtomicResult`` with
+the request's ``txn``, ``id`` zero, a status and the old value of the word.
+``amo_size64`` selects a 64-bit word, whose address has bits 2:0 clear, or a
+32-bit word, whose address has bits 1:0 clear. A 32-bit operation uses bits
+31:0 of ``operand`` and ``compare``, and its old value is returned in bits
+31:0 of ``data`` with bits 63:32 zero. Data is little-endian, so the 32-bit
+word at an address with bit 2 set is bits 63:32 of its 64-bit word.
+
+.. list-table:: Atomic operations, with old value ``m``, operand ``v`` and compare value ``c``
+   :header-rows: 1
+
+   * - ``amo_op``
+     - New value of the word
+   * - ``AmoSwap``
+     - ``v``
+   * - ``AmoAdd``
+     - ``m + v``, modulo the word size
+   * - ``AmoAnd``, ``AmoOr``, ``AmoXor``
+     - ``m & v``, ``m | v``, ``m ^ v``
+   * - ``AmoMin``, ``AmoMax``
+     - the smaller or larger of ``m`` and ``v`` as two's complement numbers
+   * - ``AmoMinu``, ``AmoMaxu``
+     - the smaller or larger of ``m`` and ``v`` as unsigned numbers
+   * - ``AmoCas``
+     - ``v`` when ``m`` equals ``c``, otherwise ``m``
+
+Every operation returns ``m``, so a compare-and-swap succeeded when the
+returned value equals ``c``. The atomic is ordered in its line's serial order
+like any request and always works on the value left by the last write before
+it in that order, whether that write was a store returned by an L1, a
+WriteBack, a fill from memory or an earlier atomic. Bytes outside the word
+keep their value. A miss allocates a way under the requester's way mask like
+a ReadUnique. Atomics to one line that follow each other closely are served
+from a copy of the line kept beside the data array, and any other write to
+the line removes that copy first, so the outcome is always that of the array.
+
+.. list-table:: Atomic status
+   :header-rows: 1
+
+   * - Status
+     - Cause
+     - Effect
+   * - ``StatusOk``
+     - performed
+     - word written, old value in ``data``
+   * - ``StatusPoisoned``
+     - the word is poisoned or has an uncorrectable error
+     - not performed, ``data`` zero, logged
+   * - ``StatusBusError``
+     - the line missed and memory returned a read error
+     - not performed, line not allocated, ``data`` zero, logged
+   * - ``StatusUnsupported``
+     - address not aligned to the size, or ``amo_op`` above 9
+     - not performed, no snoop, ``data`` zero, logged as a protocol error
 
 Snoops
 ~~~~~~
@@ -571,7 +629,7 @@ is active at a time. Later requests to that line wait in arrival order and are
 decided when the earlier transaction completes. A grant is sent only after every
 snoop of its transaction has been answered.
 
-.. list-table:: Requests from port p
+.. list-table:: Requests from port p and from the I/O port
    :header-rows: 1
 
    * - Request
@@ -629,10 +687,16 @@ snoop of its transaction has been answered.
      - as ReadUnique
      - owner p
    * - Atomic
-     - any
-     - SnpInv to every holder
+     - no holder
+     - none
      - RspAtomicResult
-     - L2 after the operation
+     - L2, or memory or a victim entry on a miss
+     - no holder, dirty
+   * - Atomic
+     - sharers or owner, p among them or not
+     - SnpInv to every holder, p included
+     - RspAtomicResult
+     - the owner when it returned dirty data, else L2
      - no holder, dirty
    * - Evict
      - any
@@ -646,6 +710,63 @@ snoop of its transaction has been answered.
      - WriteBackGo or WriteBackAck
      - none
      - see below
+   * - I/O read
+     - no holder, or sharers only
+     - none
+     - line to the I/O port
+     - L2, or memory on a miss
+     - unchanged
+   * - I/O read
+     - owner q
+     - SnpDown to q
+     - line to the I/O port
+     - q when it returned data, else L2
+     - sharer q if it kept the line, else no holder
+   * - I/O write
+     - no holder
+     - none
+     - write ready, then commit
+     - L2, or memory on a miss; none for a full-line write
+     - no holder, dirty
+   * - I/O write
+     - sharers or owner q
+     - SnpInv to every holder
+     - write ready, then commit
+     - q when it returned data, else L2; none for a full-line write
+     - no holder, dirty
+
+I/O requests come from the I/O port and are never recorded as holders, so
+they need no acknowledgment. An I/O read returns the line on the I/O port's
+read data, two beats with the read tag, ``StatusBusError`` when memory
+returned an error, and per-word poison for an uncorrectable error or poisoned
+data. A read that misses installs the line clean with no holder, and dirty
+data returned by SnpDown is installed dirty.
+
+An I/O write holds its line from its decision until its commit. The bank
+sends the write ready (``bank_io_ready_o`` with the write tag and the tracker
+entry) once every holder has answered its SnpInv and the merge source is in the
+write's tracker slot. The merge source is, in this order of preference, the
+data returned by the owner, the L2 copy, a matchable victim entry of the line,
+or a memory read. A write whose strobes cover all 64 bytes (``io_full``) needs
+none and is ready as soon as every holder has answered. The commit then
+writes its strobed bytes over the slot and installs the line dirty with no
+holder. A word whose eight bytes are all strobed loses its poison, and every
+other word keeps the poison of the merge source. A request decided after the
+second commit beat has been accepted sees the written data. When memory
+returns an error for the merge source, the ready carries ``StatusBusError``,
+the commit data is discarded, and the line is released without being
+allocated.
+
+An I/O write that misses and finds no allowed way free, or no victim entry
+for a victim that needs one, does not allocate. It keeps the merged line in
+its slot and writes it to memory after its commit, behind every older write
+of the line still in the victim buffer. It holds the line until the memory
+interface has accepted that write, and from then on the memory interface holds
+every read of the line until the write's B response.
+
+I/O requests allocate under the way mask of the I/O class in the request's
+``mask_index``, and prefetches under the mask of the port in ``mask_index``.
+Requests of every other source use the mask of I/O class 0.
 
 A miss allocates a way in the set under the requester's way mask, choosing an
 invalid way first and otherwise the pseudo-LRU way among the allowed ways that
@@ -718,8 +839,38 @@ Meeting on one address or resource
        that pipe: 8 per source and 8 replayed, 88 at full size
    * - a way-mask write while requests are in flight
      - applies to allocations decided after the write; a line is never moved
+   * - atomics from several ports to one line
+     - performed one at a time in the line's serial order, each on the
+       result of the one before; which comes first is free
+   * - an atomic and a store to one word
+     - the store's data reaches the bank through the snoop of the atomic,
+       so the atomic sees it when it is ordered after the store's grant
+   * - a read of a line after an atomic to it
+     - granted the atomic's result, from the L2
    * - an ECC injection while traffic runs
      - applies to the bank's next data-array write, whichever line that is
+   * - an I/O write that meets the owner's WriteBack in flight
+     - the owner answers the SnpInv with its WriteBack data, which becomes the
+       merge source, and the WriteBack is then stale; a WriteBack taken before
+       the write is installed first, and the write merges over it
+   * - an I/O read that meets the owner's Evict
+     - the owner answers the SnpDown without data, the read returns the L2
+       copy, and the Evict removes the owner for good
+   * - an I/O write to a line held only in the victim buffer
+     - a partial write refills from a matchable entry, a full write takes no
+       data from it, and either makes the entry drain-only; with only a
+       drain-only entry, a partial write waits until that entry is freed and
+       then reads memory
+   * - an I/O write chained behind a woken request that finds no allowed way
+     - the write goes ahead and becomes the line's active transaction; the
+       request is woken again when the write has completed
+   * - an I/O request to a line locked as a back-invalidation victim
+     - retried until the lock is released, then misses; a retried request
+       holds no line, so nothing waits behind it
+   * - a memory read error for an I/O read or a partial I/O write
+     - the read returns ``StatusBusError``; the write's ready carries
+       ``StatusBusError`` and its commit leaves the line unchanged; neither
+       allocates the line
 
 Every accepted request completes exactly once. With every L1 returning credits
 within 100 cycles and memory answering within 1,000 cycles, a request completes
@@ -921,6 +1072,16 @@ Errors
      - grant with ``StatusBusError``, line not allocated, logged, interrupt
    * - memory write error (``BRESP`` not OKAY)
      - logged, interrupt
+   * - Atomic whose word is poisoned, or has an uncorrectable error when the
+       array is read
+     - not performed, ``StatusPoisoned``, one report of kind 1 (ECC
+       uncorrected) with the line and word; only an error found in the array
+       read is also counted as uncorrectable
+   * - Atomic with a misaligned address or an ``amo_op`` above 9
+     - not performed, ``StatusUnsupported``, logged as a protocol error with
+       its line
+   * - Atomic miss with a memory read error
+     - not performed, ``StatusBusError``, line not allocated, logged
    * - undefined request opcode
      - dropped, its req credit returned, logged as a protocol error
    * - srsp message for an idle transaction
