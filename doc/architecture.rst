@@ -92,9 +92,10 @@ Units
    * - Control (``alq_ctrl``)
      - 1
      - APB registers, way masks, ECC injection, error log, event counters
-   * - I/O slave (``alq_io_decerr``)
+   * - I/O-coherent port (``alq_io_port``)
      - 1
-     - answers every I/O burst with DECERR
+     - AXI4 slave, line split, write assembly and ordered commit, read
+       reorder
 
 Every RAM is placed behind one of two wrappers, a single-port SRAM
 (``alq_sram_sp``) and a one-read one-write register file (``alq_rf_1r1w``).
@@ -582,9 +583,84 @@ the beats addressed to its port. Every cycle it writes up to two beats from
 different lanes, least recently served lane first, into a four-entry dat
 buffer, and sends one beat a cycle while it holds an L1 credit. rsp and snp
 each pass through a one-entry register, filled round robin from the four
-banks, and leave while an L1 credit is held. A ninth egress takes lanes whose
-beats are marked for the I/O port and holds them, because no I/O port is
-connected to it.
+banks, and leave while an L1 credit is held. A ninth egress takes the beats marked for the I/O port and sends them to it
+against the I/O port's credits.
+
+I/O-coherent port
+-----------------
+
+The I/O port (``alq_io_port``) turns AXI4 bursts into line requests and
+presents them to the banks as source ``Ports`` of every bank arbiter. It has a
+write half (``alq_io_write``) and a read half (``alq_io_read``), each with a
+ring of 32 line tags that are allocated, used and freed in order. The tag is
+the ``txn`` of the line request, so read tags and write tags are separate
+spaces. Beat addresses are stepped in the 4 KB page with one 12-bit adder, and
+a new line starts at every beat whose line differs from the beat before.
+
+Writes
+~~~~~~
+
+AW bursts wait in a four-entry queue. W beats are taken only for the burst at
+its head, and a beat that starts a line needs a free write tag. Each beat is
+written into the line buffer, a 64-row by 256-bit register file with a bit
+mask, at the row of its tag and half line, so a later beat to the same bytes
+overwrites the earlier one. The byte strobes of the line being assembled are
+collected in a register. At the line's last beat the strobes go to a 32-row
+strobe buffer and a record of the line (address, I/O class, full flag, last
+line of the burst, ID, age) is kept for the tag.
+
+Lines are sent in ring order, one at a time. The next line is shown to its
+bank only after the previous one has been popped, and only when no sent and
+uncommitted write has the same line. That compare covers all 32 records and is
+registered, so a line waits at least one cycle after the previous pop. Every
+write is therefore sent after the previous write of its ID has been taken,
+and two writes to one line are never in a bank together.
+
+Write ready from the four banks is recorded per tag, with the tracker entry
+and the fill status. Commits are also made in ring order. A commit reader
+fetches the two rows and strobes of the oldest ready line into a four-beat
+commit queue, and the queue's head is offered to its bank until accepted. The
+B response of a burst is queued when the second commit beat of its last line
+is accepted, and carries ``SLVERR`` when any of its lines had a failed fill.
+The B queue holds 16 responses, and the last commit beat of a burst waits
+while it is full.
+
+Committing every write in ring order is stronger than the per-ID order the
+specification requires. It costs nothing while the banks answer in similar
+times, and it makes the order between a line's writes from different IDs
+follow their arrival.
+
+Reads
+~~~~~
+
+An AR burst is put into a split queue (four bursts) and a return queue (16
+bursts). The splitter walks the burst one beat a cycle and, at each new line,
+takes the next read tag and pushes a line request into one of eight
+four-entry queues, by bank and pipe. Each queue's head is shown to its bank.
+A write shown to the same bank and pipe goes first, and a head once shown
+stays until popped.
+
+Read data arrives from the I/O egress as two 256-bit beats per line and is
+written into the reorder buffer, a 64-row register file indexed by tag and
+beat, with the beat's error flag and word poison. Every beat has its row from
+the request on, so a credit is returned as soon as a beat arrives, and eight
+credits keep the egress streaming. The return walker steps through the head
+burst of the return queue in order, reads the row of each R beat once that
+half line has arrived, and frees the tag after the line's last beat. R beats
+of different IDs therefore also leave in AR order. R beats
+pass through an eight-entry queue, so ``RREADY`` back-pressure never reaches
+the banks.
+
+Throughput
+~~~~~~~~~~
+
+A full line is four W or R beats, so one line every four cycles keeps either
+direction at one beat a cycle. The 32 tags of each half then cover 128 cycles
+from a line's first beat to its commit or last R beat. That is enough for
+hits and for the unit testbench's bank model, which answers in a fixed 20
+cycles, but not for the memory round trip of about 175 cycles, which limits
+streaming read misses to about 0.7 beats a cycle. The measured figures are in
+the specification's I/O slave section.
 
 Memory interface
 ----------------
@@ -788,11 +864,10 @@ The following units are not built yet.
 
    * - Unit
      - State of the RTL
-   * - I/O-coherent port
-     - The I/O slave answers every write burst and every read beat with
-       DECERR and reads no address, data or attribute. The I/O source queues
-       of the banks are tied off, and no lane beat is marked for the I/O
-       port.
+   * - I/O reads and writes in the bank
+     - The I/O-coherent port is connected to every bank, but the banks do
+       not yet send write ready or take commits, so I/O traffic is verified
+       on the port's own testbench only.
    * - Atomic unit
      - Atomic requests are answered with ``StatusUnsupported`` and have no
        effect.

@@ -957,7 +957,11 @@ accepted, so a master must not make its first W beat wait for ``AWREADY``.
      - 32
    * - B responses waiting for ``BREADY``
      - 16
-   * - read bursts accepted on AR whose last R beat has not been sent
+   * - read bursts accepted on AR and not yet split into line requests
+     - 4
+   * - read bursts accepted on AR whose last R beat has not been read from
+       the line buffer (beats waiting in the eight-beat R queue are not
+       counted)
      - 16
    * - read lines between their request and their last R beat
      - 32
@@ -1051,6 +1055,28 @@ the 32 write lines and the 32 read lines in flight cover a round trip of 128
 cycles from the line's first beat to its commit or to its last R beat. Read
 misses that take about 175 cycles of memory round trip are therefore limited to
 about 0.7 beats a cycle by the 32 read lines.
+
+.. list-table:: Throughput of the port with the banks answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
+   :header-rows: 1
+
+   * - Traffic
+     - W beats a cycle
+     - R beats a cycle
+   * - writes alone, one ID
+     - 1.000
+     -
+   * - reads alone, one ID
+     -
+     - 0.999
+   * - writes and reads at once, one ID each
+     - 1.000
+     - 0.999
+   * - writes and reads at once, four IDs each
+     - 1.000
+     - 1.000
+
+The figures at the top level, through the banks and memory, are not measured
+yet.
 
 Errors
 ------
