@@ -108,6 +108,7 @@ class IoEnv:
         self.errors = []
         self.b_seen = 0
         self.r_beats = 0
+        self.stats = defaultdict(int)
 
     def fail(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -202,8 +203,16 @@ class IoEnv:
             current.last_beat = self.w_sent + index + 1
         self.w_sent += beats
 
+        lines = [record.line for record in burst_record.records]
+        if len(set(lines)) < len(lines):
+            self.stats["line_revisits"] += 1
+        if burst == FIXED and beats > 1:
+            self.stats["fixed_multi"] += 1
+        if any(strb == 0 for _, strb, _ in wbeats):
+            self.stats["empty_beats"] += 1
         for record in burst_record.records:
             full = len(record.bytes) == LINE_BYTES
+            self.stats["full_lines" if full else "partial_lines"] += 1
             record.failed = record.line in self.model.fill_fail and not full
             if record.failed:
                 burst_record.resp = SLVERR

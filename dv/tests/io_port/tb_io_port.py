@@ -40,6 +40,10 @@ async def bursts_every_type(dut):
         written.append((addr, beats, size, burst))
         if round_index % 8 == 7:
             await env.drain()
+    # wrapping bursts that leave their first line and come back to it
+    for awid, (addr, beats, size) in enumerate(((0xC120, 16, 4), (0xC1B8, 16, 3), (0xD070, 8, 4))):
+        env.write_burst(awid, addr, beats, size, WRAP)
+        written.append((addr, beats, size, WRAP))
     await env.drain()
     env.compare_memory()
     for index, (addr, beats, size, burst) in enumerate(written):
@@ -49,7 +53,9 @@ async def bursts_every_type(dut):
     await env.drain()
     env.check()
     assert env.b_seen == len(written), env.b_seen
-    dut._log.info(f"bank model {env.model.stats}")
+    dut._log.info(f"bank model {env.model.stats}, stimulus {dict(env.stats)}")
+    for case in ("line_revisits", "fixed_multi", "empty_beats", "full_lines", "partial_lines"):
+        assert env.stats[case] > 0, f"no {case} in the stimulus"
 
 
 @cocotb.test()
