@@ -626,9 +626,10 @@ The B queue holds 16 responses, and the last commit beat of a burst waits
 while it is full.
 
 Committing every write in ring order is stronger than the per-ID order the
-specification requires. It costs nothing while the banks answer in similar
-times, and it makes the order between a line's writes from different IDs
-follow their arrival.
+specification requires, and it makes two writes to one line from different IDs
+commit in arrival order. The cost is that a slow fill for one ID's partial
+line also holds back the commits and B responses of every younger write of
+other IDs.
 
 Reads
 ~~~~~
@@ -646,10 +647,10 @@ beat, with the beat's error flag and word poison. Every beat has its row from
 the request on, so a credit is returned as soon as a beat arrives, and eight
 credits keep the egress streaming. The return walker steps through the head
 burst of the return queue in order, reads the row of each R beat once that
-half line has arrived, and frees the tag after the line's last beat. R beats
-of different IDs therefore also leave in AR order. R beats
-pass through an eight-entry queue, so ``RREADY`` back-pressure never reaches
-the banks.
+half line has arrived, and frees the tag with the line's last beat. That beat
+also waits for the half line it does not read, so that a late beat never lands
+in the tag's next line. R beats of different IDs also leave in AR order. R beats pass through an
+eight-entry queue, and ``RREADY`` back-pressure never reaches the banks.
 
 Throughput
 ~~~~~~~~~~

@@ -241,7 +241,10 @@ module alq_io_read
       || (return_addr[PageW-1:LineOffW] != return_next[PageW-1:LineOffW]);
   assign return_quarter = return_addr[LineOffW-1:LineOffW-QuarterW];
   assign return_tag = head_ptr_q[TxnW-1:0];
-  assign return_arrived = (head_ptr_q != alloc_ptr_q) && arrived_q[return_tag][return_quarter[1]];
+  // a line's last beat also waits for the half it does not read, because its
+  // tag is freed with that beat and a late beat would land in the next line
+  assign return_arrived = (head_ptr_q != alloc_ptr_q) && (return_line_end
+      ? (arrived_q[return_tag] == '1) : arrived_q[return_tag][return_quarter[1]]);
 
   always_comb begin
     r_inflight = '0;

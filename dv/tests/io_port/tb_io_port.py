@@ -280,3 +280,29 @@ async def reset_under_traffic(dut):
     await env.drain()
     env.compare_memory()
     env.check()
+
+
+@cocotb.test()
+async def random_mixed_traffic(dut):
+    env = IoEnv(dut, 110, latency=(1, 50), pop_rate=0.7, commit_rate=0.7, ready_rate=0.8)
+    await env.start()
+    env.pause_all(0.2)
+    regions = (0x100000, 0x180000)
+    previous = []
+    for phase in range(4):
+        base = regions[phase % 2]
+        current = []
+        for index in range(60):
+            burst = env.rng.choice((INCR, INCR, WRAP, FIXED))
+            addr, beats, size = legal_burst(env.rng, burst)
+            addr = base + (addr & 0xFFFF)
+            env.write_burst(env.rng.randrange(8), addr, beats, size, burst)
+            current.append((addr, beats, size, burst))
+            if previous:
+                read_addr, read_beats, read_size, read_burst = env.rng.choice(previous)
+                env.read_burst(env.rng.randrange(8), read_addr, read_beats, read_size, read_burst)
+        await env.drain(limit=100_000)
+        env.compare_memory()
+        previous = current
+    env.check()
+    dut._log.info(f"bank model {env.model.stats}, stimulus {dict(env.stats)}")
