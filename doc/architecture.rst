@@ -663,6 +663,10 @@ cycles, but not for the memory round trip of about 175 cycles, which limits
 streaming read misses to about 0.7 beats a cycle. The measured figures are in
 the specification's I/O slave section.
 
+Synthesized alone at 480 MHz (``make synth SYNTH_BUILDS=alq_io_port:alq_io_port:``),
+the port has about 58,100 cells and 10 register-file macros, with a worst setup
+slack of +579 ps at the slow corner before placement.
+
 Memory interface
 ----------------
 
