@@ -1,5 +1,6 @@
 import random
 from collections import deque
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.clock import Clock
@@ -38,6 +39,8 @@ WR_DONE = PKG.mem_wr_done_t
 EVENTS = PKG.bank_events_t
 ERR = PKG.err_report_t
 INJECT = PKG.ecc_inject_t
+IO_READY = PKG.io_ready_t
+IO_COMMIT = PKG.io_commit_t
 PIPES = PKG.NumPipes
 
 
@@ -256,6 +259,7 @@ class BankAdapter:
         self.responses = []
         self.written = {}
         self.handles = {}
+        self._io_init()
 
     # set-up
 
@@ -309,6 +313,7 @@ class BankAdapter:
         self.stalled.clear()
         self.snoop_held = None
         self.memory.clear()
+        self._io_init()
 
     def _drive_idle(self):
         dut = self.dut
@@ -331,6 +336,8 @@ class BankAdapter:
         dut.ctrl_bank_port_mask_i.value = pack_array(self.port_masks, PKG.NumWays)
         dut.ctrl_bank_io_mask_i.value = pack_array(self.io_masks, PKG.NumWays)
         dut.ctrl_bank_inject_i.value = 0
+        dut.io_bank_commit_valid_i.value = 0
+        dut.io_bank_commit_i.value = 0
 
     # traffic entry points used by the L1 side
 
@@ -342,6 +349,61 @@ class BankAdapter:
                           offset=msg.addr & 63, txn=msg.txn, amo_op=msg.amo_op, amo_size64=msg.amo_size64,
                           operand=msg.operand, compare=msg.compare, age=self.cycle & 0xFFFF)
         self.req_queues[port if src is None else src][pipe_of(line)].append((packed, msg, self.cycle & 0xFFFF))
+
+    # I/O port: source Ports of every pipe, write ready and commit, and to_io beats on the dat lanes
+
+    def _io_init(self):
+        self.io_commits = deque()
+        self.io_beats = {}
+        self.io_reads = []
+        self.io_readies = []
+        self.io_committed = []
+
+    def enqueue_io(self, opcode, line, txn, mask_index=0, io_full=False):
+        if bank_of(line) != self.bank:
+            self.error(f"I/O request for line {line:#x} of bank {bank_of(line)} sent to bank {self.bank}")
+        age = self.cycle & 0xFFFF
+        packed = REQ.pack(opcode=int(opcode), src=PKG.SrcIo, line=line, offset=0, txn=txn,
+                          mask_index=mask_index, io_full=int(io_full), age=age)
+        msg = SimpleNamespace(opcode=int(opcode), addr=line << 6, txn=txn)
+        self.req_queues[self.ports][pipe_of(line)].append((packed, msg, age))
+
+    def commit_io(self, entry, strobe, words):
+        """Queue the two commit beats of a write, with a 64-bit byte strobe over the line."""
+        for beat in (0, 1):
+            self.io_commits.append(IO_COMMIT.pack(entry=entry, beat=beat, strobe=(strobe >> (32 * beat)) & (2**32 - 1),
+                                                  data=pack_beat(words, beat)))
+
+    def _drive_io(self):
+        if self.io_commits:
+            self._write("io_bank_commit_valid_i", 1)
+            self._write("io_bank_commit_i", self.io_commits[0])
+        else:
+            self._write("io_bank_commit_valid_i", 0)
+
+    def _sample_io(self):
+        cycle = self.cycle
+        if self._read("bank_io_ready_valid_o"):
+            out = IO_READY.unpack(self._read("bank_io_ready_o"))
+            self.io_readies.append((cycle, out.txn, out.entry, Status(out.status)))
+        if self.written.get("io_bank_commit_valid_i") and self._read("bank_io_commit_ready_o"):
+            beat = IO_COMMIT.unpack(self.io_commits.popleft())
+            if beat.beat:
+                self.io_committed.append((cycle, beat.entry))
+
+    def _io_beat(self, body):
+        beats = self.io_beats.setdefault(body.txn, [])
+        if len(beats) != body.beat:
+            self.error(f"I/O read tag {body.txn} beat {body.beat} out of order")
+        beats.append(body)
+        if len(beats) == 2:
+            del self.io_beats[body.txn]
+            words = unpack_beat(beats[0].data) + unpack_beat(beats[1].data)
+            poison = beats[0].poison | (beats[1].poison << WORDS_PER_BEAT)
+            statuses = {Status(beat.status) for beat in beats}
+            if len(statuses) != 1:
+                self.error(f"I/O read tag {body.txn} beats carry different status {statuses}")
+            self.io_reads.append((self.cycle, body.txn, words, poison, Status(beats[1].status)))
 
     # main loop
 
@@ -446,6 +508,8 @@ class BankAdapter:
             self._write("mem_bank_wr_done_valid_i", 1)
             self._write("mem_bank_wr_done_i", WR_DONE.pack(tag=done[0], error=int(done[1])))
 
+        self._drive_io()
+
         if self.inject is not None:
             self._write("ctrl_bank_inject_i", INJECT.pack(self.inject))
             self.inject = None
@@ -517,7 +581,7 @@ class BankAdapter:
                     self.stalled.pop(name, None)
                     out = DAT.unpack(packed)
                     if out.to_io:
-                        self.error(f"dat lane {pipe} sent a beat to the I/O port")
+                        self._io_beat(out.msg)
                         continue
                     body = out.msg
                     msg = DatMsg(DatOp(body.opcode), body.txn, body.id, body.beat, Status(body.status), body.poison,
@@ -551,6 +615,7 @@ class BankAdapter:
 
         # memory
         self._sample_memory()
+        self._sample_io()
 
         # control outputs
         events = self._read("bank_ctrl_events_o")
@@ -665,6 +730,7 @@ class BankAdapter:
 
     def quiet(self):
         return (self.requests_waiting() == 0 and not any(self.srsp_queues) and self.memory.idle()
+                and not self.io_commits and not self.io_beats
                 and not any(len(pipe) for pipes in self.to_l1 for pipe in pipes.values())
                 and not any(link.req or link.srsp or link.rsp or link.dat or link.snp for link in self.links))
 

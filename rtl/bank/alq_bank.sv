@@ -176,6 +176,19 @@ module alq_bank
   wait_vec_t [RecentCycles-1:0] wait_history_q;
   bank_events_t events;
 
+  // i/o writes
+  logic [NumPipes-1:0] pipe_data_unmatch_valid;
+  logic [NumPipes-1:0][3:0] pipe_data_unmatch;
+  logic [NumPipes-1:0] trk_pipe_bypass_tail_valid;
+  logic [NumPipes-1:0][EntryW-1:0] trk_pipe_bypass_tail;
+  logic data_trk_commit_valid;
+  logic [EntryW-1:0] data_trk_commit_entry;
+  logic trk_data_io_wr_valid;
+  mem_wr_req_t trk_data_io_wr;
+  logic data_trk_io_wr_ready;
+  logic data_trk_io_accept_valid;
+  logic [EntryW-1:0] data_trk_io_accept_entry;
+
   // initialisation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,6 +290,8 @@ module alq_bank
         .trk_alloc_valid_i           (trk_alloc_valid[pipe]),
         .trk_alloc_entry_i           (trk_alloc_entry[pipe]),
         .trk_free_count_i            (trk_free_count),
+        .trk_pipe_bypass_tail_valid_i(trk_pipe_bypass_tail_valid[pipe]),
+        .trk_pipe_bypass_tail_i      (trk_pipe_bypass_tail[pipe]),
         .data_pipe_vb_valid_i        (data_pipe_vb_valid),
         .data_pipe_vb_matchable_i    (data_pipe_vb_matchable),
         .data_pipe_vb_line_i         (data_pipe_vb_line),
@@ -294,6 +309,8 @@ module alq_bank
         .pipe_data_vb_alloc_o        (pipe_data_vb_alloc[pipe]),
         .pipe_data_vb_refill_valid_o (pipe_data_vb_refill_valid[pipe]),
         .pipe_data_vb_refill_o       (pipe_data_vb_refill[pipe]),
+        .pipe_data_unmatch_valid_o   (pipe_data_unmatch_valid[pipe]),
+        .pipe_data_unmatch_o         (pipe_data_unmatch[pipe]),
         .pipe_data_slot_clear_valid_o(pipe_data_slot_clear_valid[pipe]),
         .pipe_data_slot_clear_entry_o(pipe_data_slot_clear_entry[pipe]),
         .pipe_arb_replay_valid_o     (pipe_arb_replay_valid[pipe]),
@@ -390,6 +407,17 @@ module alq_bank
       .bank_mem_rd_valid_o           (bank_mem_rd_valid_o),
       .bank_mem_rd_o                 (bank_mem_rd_o),
       .mem_bank_rd_ready_i           (mem_bank_rd_ready_i),
+      .bank_io_ready_valid_o         (bank_io_ready_valid_o),
+      .bank_io_ready_o               (bank_io_ready_o),
+      .data_trk_commit_valid_i       (data_trk_commit_valid),
+      .data_trk_commit_entry_i       (data_trk_commit_entry),
+      .trk_data_io_wr_valid_o        (trk_data_io_wr_valid),
+      .trk_data_io_wr_o              (trk_data_io_wr),
+      .data_trk_io_wr_ready_i        (data_trk_io_wr_ready),
+      .data_trk_io_accept_valid_i    (data_trk_io_accept_valid),
+      .data_trk_io_accept_entry_i    (data_trk_io_accept_entry),
+      .trk_pipe_bypass_tail_valid_o  (trk_pipe_bypass_tail_valid),
+      .trk_pipe_bypass_tail_o        (trk_pipe_bypass_tail),
       .trk_free_event_o              (trk_free_event),
       .trk_err_valid_o               (trk_err_valid)
   );
@@ -473,6 +501,18 @@ module alq_bank
       .trk_data_vb_release_valid_i(trk_data_vb_release_valid),
       .trk_data_vb_release_i      (trk_data_vb_release),
       .data_pipe_vb_freed_o       (data_pipe_vb_freed),
+      .io_bank_commit_valid_i     (io_bank_commit_valid_i),
+      .io_bank_commit_i           (io_bank_commit_i),
+      .bank_io_commit_ready_o     (bank_io_commit_ready_o),
+      .data_trk_commit_valid_o    (data_trk_commit_valid),
+      .data_trk_commit_entry_o    (data_trk_commit_entry),
+      .pipe_data_unmatch_valid_i  (pipe_data_unmatch_valid),
+      .pipe_data_unmatch_i        (pipe_data_unmatch),
+      .trk_data_io_wr_valid_i     (trk_data_io_wr_valid),
+      .trk_data_io_wr_i           (trk_data_io_wr),
+      .data_trk_io_wr_ready_o     (data_trk_io_wr_ready),
+      .data_trk_io_accept_valid_o (data_trk_io_accept_valid),
+      .data_trk_io_accept_entry_o (data_trk_io_accept_entry),
       .bank_mem_wr_valid_o        (bank_mem_wr_valid_o),
       .bank_mem_wr_o              (bank_mem_wr_o),
       .mem_bank_wr_ready_i        (mem_bank_wr_ready_i),
@@ -550,16 +590,6 @@ module alq_bank
 
   assign bank_ctrl_err_valid_o = data_ctrl_err_valid || control_pending_q;
   assign bank_ctrl_err_o = data_ctrl_err_valid ? data_ctrl_err : control_report_q;
-
-  // i/o writes are not decided yet, so no write is ever ready or committed
-  assign bank_io_ready_valid_o = 1'b0;
-  assign bank_io_ready_o = '0;
-  assign bank_io_commit_ready_o = 1'b0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic io_commit_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign io_commit_unused = io_bank_commit_valid_i ^ (^io_bank_commit_i);
 
   logic unused;
   assign unused = ^{rsp_queue_ready};

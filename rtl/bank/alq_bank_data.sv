@@ -41,6 +41,20 @@ module alq_bank_data
     input logic [3:0] trk_data_vb_release_i,
     output logic data_pipe_vb_freed_o,
 
+    // i/o writes: commits into the slots, drain-only marking and memory writes without a way
+    input logic io_bank_commit_valid_i,
+    input io_commit_t io_bank_commit_i,
+    output logic bank_io_commit_ready_o,
+    output logic data_trk_commit_valid_o,
+    output logic [EntryW-1:0] data_trk_commit_entry_o,
+    input logic [NumPipes-1:0] pipe_data_unmatch_valid_i,
+    input logic [NumPipes-1:0][3:0] pipe_data_unmatch_i,
+    input logic trk_data_io_wr_valid_i,
+    input mem_wr_req_t trk_data_io_wr_i,
+    output logic data_trk_io_wr_ready_o,
+    output logic data_trk_io_accept_valid_o,
+    output logic [EntryW-1:0] data_trk_io_accept_entry_o,
+
     // memory writes, issued in creation order
     output logic bank_mem_wr_valid_o,
     output mem_wr_req_t bank_mem_wr_o,
@@ -143,6 +157,12 @@ module alq_bank_data
   logic err_valid_q;
   err_report_t err_q;
 
+  // i/o writes read their slot on the shared read port, ahead of the pipes
+  logic io_slot_read;
+  logic [EntryW-1:0] io_slot_entry;
+  logic io_slot_beat;
+  logic io_slot_start;
+
   // snoop response data, split between tracker slots and victim entries
   assign srsp_flit.data = srsp_data_i.opcode inside {SrspSnpData, SrspWbData};
   assign srsp_flit.entry = srsp_data_i.id[EntryW-1:0];
@@ -238,10 +258,12 @@ module alq_bank_data
   end
 
   // slot read token, two cycles a start, alternating priority between the pipes
-  assign slot_ok[0] = !slot_busy_q && (!slot_priority_q || !slot_want[1]);
-  assign slot_ok[1] = !slot_busy_q && (slot_priority_q || !slot_want[0]);
-  assign slot_start = (slot_read[0] && !slot_read_beat[0]) || (slot_read[1] && !slot_read_beat[1]);
-  assign read_pipe  = slot_read[1];
+  assign io_slot_start = io_slot_read && !io_slot_beat;
+  assign slot_ok[0] = !slot_busy_q && !io_slot_start && (!slot_priority_q || !slot_want[1]);
+  assign slot_ok[1] = !slot_busy_q && !io_slot_start && (slot_priority_q || !slot_want[0]);
+  assign slot_start = (slot_read[0] && !slot_read_beat[0]) || (slot_read[1] && !slot_read_beat[1])
+      || io_slot_start;
+  assign read_pipe = slot_read[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,9 +352,14 @@ module alq_bank_data
       .srsp_valid_i(srsp_head_valid && srsp_has_data && !srsp_to_victim),
       .srsp_i(srsp_slot_beat),
       .srsp_ready_o(slot_srsp_ready),
-      .read_i(slot_read != '0),
-      .read_entry_i(slot_read_entry[read_pipe]),
-      .read_beat_i(slot_read_beat[read_pipe]),
+      .commit_valid_i(io_bank_commit_valid_i),
+      .commit_i(io_bank_commit_i),
+      .commit_ready_o(bank_io_commit_ready_o),
+      .commit_done_valid_o(data_trk_commit_valid_o),
+      .commit_done_entry_o(data_trk_commit_entry_o),
+      .read_i((slot_read != '0) || io_slot_read),
+      .read_entry_i(io_slot_read ? io_slot_entry : slot_read_entry[read_pipe]),
+      .read_beat_i(io_slot_read ? io_slot_beat : slot_read_beat[read_pipe]),
       .rdata_o(slot_rdata),
       .event_valid_o(data_trk_event_valid_o),
       .event_o(data_trk_event_o)
@@ -373,7 +400,19 @@ module alq_bank_data
       .mem_wr_ready_i(mem_bank_wr_ready_i),
       .mem_wdat_valid_o(bank_mem_wdat_valid_o),
       .mem_wdat_o(bank_mem_wdat_o),
-      .mem_wdat_ready_i(mem_bank_wdat_ready_i)
+      .mem_wdat_ready_i(mem_bank_wdat_ready_i),
+      .unmatch_valid_i(pipe_data_unmatch_valid_i),
+      .unmatch_i(pipe_data_unmatch_i),
+      .io_wr_valid_i(trk_data_io_wr_valid_i),
+      .io_wr_i(trk_data_io_wr_i),
+      .io_wr_ready_o(data_trk_io_wr_ready_o),
+      .io_wr_accepted_valid_o(data_trk_io_accept_valid_o),
+      .io_wr_accepted_entry_o(data_trk_io_accept_entry_o),
+      .io_slot_ok_i(!slot_busy_q),
+      .io_slot_read_o(io_slot_read),
+      .io_slot_entry_o(io_slot_entry),
+      .io_slot_beat_o(io_slot_beat),
+      .io_slot_rdata_i(slot_rdata)
   );
 
   // error report, uncorrectable first

@@ -56,6 +56,8 @@ module alq_bank_decide
     output vb_alloc_t vb_alloc_o,
     output logic vb_refill_valid_o,
     output vb_refill_t vb_refill_o,
+    output logic vb_unmatch_valid_o,
+    output logic [3:0] vb_unmatch_o,
     output logic slot_clear_valid_o,
     output logic [EntryW-1:0] slot_clear_entry_o,
     output logic replay_valid_o,
@@ -91,6 +93,14 @@ module alq_bank_decide
   port_vec_t resume_drop;
   grant_hdr_t grant;
 
+  // i/o requests
+  logic io_read;
+  logic io_write;
+  logic io_full;
+  logic io_write_snoop;
+  logic io_no_way;
+  logic way_wait;
+
   // requester
   assign from_port = (op_i.req.src < SrcW'(Ports));
   assign port = op_i.req.src[PortW-1:0];
@@ -116,6 +126,12 @@ module alq_bank_decide
       && (victim_dir_i.dirty || victim_dir_i.owner_valid);
   assign resume_drop = op_i.snoop_targets & ~op_i.snoop_keep;
 
+  assign io_read = (op_i.req.opcode == OpIoRead);
+  assign io_write = (op_i.req.opcode == OpIoWrite);
+  assign io_full = io_write && op_i.req.io_full;
+  assign io_write_snoop = io_write && hit_dir_i.sharers != '0;
+  assign io_no_way = !victim_valid_i || (victim_needs_buffer && !vb_free_valid_i);
+
   always_comb begin
     grant = '0;
     grant.dst = port;
@@ -123,6 +139,7 @@ module alq_bank_decide
     grant.id = {BankId, entry};
     grant.status = StatusOk;
     grant.opcode = (opcode == OpReadShared) ? DatGrantS : DatGrantM;
+    grant.to_io = io_read;
   end
 
   always_comb begin
@@ -140,6 +157,8 @@ module alq_bank_decide
     trk_cmd_o.way = op_i.way;
     trk_cmd_o.way_valid = op_i.way_valid;
     trk_cmd_o.subbank = set_i[SubbankW-1:0];
+    trk_cmd_o.mask_index = op_i.req.mask_index;
+    trk_cmd_o.io_full = op_i.req.io_full;
     snp_valid_o = 1'b0;
     snp_o = '0;
     snp_o.entry = entry;
@@ -154,6 +173,9 @@ module alq_bank_decide
     vb_alloc_o = '0;
     vb_refill_valid_o = 1'b0;
     vb_refill_o = '0;
+    vb_unmatch_valid_o = 1'b0;
+    vb_unmatch_o = vb_refill_victim_i;
+    way_wait = 1'b0;
     slot_clear_valid_o = 1'b0;
     slot_clear_entry_o = entry;
     retry = 1'b0;
@@ -235,8 +257,9 @@ module alq_bank_decide
             end
           end
         end else if (op_i.kind == KindRequest && !(opcode inside {OpReadShared, OpReadUnique,
-                                                                  OpUpgrade, OpPrefetch})) begin
-          // i/o and maintenance operations have no path through this bank yet
+                                                                  OpUpgrade, OpPrefetch, OpIoRead,
+                                                                  OpIoWrite})) begin
+          // maintenance operations have no path through this bank yet
           protocol_error_o = 1'b1;
         end else if (op_i.kind == KindRequest && is_prefetch && (hit_i || tail_valid_i
                                                                   || victim_locked_i)) begin
@@ -272,6 +295,59 @@ module alq_bank_decide
           retry = 1'b1;
           retry_cause = ReplayNoTracker;
           retry_wait = WaitTracker;
+        end else if (hit_i && (io_read || io_write)) begin
+          // i/o request that hits at the head of its line
+          if ((io_read && hit_dir_i.owner_valid) || io_write_snoop) begin
+            lookup_o = 1'b1;
+            hit_o = 1'b1;
+            snp_valid_o = 1'b1;
+            snp_o.opcode = io_read ? SnpDown : SnpInv;
+            snp_o.targets = io_read ? (port_vec_t'(1) << hit_dir_i.owner) : hit_dir_i.sharers;
+            plru_touch_o = 1'b1;
+            row_write_o = 1'b1;
+            row_way_o = hit_way_i;
+            row_dir_o = hit_dir_i;
+            slot_clear_valid_o = (op_i.kind == KindRequest);
+            trk_cmd_o.valid = 1'b1;
+            trk_cmd_o.alloc = (op_i.kind == KindRequest);
+            trk_cmd_o.phase = PhaseSnoop;
+            trk_cmd_o.way_valid = 1'b1;
+            trk_cmd_o.way = hit_way_i;
+          end else if (!io_full && !credit_ok_i) begin
+            retry = 1'b1;
+            retry_cause = ReplaySubbankFull;
+            retry_wait = WaitCredit;
+          end else begin
+            lookup_o = 1'b1;
+            hit_o = 1'b1;
+            plru_touch_o = 1'b1;
+            row_write_o = 1'b1;
+            row_way_o = hit_way_i;
+            row_dir_o = hit_dir_i;
+            slot_clear_valid_o = (op_i.kind == KindRequest);
+            trk_cmd_o.valid = 1'b1;
+            trk_cmd_o.alloc = (op_i.kind == KindRequest);
+            trk_cmd_o.way_valid = 1'b1;
+            trk_cmd_o.way = hit_way_i;
+            if (io_read) begin
+              data_valid_o = 1'b1;
+              data_o.opcode = DaReadGrant;
+              data_o.way = hit_way_i;
+              data_o.grant_valid = 1'b1;
+              trk_cmd_o.phase = PhaseDrain;
+              trk_cmd_o.release_line = 1'b1;
+              trk_cmd_o.drain_count = queue_used_i + 1'b1;
+            end else if (io_full) begin
+              trk_cmd_o.phase = PhaseWbData;
+              trk_cmd_o.io_ready = 1'b1;
+            end else begin
+              // the l2 copy is the merge source
+              data_valid_o = 1'b1;
+              data_o.opcode = DaReadSlot;
+              data_o.way = hit_way_i;
+              trk_cmd_o.phase = PhaseFill;
+            end
+          end
         end else if (hit_i) begin
           // hit at the head of the line
           if ((opcode == OpReadShared && owner_other) || (opcode != OpReadShared && others != '0))
@@ -331,15 +407,36 @@ module alq_bank_decide
               end
             end
           end
-        end else if (vb_drain_i && !vb_refill_i) begin
+        end else if (vb_drain_i && !vb_refill_i && !io_full) begin
           // a drain-only victim entry holds the memory read, but a newer matchable entry refills
           retry = 1'b1;
           retry_cause = ReplayVictimDrain;
           retry_wait = WaitVictim;
+        end else if (io_write && io_no_way) begin
+          // an i/o write never waits for a way or a victim entry, and writes memory at commit
+          lookup_o = 1'b1;
+          miss_o = 1'b1;
+          slot_clear_valid_o = (op_i.kind == KindRequest);
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.alloc = (op_i.kind == KindRequest);
+          trk_cmd_o.way_valid = 1'b0;
+          if (io_full) begin
+            trk_cmd_o.phase = PhaseWbData;
+            trk_cmd_o.io_ready = 1'b1;
+            vb_unmatch_valid_o = vb_refill_i;
+          end else begin
+            trk_cmd_o.phase = PhaseFill;
+            trk_cmd_o.mem_read = !vb_refill_i;
+            vb_refill_valid_o = vb_refill_i;
+            vb_refill_o.victim = vb_refill_victim_i;
+            vb_refill_o.entry = entry;
+            victim_hit_o = vb_refill_i;
+          end
         end else if (!victim_valid_i) begin
           retry = 1'b1;
           retry_cause = ReplayWaysBusy;
           retry_wait = WaitTracker;
+          way_wait = 1'b1;
         end else if (victim_needs_buffer && !vb_free_valid_i) begin
           retry = 1'b1;
           retry_cause = ReplayNoVictim;
@@ -396,11 +493,29 @@ module alq_bank_decide
             trk_cmd_o.victim_lock = 1'b1;
             trk_cmd_o.victim_line = victim_line_i;
           end
+          if (io_full) begin
+            // a full-line i/o write needs no merge source
+            trk_cmd_o.phase = PhaseWbData;
+            trk_cmd_o.io_ready = 1'b1;
+            trk_cmd_o.mem_read = 1'b0;
+            vb_refill_valid_o = 1'b0;
+            vb_unmatch_valid_o = vb_refill_i;
+            victim_hit_o = 1'b0;
+          end
         end
       end
 
       KindResume: begin
-        if (opcode != OpUpgrade && !credit_ok_i) begin
+        if (io_write && (op_i.snoop_data || io_full)) begin
+          // every holder is invalid and the merge source, if needed, is in the slot
+          row_write_o = 1'b1;
+          row_dir_o.dirty = op_way_dir_i.dirty || op_i.snoop_dirty;
+          row_dir_o.sharers = '0;
+          row_dir_o.owner_valid = 1'b0;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseWbData;
+          trk_cmd_o.io_ready = 1'b1;
+        end else if (opcode != OpUpgrade && !credit_ok_i) begin
           retry = 1'b1;
           retry_cause = ReplaySubbankFull;
           retry_wait = WaitCredit;
@@ -409,7 +524,7 @@ module alq_bank_decide
           trk_cmd_o.valid = 1'b1;
           trk_cmd_o.phase = PhaseAck;
           row_dir_o.dirty = op_way_dir_i.dirty || op_i.snoop_dirty;
-          if (opcode == OpReadShared) begin
+          if (opcode == OpReadShared || io_read) begin
             row_dir_o.sharers = (op_way_dir_i.sharers & ~resume_drop) | requester;
             row_dir_o.owner_valid = 1'b0;
           end else begin
@@ -426,11 +541,29 @@ module alq_bank_decide
             data_o.way = op_i.way;
             data_o.grant_valid = 1'b1;
           end
+          if (io_read) begin
+            // the owner is now clean or gone, and nothing waits for an acknowledgment
+            trk_cmd_o.phase = PhaseDrain;
+            trk_cmd_o.release_line = 1'b1;
+            trk_cmd_o.drain_count = queue_used_i + 1'b1;
+          end else if (io_write) begin
+            // no data came back, so the l2 copy is the merge source
+            row_dir_o.sharers = '0;
+            row_dir_o.owner_valid = 1'b0;
+            data_o.opcode = DaReadSlot;
+            data_o.grant_valid = 1'b0;
+            trk_cmd_o.phase = PhaseFill;
+          end
         end
       end
 
       KindFill: begin
-        if (!credit_ok_i) begin
+        if (io_write) begin
+          // merge source in the slot, or the fill failed
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseWbData;
+          trk_cmd_o.io_ready = 1'b1;
+        end else if (!credit_ok_i) begin
           retry = 1'b1;
           retry_cause = ReplaySubbankFull;
           retry_wait = WaitCredit;
@@ -455,6 +588,21 @@ module alq_bank_decide
             data_o.grant_valid = 1'b1;
             data_o.grant.status = StatusBusError;
             trk_cmd_o.phase = PhaseAck;
+            if (io_read) begin
+              trk_cmd_o.phase = PhaseDrain;
+              trk_cmd_o.release_line = 1'b1;
+              trk_cmd_o.drain_count = queue_used_i + 1'b1;
+            end
+          end else if (io_read) begin
+            // installed clean with no holder
+            data_o.opcode = DaWriteSlot;
+            data_o.grant_valid = 1'b1;
+            trk_cmd_o.phase = PhaseDrain;
+            trk_cmd_o.release_line = 1'b1;
+            trk_cmd_o.drain_count = queue_used_i + 1'b1;
+            row_write_o = 1'b1;
+            row_dir_o = '0;
+            row_dir_o.valid = 1'b1;
           end else begin
             data_o.opcode = DaWriteSlot;
             data_o.grant_valid = 1'b1;
@@ -471,7 +619,19 @@ module alq_bank_decide
       end
 
       KindWbInstall: begin
-        if (!credit_ok_i) begin
+        if (io_write && (op_i.fill_error || !op_i.way_valid)) begin
+          trk_cmd_o.valid = 1'b1;
+          if (op_i.fill_error) begin
+            // the commit is discarded and the line stays unallocated
+            trk_cmd_o.phase = PhaseDrain;
+            trk_cmd_o.release_line = 1'b1;
+            trk_cmd_o.drain_count = '0;
+          end else begin
+            // no way: the slot goes to memory and the line is held until the write is accepted
+            trk_cmd_o.phase = PhaseWbData;
+            trk_cmd_o.io_mem_write = 1'b1;
+          end
+        end else if (!credit_ok_i) begin
           retry = 1'b1;
           retry_cause = ReplaySubbankFull;
           retry_wait = WaitCredit;
@@ -483,6 +643,10 @@ module alq_bank_decide
           row_write_o = 1'b1;
           row_dir_o.valid = 1'b1;
           row_dir_o.dirty = 1'b1;
+          if (io_write) begin
+            row_dir_o.sharers = '0;
+            row_dir_o.owner_valid = 1'b0;
+          end
           trk_cmd_o.valid = 1'b1;
           trk_cmd_o.phase = PhaseDrain;
           trk_cmd_o.release_line = 1'b1;
@@ -504,10 +668,14 @@ module alq_bank_decide
       data_valid_o = 1'b0;
       vb_alloc_valid_o = 1'b0;
       vb_refill_valid_o = 1'b0;
+      vb_unmatch_valid_o = 1'b0;
       slot_clear_valid_o = 1'b0;
       rsp_valid_o = 1'b0;
       trk_cmd_o = '0;
       trk_cmd_o.entry = op_i.entry;
+      // a wake without a way lets the i/o write chained on its line go first
+      trk_cmd_o.line = op_i.req.line;
+      trk_cmd_o.io_bypass = way_wait && (op_i.kind == KindWake);
       lookup_o = 1'b0;
       hit_o = 1'b0;
       miss_o = 1'b0;

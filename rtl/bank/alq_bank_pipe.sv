@@ -44,6 +44,8 @@ module alq_bank_pipe
     input logic trk_alloc_valid_i,
     input logic [EntryW-1:0] trk_alloc_entry_i,
     input logic [FreeCountW-1:0] trk_free_count_i,
+    input logic trk_pipe_bypass_tail_valid_i,
+    input logic [EntryW-1:0] trk_pipe_bypass_tail_i,
 
     // victim buffer view
     input logic [Victims-1:0] data_pipe_vb_valid_i,
@@ -66,6 +68,8 @@ module alq_bank_pipe
     output vb_alloc_t pipe_data_vb_alloc_o,
     output logic pipe_data_vb_refill_valid_o,
     output vb_refill_t pipe_data_vb_refill_o,
+    output logic pipe_data_unmatch_valid_o,
+    output logic [3:0] pipe_data_unmatch_o,
     output logic pipe_data_slot_clear_valid_o,
     output logic [EntryW-1:0] pipe_data_slot_clear_entry_o,
     output logic pipe_arb_replay_valid_o,
@@ -218,6 +222,7 @@ module alq_bank_pipe
   logic decide_data_valid;
   logic decide_vb_alloc_valid;
   logic decide_vb_refill_valid;
+  logic decide_vb_unmatch_valid;
   logic decide_slot_clear_valid;
   logic decide_rsp_valid;
   logic decide_lookup;
@@ -350,8 +355,16 @@ module alq_bank_pipe
   end
 
   // P2: victim choice, excluding ways held by the operations ahead
-  assign p2_mask = (p2_op_q.req.src < SrcW'(Ports)) ?
-      ctrl_bank_port_mask_i[p2_op_q.req.src[PortW-1:0]] : ctrl_bank_io_mask_i[0];
+  always_comb begin
+    p2_mask = ctrl_bank_io_mask_i[0];
+    if (p2_op_q.req.src < SrcW'(Ports)) begin
+      p2_mask = ctrl_bank_port_mask_i[p2_op_q.req.src[PortW-1:0]];
+    end else if (p2_op_q.req.src == SrcIo) begin
+      p2_mask = ctrl_bank_io_mask_i[p2_op_q.req.mask_index[IoClassW-1:0]];
+    end else if (p2_op_q.req.src == SrcPrefetch && 32'(p2_op_q.req.mask_index) < Ports) begin
+      p2_mask = ctrl_bank_port_mask_i[p2_op_q.req.mask_index];
+    end
+  end
 
   always_comb begin
     p2_ahead_ways = '0;
@@ -544,6 +557,8 @@ module alq_bank_pipe
       .vb_alloc_o        (pipe_data_vb_alloc_o),
       .vb_refill_valid_o (decide_vb_refill_valid),
       .vb_refill_o       (pipe_data_vb_refill_o),
+      .vb_unmatch_valid_o(decide_vb_unmatch_valid),
+      .vb_unmatch_o      (pipe_data_unmatch_o),
       .slot_clear_valid_o(decide_slot_clear_valid),
       .slot_clear_entry_o(pipe_data_slot_clear_entry_o),
       .replay_valid_o    (replay_valid),
@@ -625,7 +640,8 @@ module alq_bank_pipe
       ahead_alloc_valid_q <= 1'b0;
       ahead_hold_valid_q  <= 1'b0;
     end else begin
-      ahead_alloc_valid_q <= p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.alloc;
+      ahead_alloc_valid_q <= (p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.alloc
+          && !pipe_trk_cmd_o.release_line) || trk_pipe_bypass_tail_valid_i;
       ahead_hold_valid_q <= p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.way_valid
           && !pipe_trk_cmd_o.repost;
     end
@@ -633,7 +649,8 @@ module alq_bank_pipe
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
-      ahead_alloc_entry_q <= pipe_trk_cmd_o.entry;
+      ahead_alloc_entry_q <= trk_pipe_bypass_tail_valid_i ? trk_pipe_bypass_tail_i :
+          pipe_trk_cmd_o.entry;
       ahead_hold_row_q <= row_of(p3_op_q.req.line);
       ahead_hold_way_q <= pipe_trk_cmd_o.way[WayBits-1:0];
     end
@@ -654,6 +671,7 @@ module alq_bank_pipe
   assign pipe_data_cmd_valid_o = p3_valid_q && decide_data_valid;
   assign pipe_data_vb_alloc_valid_o = p3_valid_q && decide_vb_alloc_valid;
   assign pipe_data_vb_refill_valid_o = p3_valid_q && decide_vb_refill_valid;
+  assign pipe_data_unmatch_valid_o = p3_valid_q && decide_vb_unmatch_valid;
   assign pipe_data_slot_clear_valid_o = p3_valid_q && decide_slot_clear_valid;
   assign pipe_rsp_valid_o = p3_valid_q && decide_rsp_valid;
   assign pipe_lookup_o = p3_valid_q && decide_lookup;

@@ -81,6 +81,12 @@ package alq_bank_pkg;
     logic                   repost;
     op_kind_e               repost_kind;
     wait_e                  repost_wait;
+    // i/o requests
+    logic [PortW-1:0]       mask_index;
+    logic                   io_full;
+    logic                   io_ready;
+    logic                   io_mem_write;
+    logic                   io_bypass;
   } trk_cmd_t;
 
   // snoop request from a pipe's P3

@@ -24,6 +24,13 @@ module alq_slot_store
     input slot_beat_t srsp_i,
     output logic srsp_ready_o,
 
+    // i/o write commits, merged over the slot under their strobes
+    input logic commit_valid_i,
+    input io_commit_t commit_i,
+    output logic commit_ready_o,
+    output logic commit_done_valid_o,
+    output logic [EntryW-1:0] commit_done_entry_o,
+
     // read port for the sub-bank commands
     input logic read_i,
     input logic [EntryW-1:0] read_entry_i,
@@ -67,6 +74,12 @@ module alq_slot_store
   logic event_valid_q;
   slot_event_t event_q;
 
+  // commits
+  logic commit_write;
+  stored_beat_t commit_mask;
+  logic commit_done_q;
+  logic [EntryW-1:0] commit_entry_q;
+
   // write port arbitration
   assign local_valid = {copy_valid_i, fill_valid_i};
   assign local_beat  = {copy_i, fill_i};
@@ -79,12 +92,15 @@ module alq_slot_store
       .rst_ni(rst_ni),
       .request_i(local_valid),
       .grant_o(local_grant),
-      .accept_i(!mem_valid_i)
+      .accept_i(!mem_valid_i && !commit_valid_i)
   );
 
-  assign fill_ready_o = mem_valid_i ? '0 : local_grant[NumPipes-1:0];
-  assign copy_ready_o = !mem_valid_i && local_grant[NumPipes];
-  assign srsp_ready_o = !mem_valid_i && !local_any;
+  // commits go right after memory data, so a ready write never waits behind fills
+  assign commit_ready_o = !mem_valid_i;
+  assign commit_write   = commit_valid_i && !mem_valid_i;
+  assign fill_ready_o   = (mem_valid_i || commit_valid_i) ? '0 : local_grant[NumPipes-1:0];
+  assign copy_ready_o   = !mem_valid_i && !commit_valid_i && local_grant[NumPipes];
+  assign srsp_ready_o   = !mem_valid_i && !commit_valid_i && !local_any;
 
   always_comb begin
     write_beat  = srsp_i;
@@ -96,6 +112,12 @@ module alq_slot_store
       write_beat.poison = mem_i.poison;
       write_beat.data = mem_i.data;
       write_error = mem_i.error;
+    end else if (commit_valid_i) begin
+      write_beat.src = SlotSrspData;
+      write_beat.entry = commit_i.entry;
+      write_beat.beat = commit_i.beat;
+      write_beat.poison = '0;
+      write_beat.data = commit_i.data;
     end else begin
       for (int unsigned index = 0; index < NumLocal; index++) begin
         if (local_grant[index]) begin
@@ -105,7 +127,7 @@ module alq_slot_store
     end
   end
 
-  assign write_valid = mem_valid_i || local_any || srsp_valid_i;
+  assign write_valid = mem_valid_i || commit_valid_i || local_any || srsp_valid_i;
   assign write_src = write_beat.src;
   assign write_entry = write_beat.entry;
   assign write_index = write_entry[TrackerW-1:0];
@@ -123,6 +145,16 @@ module alq_slot_store
     end
   end
 
+  // strobed bytes replace the slot, and a word clears its poison only when fully written
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+      commit_mask.data[byte_index*8+:8] = {8{commit_i.strobe[byte_index]}};
+    end
+    for (int unsigned word = 0; word < WordsPerBeat; word++) begin
+      commit_mask.poison[word] = (commit_i.strobe[word*WordBytes+:WordBytes] == '1);
+    end
+  end
+
   alq_rf_1r1w #(
       .DEPTH(Rows),
       .WIDTH($bits(stored_beat_t)),
@@ -137,11 +169,11 @@ module alq_slot_store
       .write_i(write_valid),
       .waddr_i(AddrW'({write_entry, write_beat.beat})),
       .wdata_i({write_beat.poison, write_beat.data}),
-      .wmask_i(write_mask)
+      .wmask_i(commit_write ? commit_mask : write_mask)
   );
 
   // per-entry state
-  assign complete = write_valid && seen_q[write_index][write_src][!write_beat.beat];
+  assign complete = write_valid && !commit_write && seen_q[write_index][write_src][!write_beat.beat];
 
   for (genvar entry = 0; entry < Trackers; entry++) begin : g_entry
     logic clear_hit;
@@ -149,7 +181,7 @@ module alq_slot_store
 
     assign clear_hit = ((clear_valid_i[0] && (clear_entry_i[0] == EntryW'(entry)))
         || (clear_valid_i[1] && (clear_entry_i[1] == EntryW'(entry))));
-    assign write_hit = write_valid && (write_entry == EntryW'(entry));
+    assign write_hit = write_valid && !commit_write && (write_entry == EntryW'(entry));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -204,5 +236,23 @@ module alq_slot_store
   end
 
   assign event_o = {3{event_q}};
+
+  // a commit is done a cycle after its second beat, so that a read issued next sees it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_done_q <= 1'b0;
+    end else begin
+      commit_done_q <= commit_write && commit_i.beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_write && commit_i.beat) begin
+      commit_entry_q <= commit_i.entry;
+    end
+  end
+
+  assign commit_done_valid_o = commit_done_q;
+  assign commit_done_entry_o = commit_entry_q;
 
 endmodule

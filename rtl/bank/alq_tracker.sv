@@ -47,6 +47,19 @@ module alq_tracker
     output mem_rd_req_t bank_mem_rd_o,
     input logic mem_bank_rd_ready_i,
 
+    // i/o writes: ready, commit and memory writes without a way
+    output logic bank_io_ready_valid_o,
+    output io_ready_t bank_io_ready_o,
+    input logic data_trk_commit_valid_i,
+    input logic [EntryW-1:0] data_trk_commit_entry_i,
+    output logic trk_data_io_wr_valid_o,
+    output mem_wr_req_t trk_data_io_wr_o,
+    input logic data_trk_io_wr_ready_i,
+    input logic data_trk_io_accept_valid_i,
+    input logic [EntryW-1:0] data_trk_io_accept_entry_i,
+    output logic [NumPipes-1:0] trk_pipe_bypass_tail_valid_o,
+    output logic [NumPipes-1:0][EntryW-1:0] trk_pipe_bypass_tail_o,
+
     output logic trk_free_event_o,
     output logic trk_err_valid_o
 );
@@ -102,6 +115,31 @@ module alq_tracker
   logic [Trackers-1:0] highest_free;
   logic last_free_turn_q;
 
+  // i/o requests
+  logic [Trackers-1:0][PortW-1:0] mask_index_q;
+  logic [Trackers-1:0] io_full_q;
+  logic [Trackers-1:0] io_ready_q;
+  logic [Trackers-1:0] io_mem_q;
+  logic [Trackers-1:0] io_ready_pick;
+  logic [Trackers-1:0] io_mem_pick;
+  logic [Trackers-1:0] io_committed;
+  logic [Trackers-1:0] io_accepted;
+  logic io_ready_valid_q;
+  io_ready_t io_ready_out_q;
+  logic io_offer_valid_q;
+  logic [EntryW-1:0] io_offer_entry_q;
+  line_addr_t io_offer_line_q;
+  logic io_offer_load;
+  logic io_chain;
+
+  // an i/o write chained on a woken line that found no way moves to the head
+  logic [NumPipes-1:0] bypass_request;
+  logic [NumPipes-1:0][Trackers-1:0] bypass_hit;
+  logic [NumPipes-1:0] bypass_any;
+  logic [NumPipes-1:0][EntryW-1:0] bypass_entry;
+  logic [NumPipes-1:0][EntryW-1:0] bypass_prev;
+  logic [NumPipes-1:0] bypass_has_next;
+
   // acknowledgments by entry
   always_comb begin
     acked = '0;
@@ -130,6 +168,12 @@ module alq_tracker
     logic wait_event;
     logic [EntryW-1:0] prev;
     logic [IndexW-1:0] prev_index;
+    logic bypass_self;
+    logic bypass_behind;
+    logic bypass_moved;
+    logic bypass_unlinked;
+    logic [EntryW-1:0] bypass_new_prev;
+    logic bypass_tail;
 
     always_comb begin
       cmd = '0;
@@ -144,7 +188,7 @@ module alq_tracker
     end
 
     logic unused;
-    assign unused = ^{cmd.valid, cmd.entry};
+    assign unused = ^{cmd.valid, cmd.entry, cmd.io_ready, cmd.io_mem_write, cmd.io_bypass};
 
     assign valid[entry] = (phase_q[entry] != PhaseFree);
     assign prev = prev_q[entry];
@@ -154,7 +198,8 @@ module alq_tracker
     assign fill_event = phase_q[entry] == PhaseFill && !reenter_q[entry]
         && ((data_trk_event_valid_i[0] && data_trk_event_i[0].entry == Self)
             || (data_trk_event_valid_i[2] && data_trk_event_i[2].entry == Self
-                && data_trk_event_i[2].src == SlotVictimCopy));
+                && (data_trk_event_i[2].src == SlotVictimCopy
+                    || (data_trk_event_i[2].src == SlotArrayRead && opcode_q[entry] == OpIoWrite))));
     assign srsp_event = data_trk_event_valid_i[1] && data_trk_event_i[1].entry == Self;
     assign unlock = snp_trk_done_valid_i && snp_trk_done_back_invalidate_i
         && snp_trk_done_entry_i == Self;
@@ -167,13 +212,42 @@ module alq_tracker
 
     assign ack_error[entry] = acked[entry] && phase_q[entry] != PhaseAck;
     assign release_line[entry] = (acked[entry] && phase_q[entry] == PhaseAck)
-        || (cmd_hit != '0 && cmd.release_line);
+        || (cmd_hit != '0 && cmd.release_line) || io_accepted[entry];
     assign freed[entry] = valid[entry] && (
         (acked[entry] && phase_q[entry] == PhaseAck && !vlock_q[entry])
         || (phase_q[entry] == PhaseUnlock && (unlock || !vlock_q[entry]))
         || (phase_q[entry] == PhaseDrain && drain_count_q[entry] == '0
             && drain_timer_q[entry] == '0 && !vlock_q[entry]));
     assign eligible[entry] = reenter_q[entry] && (wait_q[entry] == WaitNone || wait_seen_q[entry]);
+
+    // i/o bypass: this entry is the write that moves, the wake that goes behind it, the
+    // successor of the write, or the entry left as the tail when the write was the tail
+    always_comb begin
+      bypass_moved = 1'b0;
+      bypass_behind = 1'b0;
+      bypass_unlinked = 1'b0;
+      bypass_tail = 1'b0;
+      bypass_new_prev = prev;
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (bypass_hit[pipe][entry]) begin
+          bypass_moved = 1'b1;
+        end
+        if (bypass_any[pipe] && cmd_hit[pipe]) begin
+          bypass_behind   = 1'b1;
+          bypass_new_prev = bypass_entry[pipe];
+        end
+        if (bypass_any[pipe] && phase_q[entry] == PhaseChained && !head_q[entry]
+            && prev == bypass_entry[pipe]) begin
+          bypass_unlinked = 1'b1;
+          bypass_new_prev = bypass_prev[pipe];
+        end
+        if (bypass_any[pipe] && !bypass_has_next[pipe] && bypass_prev[pipe] == Self) begin
+          bypass_tail = 1'b1;
+        end
+      end
+    end
+
+    assign bypass_self = bypass_moved;
 
     // phase
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,6 +259,8 @@ module alq_tracker
         phase_q[entry] <= PhaseFree;
       end else if (acked[entry] && phase_q[entry] == PhaseAck) begin
         phase_q[entry] <= PhaseUnlock;
+      end else if (io_accepted[entry]) begin
+        phase_q[entry] <= PhaseDrain;
       end
     end
 
@@ -193,10 +269,14 @@ module alq_tracker
       if (cmd_hit != '0 && cmd.alloc) begin
         line_q[entry] <= cmd.line;
         prev_q[entry] <= cmd.prev;
+      end else if (bypass_behind || bypass_unlinked) begin
+        prev_q[entry] <= bypass_new_prev;
       end
       if (cmd_hit != '0 && (cmd.alloc || cmd.takeover)) begin
         src_q[entry] <= cmd.src;
         txn_q[entry] <= cmd.txn;
+        mask_index_q[entry] <= cmd.mask_index;
+        io_full_q[entry] <= cmd.io_full;
       end
       if (cmd_hit != '0 && !cmd.repost) begin
         opcode_q[entry] <= cmd.opcode;
@@ -223,24 +303,31 @@ module alq_tracker
         vlock_q[entry] <= 1'b0;
       end else begin
         if (cmd_hit != '0 && cmd.alloc) begin
-          active_q[entry] <= 1'b1;
+          // an i/o read that is answered at once allocates and releases together
+          active_q[entry] <= !cmd.release_line;
           head_q[entry] <= !cmd.chain;
           has_next_q[entry] <= 1'b0;
         end else begin
           if (release_line[entry]) begin
             active_q[entry] <= 1'b0;
           end
-          if (woken) begin
+          if (woken || bypass_self) begin
             head_q[entry] <= 1'b1;
+          end else if (bypass_behind) begin
+            head_q[entry] <= 1'b0;
           end
-          if (chain_hit != '0) begin
+          if (chain_hit != '0 || bypass_self) begin
             has_next_q[entry] <= 1'b1;
+          end else if (bypass_tail) begin
+            has_next_q[entry] <= 1'b0;
           end
         end
         if (cmd_hit != '0 && !cmd.repost && !cmd.takeover) begin
           way_valid_q[entry] <= cmd.way_valid;
         end else if (woken) begin
           way_valid_q[entry] <= way_valid_q[prev_index] && !fill_error_q[prev_index];
+        end else if (bypass_self) begin
+          way_valid_q[entry] <= 1'b0;
         end
         if (cmd_hit != '0 && cmd.victim_lock) begin
           vlock_q[entry] <= 1'b1;
@@ -309,16 +396,19 @@ module alq_tracker
         kind_q[entry] <= KindWake;
         wait_q[entry] <= WaitNone;
         wait_seen_q[entry] <= 1'b0;
+      end else if (bypass_behind) begin
+        reenter_q[entry] <= 1'b0;
       end else if (cmd_hit != '0 && cmd.repost) begin
         reenter_q[entry] <= 1'b1;
         kind_q[entry] <= cmd.repost_kind;
         wait_q[entry] <= cmd.repost_wait;
         wait_seen_q[entry] <= wait_recent_i[cmd.repost_wait];
-      end else if (woken || fill_event || resume
-                   || (srsp_event && phase_q[entry] == PhaseWbData && !reenter_q[entry])) begin
+      end else if (woken || bypass_self || fill_event || resume
+                   || (srsp_event && phase_q[entry] == PhaseWbData && !reenter_q[entry])
+                   || io_committed[entry]) begin
         reenter_q[entry] <= 1'b1;
-        kind_q[entry] <= woken ? KindWake : fill_event ? KindFill : resume ? KindResume :
-            KindWbInstall;
+        kind_q[entry] <= (woken || bypass_self) ? KindWake : fill_event ? KindFill :
+            resume ? KindResume : KindWbInstall;
         wait_q[entry] <= WaitNone;
         wait_seen_q[entry] <= 1'b0;
       end else if (taken) begin
@@ -336,6 +426,9 @@ module alq_tracker
       end else if (cmd_hit != '0 && cmd.release_line) begin
         drain_count_q[entry] <= cmd.drain_count;
         drain_timer_q[entry] <= DelayW'(DrainDelay);
+      end else if (io_accepted[entry]) begin
+        drain_count_q[entry] <= '0;
+        drain_timer_q[entry] <= DelayW'(DrainDelay);
       end else if (phase_q[entry] == PhaseDrain) begin
         if (drain_count_q[entry] != '0) begin
           if (credit_back) begin
@@ -344,6 +437,149 @@ module alq_tracker
         end else if (drain_timer_q[entry] != '0) begin
           drain_timer_q[entry] <= drain_timer_q[entry] - 1'b1;
         end
+      end
+    end
+  end
+
+  // i/o write status per entry
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_io
+    localparam logic [EntryW-1:0] Self = EntryW'(entry);
+
+    logic [NumPipes-1:0] cmd_hit;
+
+    always_comb begin
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        cmd_hit[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].entry == Self;
+      end
+    end
+
+    assign io_committed[entry] = data_trk_commit_valid_i && data_trk_commit_entry_i == Self
+        && phase_q[entry] == PhaseWbData && !reenter_q[entry];
+    assign io_accepted[entry] = data_trk_io_accept_valid_i && data_trk_io_accept_entry_i == Self;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        io_ready_q[entry] <= 1'b0;
+        io_mem_q[entry]   <= 1'b0;
+      end else begin
+        if ((cmd_hit[0] && pipe_trk_cmd_i[0].io_ready)
+            || (cmd_hit[1] && pipe_trk_cmd_i[1].io_ready)) begin
+          io_ready_q[entry] <= 1'b1;
+        end else if (io_ready_pick[entry]) begin
+          io_ready_q[entry] <= 1'b0;
+        end
+        if ((cmd_hit[0] && pipe_trk_cmd_i[0].io_mem_write)
+            || (cmd_hit[1] && pipe_trk_cmd_i[1].io_mem_write)) begin
+          io_mem_q[entry] <= 1'b1;
+        end else if (io_offer_load && io_mem_pick[entry]) begin
+          io_mem_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // one write ready a cycle, lowest entry first
+  always_comb begin
+    io_ready_pick = '0;
+    for (int entry = Trackers - 1; entry >= 0; entry--) begin
+      if (io_ready_q[entry]) begin
+        io_ready_pick = '0;
+        io_ready_pick[entry] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_ready_valid_q <= 1'b0;
+    end else begin
+      io_ready_valid_q <= io_ready_pick != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      if (io_ready_pick[entry]) begin
+        io_ready_out_q.txn <= txn_q[entry];
+        io_ready_out_q.entry <= EntryW'(entry);
+        io_ready_out_q.status <= fill_error_q[entry] ? StatusBusError : StatusOk;
+      end
+    end
+  end
+
+  assign bank_io_ready_valid_o = io_ready_valid_q;
+  assign bank_io_ready_o = io_ready_out_q;
+
+  // memory writes of i/o writes without a way, offered one at a time from a register
+  always_comb begin
+    io_mem_pick = '0;
+    for (int entry = Trackers - 1; entry >= 0; entry--) begin
+      if (io_mem_q[entry]) begin
+        io_mem_pick = '0;
+        io_mem_pick[entry] = 1'b1;
+      end
+    end
+  end
+
+  assign io_offer_load = !io_offer_valid_q || data_trk_io_wr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_offer_valid_q <= 1'b0;
+    end else if (io_offer_load) begin
+      io_offer_valid_q <= io_mem_pick != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (io_offer_load) begin
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (io_mem_pick[entry]) begin
+          io_offer_entry_q <= EntryW'(entry);
+          io_offer_line_q  <= line_q[entry];
+        end
+      end
+    end
+  end
+
+  assign trk_data_io_wr_valid_o = io_offer_valid_q;
+  assign trk_data_io_wr_o.line  = io_offer_line_q;
+  assign trk_data_io_wr_o.tag   = io_offer_entry_q;
+
+  // bypass search, at most one i/o write per line is in the bank
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_bypass
+    assign bypass_request[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].repost
+        && pipe_trk_cmd_i[pipe].io_bypass;
+
+    always_comb begin
+      bypass_entry[pipe] = '0;
+      bypass_prev[pipe] = '0;
+      bypass_has_next[pipe] = 1'b0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        bypass_hit[pipe][entry] = bypass_request[pipe] && phase_q[entry] == PhaseChained
+            && !head_q[entry] && opcode_q[entry] == OpIoWrite
+            && line_q[entry] == pipe_trk_cmd_i[pipe].line;
+        if (bypass_hit[pipe][entry]) begin
+          bypass_entry[pipe] = bypass_entry[pipe] | EntryW'(entry);
+          bypass_prev[pipe] = bypass_prev[pipe] | prev_q[entry];
+          bypass_has_next[pipe] = bypass_has_next[pipe] | has_next_q[entry];
+        end
+      end
+    end
+
+    assign bypass_any[pipe] = bypass_hit[pipe] != '0;
+
+    // the write's predecessor becomes the tail when the write was the tail
+    assign trk_pipe_bypass_tail_valid_o[pipe] = bypass_any[pipe] && !bypass_has_next[pipe];
+    assign trk_pipe_bypass_tail_o[pipe] = bypass_prev[pipe];
+  end
+
+  always_comb begin
+    io_chain = 1'b0;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc && pipe_trk_cmd_i[pipe].chain
+          && pipe_trk_cmd_i[pipe].opcode == OpIoWrite) begin
+        io_chain = 1'b1;
       end
     end
   end
@@ -424,6 +660,8 @@ module alq_tracker
           trk_pipe_op_o[pipe].req.src = src_q[entry];
           trk_pipe_op_o[pipe].req.line = line_q[entry];
           trk_pipe_op_o[pipe].req.txn = txn_q[entry];
+          trk_pipe_op_o[pipe].req.mask_index = mask_index_q[entry];
+          trk_pipe_op_o[pipe].req.io_full = io_full_q[entry];
           trk_pipe_op_o[pipe].way_valid = way_valid_q[entry];
           trk_pipe_op_o[pipe].way = way_q[entry];
           trk_pipe_op_o[pipe].fill_error = fill_error_q[entry];
@@ -488,7 +726,8 @@ module alq_tracker
     assign trk_prefetch_o[entry] = prefetch[entry];
   end
 
-  assign trk_free_event_o = freed != '0 || release_line != '0;
+  // the chaining of an i/o write lets a wake that waits for a way find it
+  assign trk_free_event_o = freed != '0 || release_line != '0 || io_chain;
 
 
   always_comb begin

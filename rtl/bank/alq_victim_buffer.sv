@@ -42,7 +42,21 @@ module alq_victim_buffer
     input logic mem_wr_ready_i,
     output logic mem_wdat_valid_o,
     output mem_wr_dat_t mem_wdat_o,
-    input logic mem_wdat_ready_i
+    input logic mem_wdat_ready_i,
+
+    // i/o writes without a way: drain-only marking, and memory writes from a tracker slot
+    input logic [NumPipes-1:0] unmatch_valid_i,
+    input logic [NumPipes-1:0][3:0] unmatch_i,
+    input logic io_wr_valid_i,
+    input mem_wr_req_t io_wr_i,
+    output logic io_wr_ready_o,
+    output logic io_wr_accepted_valid_o,
+    output logic [EntryW-1:0] io_wr_accepted_entry_o,
+    input logic io_slot_ok_i,
+    output logic io_slot_read_o,
+    output logic [EntryW-1:0] io_slot_entry_o,
+    output logic io_slot_beat_o,
+    input stored_beat_t io_slot_rdata_i
 );
 
   localparam int unsigned Rows = Victims * BeatsPerLine;
@@ -56,11 +70,13 @@ module alq_victim_buffer
   localparam int unsigned AheadW = $clog2(Victims + 2);
 
   typedef struct packed {
+    logic        io;
     logic [3:0]  victim;
     mem_wr_dat_t beat;
   } write_beat_t;
 
   typedef struct packed {
+    logic              io;
     logic              copy;
     logic              beat;
     logic [3:0]        victim;
@@ -85,6 +101,15 @@ module alq_victim_buffer
 
   logic [Victims-1:0] settled;
   logic [Victims-1:0] write_needed;
+
+  // i/o writes
+  logic [Victims-1:0] io_line_pending;
+  logic io_want;
+  logic io_start;
+  logic io_second_q;
+  logic [EntryW-1:0] io_entry_q;
+  logic io_read;
+  read_meta_t meta_now;
 
   // write port
   logic write_valid;
@@ -294,7 +319,7 @@ module alq_victim_buffer
       copy_second_q <= 1'b0;
       drain_second_q <= 1'b0;
     end else begin
-      read_busy_q <= copy_start || drain_start;
+      read_busy_q <= copy_start || drain_start || io_start;
       copy_second_q <= copy_start;
       drain_second_q <= drain_start;
     end
@@ -311,6 +336,7 @@ module alq_victim_buffer
   end
 
   always_comb begin
+    read_now.io = 1'b0;
     read_now.copy = copy_start || copy_second_q;
     read_now.beat = copy_second_q || drain_second_q;
     read_now.victim = copy_second_q ? copy_victim_q
@@ -320,17 +346,64 @@ module alq_victim_buffer
 
   assign read_valid = copy_start || drain_start || copy_second_q || drain_second_q;
 
+  // An i/o write reads its slot through the slot store and shares the read slot and the write
+  // queues with the drain, so its beats land in the queue in request order. It waits for every
+  // entry of its line that has not yet started its own drain.
+  always_comb begin
+    for (int unsigned victim = 0; victim < Victims; victim++) begin
+      io_line_pending[victim] = valid_q[victim] && !drain_started_q[victim]
+          && line_q[victim] == io_wr_i.line;
+    end
+  end
+
+  assign io_want = io_wr_valid_i && io_line_pending == '0 && !drain_start && !copy_start
+      && !read_busy_q && aw_room && write_room;
+  assign io_start = io_want && io_slot_ok_i;
+  assign io_wr_ready_o = io_start;
+  assign io_read = io_start || io_second_q;
+  assign io_slot_read_o = io_read;
+  assign io_slot_entry_o = io_second_q ? io_entry_q : io_wr_i.tag;
+  assign io_slot_beat_o = io_second_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= '0;
+      io_second_q <= 1'b0;
     end else begin
-      read_valid_q <= {read_valid_q[StageCount-2:0], read_valid};
+      io_second_q <= io_start;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_valid) begin
-      read_q[0] <= read_now;
+    if (io_start) begin
+      io_entry_q <= io_wr_i.tag;
+    end
+  end
+
+  always_comb begin
+    meta_now = read_now;
+    meta_now.io = 1'b0;
+    if (io_read) begin
+      meta_now.io = 1'b1;
+      meta_now.copy = 1'b0;
+      meta_now.beat = io_second_q;
+      meta_now.entry = io_slot_entry_o;
+    end
+  end
+
+  assign io_wr_accepted_valid_o = aw_accept && (mem_wr_o.tag < EntryW'(VictimIdBase));
+  assign io_wr_accepted_entry_o = mem_wr_o.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= '0;
+    end else begin
+      read_valid_q <= {read_valid_q[StageCount-2:0], read_valid || io_read};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid || io_read) begin
+      read_q[0] <= meta_now;
     end
     for (int unsigned stage = 1; stage < StageCount; stage++) begin
       if (read_valid_q[stage-1]) begin
@@ -374,9 +447,9 @@ module alq_victim_buffer
   );
 
   // write requests
-  assign aw_push = drain_start;
-  assign aw_req.line = line_q[head];
-  assign aw_req.tag = EntryW'(VictimIdBase) + EntryW'(head);
+  assign aw_push = drain_start || io_start;
+  assign aw_req.line = io_start ? io_wr_i.line : line_q[head];
+  assign aw_req.tag = io_start ? io_wr_i.tag : EntryW'(VictimIdBase) + EntryW'(head);
 
   alq_fifo #(
       .DEPTH(AwDepth),
@@ -397,16 +470,18 @@ module alq_victim_buffer
 
   // write data, held back until the request of its line has been accepted
   assign w_push = read_out_valid && !read_out.copy;
+  assign w_beat.io = read_out.io;
   assign w_beat.victim = read_out.victim;
   assign w_beat.beat.beat = read_out.beat;
-  assign w_beat.beat.poison = rdata.poison;
-  assign w_beat.beat.data = rdata.data;
+  assign w_beat.beat.poison = read_out.io ? io_slot_rdata_i.poison : rdata.poison;
+  assign w_beat.beat.data = read_out.io ? io_slot_rdata_i.data : rdata.data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_reserved_q <= '0;
-    end else if (drain_start || w_push) begin
-      write_reserved_q <= write_reserved_q + (drain_start ? WriteCountW'(2) : '0) - WriteCountW'(w_push);
+    end else if (drain_start || io_start || w_push) begin
+      write_reserved_q <= write_reserved_q + ((drain_start || io_start) ? WriteCountW'(2) : '0)
+          - WriteCountW'(w_push);
     end
   end
 
@@ -470,6 +545,7 @@ module alq_victim_buffer
     logic drain_hit;
     logic last_hit;
     logic copy_hit;
+    logic unmatch_hit;
     logic update;
 
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
@@ -481,10 +557,12 @@ module alq_victim_buffer
     assign release_hit = release_valid_i && (release_i == 4'(victim));
     assign free_hit = free_any && (free_index == IndexW'(victim));
     assign drain_hit = (drain_start || drain_skip) && (head == IndexW'(victim));
-    assign last_hit = w_last && (w_head.victim == 4'(victim));
+    assign last_hit = w_last && !w_head.io && (w_head.victim == 4'(victim));
     assign copy_hit = copy_start && (copy_index == IndexW'(victim));
+    assign unmatch_hit = (unmatch_valid_i[0] && unmatch_i[0] == 4'(victim))
+        || (unmatch_valid_i[1] && unmatch_i[1] == 4'(victim));
     assign update = (alloc_hit != '0) || (refill_hit != '0) || write_hit || release_hit
-        || free_hit || drain_hit || last_hit || copy_hit;
+        || free_hit || drain_hit || last_hit || copy_hit || unmatch_hit;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -532,6 +610,9 @@ module alq_victim_buffer
             copy_pending_q[victim] <= 1'b1;
           end else if (copy_hit) begin
             copy_pending_q[victim] <= 1'b0;
+          end
+          if (unmatch_hit) begin
+            drain_only_q[victim] <= 1'b1;
           end
           if (drain_hit) begin
             drain_started_q[victim] <= 1'b1;

@@ -10,6 +10,7 @@ BANK_LISTS = ["rtl/bank.f"]
 SIZES = {
     "small": {"Ports": 2, "Sets": 4, "Ways": 2, "Trackers": 4, "Victims": 2, "BankId": "2'd1"},
     "small4": {"Ports": 4, "Sets": 4, "Ways": 2, "Trackers": 4, "Victims": 2, "BankId": "2'd1"},
+    "io": {"Ports": 4, "Sets": 4, "Ways": 2, "Trackers": 8, "Victims": 2, "BankId": "2'd1"},
     "full": {"BankId": "2'd2"},
 }
 
@@ -49,7 +50,7 @@ KNOWN_FAILURES = {}
 FAST_BUILD = ["-CFLAGS", "-O0"]
 
 # tests of one size share a few build folders, because a rebuild of an unchanged model is nearly free
-BUILD_SLOTS = {"small": 1, "small4": 3, "full": 1}
+BUILD_SLOTS = {"small": 1, "small4": 3, "full": 1, "io": 1}
 
 
 @contextmanager
@@ -116,3 +117,21 @@ RANDOM = [("small", 11), ("small", 12), ("small4", 13), ("full", 14)]
 @pytest.mark.parametrize("size, seed", RANDOM)
 def test_bank_random(size, seed, monkeypatch):
     bank_sim("tb_bank_random", size, "random_traffic", seed, monkeypatch)
+
+
+# I/O reads and writes inside the bank, driven from the I/O source queue; the per-ID commit case
+# needs four trackers open and a fifth free
+IO_DIRECTED = [
+    "io_read_modified",
+    "io_partial_write_modified",
+    "io_full_write",
+    "io_write_miss",
+    "io_write_poisoned_word",
+    "io_memory_read_error",
+    "io_write_passes_way_wait",
+]
+
+
+@pytest.mark.parametrize("case", marked(IO_DIRECTED))
+def test_bank_io(case, monkeypatch):
+    bank_sim("tb_bank_io", "io", case, 4, monkeypatch)

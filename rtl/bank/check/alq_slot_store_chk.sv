@@ -95,7 +95,7 @@ bind alq_slot_store alq_slot_store_chk #(
     .clear_valid_i(clear_valid_i),
     .clear_entry_i(clear_entry_i),
     .mem_valid_i(mem_valid_i),
-    .write_valid(write_valid),
+    .write_valid(write_valid && !commit_write),
     .write_src(write_beat.src),
     .write_entry(write_beat.entry),
     .write_beat(write_beat.beat),

@@ -28,6 +28,7 @@ module alq_victim_buffer_chk
     input logic w_push_ready,
     input logic rdata_valid,
     input logic read_out_valid,
+    input logic read_out_io,
     input logic mem_wr_valid_o,
     input logic mem_wr_ready_i,
     input mem_wr_req_t mem_wr_o,
@@ -105,8 +106,10 @@ module alq_victim_buffer_chk
   w_push_has_room :
   assert property (@(posedge clk_i) disable iff (!checking) w_push |-> w_push_ready);
 
+  // an i/o write's beats come from the slot store
   victim_read_returns :
-  assert property (@(posedge clk_i) disable iff (!checking) read_out_valid |-> rdata_valid);
+  assert property (@(posedge clk_i) disable iff (!checking)
+      read_out_valid && !read_out_io |-> rdata_valid);
 
   // memory write handshakes
   aw_held_until_taken :
@@ -163,6 +166,7 @@ bind alq_victim_buffer alq_victim_buffer_chk #(
     .w_push_ready(w_push_ready),
     .rdata_valid(rdata_valid),
     .read_out_valid(read_out_valid),
+    .read_out_io(read_out.io),
     .mem_wr_valid_o(mem_wr_valid_o),
     .mem_wr_ready_i(mem_wr_ready_i),
     .mem_wr_o(mem_wr_o),

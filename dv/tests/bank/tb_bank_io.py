@@ -1,0 +1,309 @@
+import inspect
+
+import cocotb
+
+from tb.bank_env import BankEnv
+from tb.bank_pkg import PKG
+from tb.protocol import WORDS_PER_LINE, ReqOp, SnpOp, Status
+
+RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
+FULL = (1 << 64) - 1
+WORD_BYTES = 8
+
+
+async def started(dut, **options):
+    name = inspect.stack()[1].function
+    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
+    await env.start()
+    return env
+
+
+def merge(old, poison, strobe, words):
+    """Strobed bytes replace the old line; a word keeps its poison unless all its bytes are strobed."""
+    merged = []
+    for index in range(WORDS_PER_LINE):
+        byte_mask = 0
+        for byte in range(WORD_BYTES):
+            if strobe >> (index * WORD_BYTES + byte) & 1:
+                byte_mask |= 0xFF << (8 * byte)
+        merged.append((old[index] & ~byte_mask) | (words[index] & byte_mask))
+        if (strobe >> (index * WORD_BYTES)) & 0xFF == 0xFF:
+            poison &= ~(1 << index)
+    return merged, poison
+
+
+class IoPort:
+    """The I/O port's side of the bank: one request queue, write ready and commit, and read data."""
+
+    def __init__(self, env):
+        self.env = env
+        self.adapter = env.adapter
+        self.read_tag = 0
+        self.write_tag = 0
+
+    async def read(self, line, mask_index=0, limit=5000):
+        tag = self.read_tag
+        self.read_tag = (self.read_tag + 1) % 32
+        start = len(self.adapter.io_reads)
+        self.adapter.enqueue_io(PKG.OpIoRead, line, tag, mask_index)
+        await self.env.wait_for(lambda: any(item[1] == tag for item in self.adapter.io_reads[start:]), limit,
+                                f"I/O read of {line:#x}")
+        cycle, _, words, poison, status = next(item for item in self.adapter.io_reads[start:] if item[1] == tag)
+        if status == Status.OK:
+            self.env.check.compare(cycle, "io", line, words, poison, "I/O read")
+        return words, poison, status
+
+    def send_write(self, line, strobe, mask_index=0):
+        tag = self.write_tag
+        self.write_tag = (self.write_tag + 1) % 32
+        self.adapter.enqueue_io(PKG.OpIoWrite, line, tag, mask_index, io_full=strobe == FULL)
+        return tag
+
+    async def ready(self, tag, limit=5000):
+        await self.env.wait_for(lambda: any(item[1] == tag for item in self.adapter.io_readies), limit,
+                                f"write ready of tag {tag}")
+        item = next(item for item in self.adapter.io_readies if item[1] == tag)
+        self.adapter.io_readies.remove(item)
+        return item[2], item[3]
+
+    async def commit(self, line, entry, status, strobe, words, limit=2000):
+        """Send the commit beats and update the expected line once the second beat is taken."""
+        start = len(self.adapter.io_committed)
+        self.adapter.commit_io(entry, strobe, words)
+        await self.env.wait_for(lambda: len(self.adapter.io_committed) > start, limit, f"commit of entry {entry}")
+        if status == Status.OK:
+            old, poison = self.env.check.value(line)
+            merged, poison = merge(old, poison, strobe, words)
+            self.env.check.write(line, merged, poison)
+
+    async def write(self, line, strobe, words, mask_index=0):
+        tag = self.send_write(line, strobe, mask_index)
+        entry, status = await self.ready(tag)
+        await self.commit(line, entry, status, strobe, words)
+        return status
+
+
+def random_words(env):
+    return [env.agents[0].rng.getrandbits(64) for _ in range(WORDS_PER_LINE)]
+
+
+def tracker_writes(env, line, since):
+    return [item for item in env.memory.write_log if item[0] >= since and item[1] == line
+            and item[2] < PKG.VictimIdBase]
+
+
+@cocotb.test()
+async def io_read_modified(dut):
+    """An I/O read of a line modified in an L1 returns the L1's data, and the L1 keeps it shared."""
+    env = await started(dut)
+    io = IoPort(env)
+    line = env.fresh_line(1)
+    await env.access(0, RU, line)
+    env.agents[0].store(line)
+    start = env.cycle
+    _, _, status = await io.read(line)
+    assert status == Status.OK, f"I/O read answered {status}"
+    assert env.snoops_since(start, line) == [(0, SnpOp.DOWN)], f"snoops {env.snoops_since(start, line)}"
+    assert env.agents[0].state.get(line) == "S", f"owner left in {env.agents[0].state.get(line)}"
+
+    # the dirty data is in the L2 now, so neither a second read nor a port read goes to memory
+    start = env.cycle
+    await io.read(line)
+    await env.access(1, RS, line)
+    assert not env.memory_reads_since(start, line), "the snoop data was not installed"
+
+    # a miss allocates under the I/O class mask and is served from memory once
+    other = env.fresh_line(2)
+    await io.read(other, mask_index=2)
+    start = env.cycle
+    await io.read(other, mask_index=2)
+    assert not env.memory_reads_since(start, other), "the I/O read miss did not allocate"
+    await env.release(line)
+    await env.finish()
+
+
+@cocotb.test()
+async def io_partial_write_modified(dut):
+    """A partial I/O write to a line held modified in an L1 merges over the L1's dirty data."""
+    env = await started(dut)
+    io = IoPort(env)
+    line = env.fresh_line(3)
+    await env.access(2, RU, line)
+    env.agents[2].store(line)
+    start = env.cycle
+    strobe = 0x00FF_0000_FFFF_00F0
+    status = await io.write(line, strobe, random_words(env))
+    assert status == Status.OK
+    assert env.snoops_since(start, line) == [(2, SnpOp.INV)], f"snoops {env.snoops_since(start, line)}"
+    assert line not in env.agents[2].state, "the L1 kept the line"
+    assert not env.memory_reads_since(start, line), "the write read memory instead of merging the L1's data"
+
+    # a port read sees the merged line from the L2, and the line is dirty there
+    await env.access(0, RS, line)
+    await env.release(line)
+    await env.finish()
+
+
+@cocotb.test()
+async def io_full_write(dut):
+    """A full-line I/O write invalidates every sharer and needs no merge source, also on a miss."""
+    env = await started(dut)
+    io = IoPort(env)
+    line = env.fresh_line(0)
+    await env.access(0, RS, line)
+    await env.access(1, RS, line)
+    start = env.cycle
+    await io.write(line, FULL, random_words(env))
+    assert sorted(env.snoops_since(start, line)) == [(0, SnpOp.INV), (1, SnpOp.INV)]
+    assert not env.agents[0].state.get(line) and not env.agents[1].state.get(line)
+    await env.access(2, RS, line)
+
+    miss = env.fresh_line(0)
+    start = env.cycle
+    await io.write(miss, FULL, random_words(env))
+    assert not env.memory_reads_since(start, miss), "a full write read memory"
+    await env.access(3, RS, miss)
+    assert not env.memory_reads_since(start, miss), "the full write miss did not allocate"
+    await env.release(line)
+    await env.release(miss)
+    await env.finish()
+
+
+@cocotb.test()
+async def io_write_miss(dut):
+    """A partial I/O write miss fills from memory and allocates when a way is free, and otherwise
+    writes memory at commit without allocating."""
+    env = await started(dut)
+    io = IoPort(env)
+    adapter = env.adapter
+
+    # a free way: the line is installed dirty
+    line = env.fresh_line(1)
+    start = env.cycle
+    await io.write(line, 0xF0F0, random_words(env))
+    assert len(env.memory_reads_since(start, line)) == 1
+    start = env.cycle
+    await env.access(0, RS, line)
+    assert not env.memory_reads_since(start, line), "the write did not allocate"
+    await env.release(line)
+
+    # I/O class 1 may use way 0 only, and port 1 holds way 0 of the set with its acknowledgment held back
+    set_index = 2
+    adapter.io_masks[1] = 0b01
+    adapter._write("ctrl_bank_io_mask_i", sum(mask << (PKG.NumWays * index) for index, mask in
+                                              enumerate(adapter.io_masks)))
+    adapter.set_port_mask(1, 0b01)
+    held = env.fresh_line(set_index)
+    env.agents[1].hold_acks = True
+    await env.access(1, RS, held)
+
+    # the write finds no free way, so it keeps the line in its slot and writes memory at commit
+    target = env.fresh_line(set_index)
+    start = env.cycle
+    words = random_words(env)
+    await io.write(target, 0xFF00_0000_0000_00FF, words, mask_index=1)
+    await env.wait_for(lambda: tracker_writes(env, target, start), 2000, "memory write of the I/O write")
+    written = tracker_writes(env, target, start)
+    assert len(written) == 1, f"non-allocating write went to memory {len(written)} times"
+    assert written[0][3] == env.check.value(target)[0], "memory got other data than the merged line"
+
+    env.agents[1].release_acks()
+    adapter.set_port_mask(1, (1 << adapter.ways) - 1)
+    start = env.cycle
+    await env.access(2, RS, target)
+    assert env.memory_reads_since(start, target), "the non-allocating write allocated a way"
+    await env.release(held)
+    await env.release(target)
+    await env.finish()
+
+
+@cocotb.test()
+async def io_write_poisoned_word(dut):
+    """Words fully written by an I/O write lose their poison, the others keep it."""
+    env = await started(dut)
+    io = IoPort(env)
+    line = env.fresh_line(3)
+    words = random_words(env)
+    poison = 0b0010_1001
+    env.memory.lines[line] = (list(words), poison)
+    env.check.write(line, words, poison)
+
+    # brought into the L2 by a port read, then merged from the array copy
+    await env.access(0, RS, line)
+    await env.release(line)
+    strobe = 0xFF | (0x0F << 24) | (0xFF << 40)
+    await io.write(line, strobe, random_words(env))
+    expected = env.check.value(line)[1]
+    assert expected == 0b0000_1000, f"reference poison {expected:#04x}"
+    _, seen, _ = await io.read(line)
+    assert seen == expected, f"poison after the write {seen:#04x}, expected {expected:#04x}"
+    await env.finish()
+
+
+@cocotb.test()
+async def io_memory_read_error(dut):
+    """A memory read error on a partial I/O write gives a bus-error ready and leaves the line unchanged."""
+    env = await started(dut)
+    io = IoPort(env)
+    line = env.fresh_line(0)
+    env.memory.read_errors.add(line)
+    tag = io.send_write(line, 0xFF, 0)
+    entry, status = await io.ready(tag)
+    assert status == Status.BUS_ERROR, f"ready carried {status}"
+    await io.commit(line, entry, status, 0xFF, random_words(env))
+
+    _, _, status = await io.read(line)
+    assert status == Status.BUS_ERROR, f"I/O read of a failing line answered {status}"
+    env.memory.read_errors.clear()
+    start = env.cycle
+    await io.read(line)
+    assert env.memory_reads_since(start, line), "a failed line was allocated"
+    await env.finish()
+
+
+@cocotb.test()
+async def io_write_passes_way_wait(dut):
+    """A woken request that finds no way lets the I/O write chained behind it go first (per-ID commit
+    deadlock): the second write of the ID holds the only way of the I/O class and commits after the first."""
+    env = await started(dut)
+    io = IoPort(env)
+    adapter = env.adapter
+    set_index = 1
+    adapter.io_masks[1] = 0b01
+    adapter._write("ctrl_bank_io_mask_i", sum(mask << (PKG.NumWays * index) for index, mask in
+                                              enumerate(adapter.io_masks)))
+    adapter.set_port_mask(0, 0b01)
+    adapter.set_port_mask(1, 0b10)
+
+    # port 1's fill of x fails, and its acknowledgment is held so that port 0's read chains behind it
+    line_x = env.fresh_line(set_index)
+    line_y = env.fresh_line(set_index)
+    env.memory.read_errors.add(line_x)
+    env.agents[1].hold_acks = True
+    failed = await env.access(1, RS, line_x)
+    assert failed.status == Status.BUS_ERROR
+    env.memory.read_errors.clear()
+    read = env.agents[0].issue(RS, line_x)
+    await env.cycles(40)
+
+    # the first write of the ID chains behind the read, the second takes the only way of the class
+    strobe = 0x0000_FFFF_0000_FF00
+    first = io.send_write(line_x, strobe, mask_index=1)
+    await env.cycles(40)
+    second = io.send_write(line_y, 0xFF, mask_index=1)
+    second_entry, second_status = await io.ready(second)
+
+    # the read wakes without a way, and the first write must still become ready
+    env.agents[1].release_acks()
+    first_entry, first_status = await io.ready(first, limit=3000)
+    assert first_status == Status.OK
+    assert read.finished is None, "the read was served while the way was held"
+    start = env.cycle
+    await io.commit(line_x, first_entry, first_status, strobe, random_words(env))
+    await env.wait_for(lambda: tracker_writes(env, line_x, start), 2000, "memory write of the first write")
+    await io.commit(line_y, second_entry, second_status, 0xFF, random_words(env))
+    await env.run(read)
+    await env.release(line_x)
+    await env.access(2, RS, line_y)
+    await env.release(line_y)
+    await env.finish()
