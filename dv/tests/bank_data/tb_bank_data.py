@@ -175,6 +175,14 @@ class Bench:
         dut.egr_bank_dat_ready_i.value = 0
         dut.ctrl_bank_inject_i.value = 0
 
+        # no I/O write traffic
+        dut.io_bank_commit_valid_i.value = 0
+        dut.io_bank_commit_i.value = 0
+        dut.pipe_data_unmatch_valid_i.value = 0
+        dut.pipe_data_unmatch_i.value = 0
+        dut.trk_data_io_wr_valid_i.value = 0
+        dut.trk_data_io_wr_i.value = 0
+
     async def start(self):
         self.idle_inputs()
         self.dut.rst_ni.value = 0

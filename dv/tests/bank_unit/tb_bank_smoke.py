@@ -44,7 +44,7 @@ class Struct:
 
 BANK_REQ = Struct(
     ("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4),
-    ("amo_size64", 1), ("operand", 64), ("compare", 64), ("age", 16),
+    ("amo_size64", 1), ("operand", 64), ("compare", 64), ("mask_index", 3), ("io_full", 1), ("age", 16),
 )
 SRSP = Struct(
     ("opcode", 2), ("id", 8), ("beat", 1), ("dirty", 1), ("keep_shared", 1), ("poison", 4),
@@ -349,6 +349,8 @@ class BankBench:
         dut.ctrl_bank_port_mask_i.value = (1 << (16 * self.ports)) - 1
         dut.ctrl_bank_io_mask_i.value = (1 << 64) - 1
         dut.ctrl_bank_inject_i.value = 0
+        dut.io_bank_commit_valid_i.value = 0
+        dut.io_bank_commit_i.value = 0
 
     def send(self, port, kind, line, txn):
         pipe = (line >> 2) & 1

@@ -17,7 +17,14 @@ module alq_tracker_chk
     input logic [NumPipes-1:0] pipe_trk_take_i,
     input logic bank_mem_rd_valid_o,
     input mem_rd_req_t bank_mem_rd_o,
-    input logic mem_bank_rd_ready_i
+    input logic mem_bank_rd_ready_i,
+
+    // i/o writes
+    input trk_phase_e [Trackers-1:0] phase_q,
+    input bank_op_e [Trackers-1:0] opcode_q,
+    input logic data_trk_commit_valid_i,
+    input logic [EntryW-1:0] data_trk_commit_entry_i,
+    input logic [NumPipes-1:0][Trackers-1:0] bypass_hit
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -89,23 +96,49 @@ module alq_tracker_chk
       bank_mem_rd_o
   ));
 
+  // the i/o port commits only a write it was told is ready, and keeps one write per line
+  logic commit_in_range;
+
+  assign commit_in_range = 32'(data_trk_commit_entry_i) < Trackers;
+
+  io_commit_of_waiting_write :
+  assert property (@(posedge clk_i) disable iff (idle)
+      data_trk_commit_valid_i |-> commit_in_range
+      && phase_q[data_trk_commit_entry_i[$clog2(
+      Trackers
+  )-1:0]] == PhaseWbData && opcode_q[data_trk_commit_entry_i[$clog2(
+      Trackers
+  )-1:0]] == OpIoWrite);
+
+  io_bypass_finds_one_write :
+  assert property (@(posedge clk_i) disable iff (idle) $onehot0(
+      bypass_hit[0]
+  ) && $onehot0(
+      bypass_hit[1]
+  ));
+
 endmodule
 
 bind alq_tracker alq_tracker_chk #(
     .Trackers(Trackers)
 ) u_alq_tracker_chk (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .pipe_trk_cmd_i     (pipe_trk_cmd_i),
-    .valid              (valid),
-    .freed              (freed),
-    .active_q           (active_q),
-    .head_q             (head_q),
-    .line_q             (line_q),
-    .reenter_q          (reenter_q),
-    .pick               (pick),
-    .pipe_trk_take_i    (pipe_trk_take_i),
-    .bank_mem_rd_valid_o(bank_mem_rd_valid_o),
-    .bank_mem_rd_o      (bank_mem_rd_o),
-    .mem_bank_rd_ready_i(mem_bank_rd_ready_i)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .pipe_trk_cmd_i         (pipe_trk_cmd_i),
+    .valid                  (valid),
+    .freed                  (freed),
+    .active_q               (active_q),
+    .head_q                 (head_q),
+    .line_q                 (line_q),
+    .reenter_q              (reenter_q),
+    .pick                   (pick),
+    .pipe_trk_take_i        (pipe_trk_take_i),
+    .bank_mem_rd_valid_o    (bank_mem_rd_valid_o),
+    .bank_mem_rd_o          (bank_mem_rd_o),
+    .mem_bank_rd_ready_i    (mem_bank_rd_ready_i),
+    .phase_q                (phase_q),
+    .opcode_q               (opcode_q),
+    .data_trk_commit_valid_i(data_trk_commit_valid_i),
+    .data_trk_commit_entry_i(data_trk_commit_entry_i),
+    .bypass_hit             (bypass_hit)
 );
