@@ -307,3 +307,89 @@ async def io_write_passes_way_wait(dut):
     await env.access(2, RS, line_y)
     await env.release(line_y)
     await env.finish()
+
+
+@cocotb.test()
+async def io_write_meets_writeback(dut):
+    """An I/O write that meets the owner's WriteBack merges over the written-back data, whichever is decided
+    first."""
+    env = await started(dut)
+    io = IoPort(env)
+    orders = set()
+    for delay in (-4, -2, 0, 0, 1, 2, 4):
+        line = env.fresh_line(2)
+        await env.access(0, RU, line)
+        env.agents[0].store(line)
+        strobe = 0x0FF0_0000_00FF_FF00
+        words = random_words(env)
+        if delay < 0:
+            tag = io.send_write(line, strobe)
+            await env.cycles(-delay)
+            writeback = env.agents[0].writeback(line)
+        else:
+            writeback = env.agents[0].writeback(line)
+            await env.cycles(delay)
+            tag = io.send_write(line, strobe)
+        entry, status = await io.ready(tag)
+        await io.commit(line, entry, status, strobe, words)
+        await env.run(writeback)
+        orders.add(writeback.answer)
+        await env.access(1, RS, line)
+        await env.release(line)
+    from tb.protocol import RspOp
+    assert orders == {RspOp.WRITE_BACK_GO, RspOp.WRITE_BACK_ACK}, f"only {orders} seen"
+    await env.finish()
+
+
+@cocotb.test()
+async def io_read_meets_evict(dut):
+    """An I/O read that meets the owner's Evict returns the L2 copy, and the owner stays removed."""
+    env = await started(dut)
+    io = IoPort(env)
+    snooped = 0
+    for delay in (0, 1, 2, 3):
+        line = env.fresh_line(1)
+        await env.access(0, RS, line)
+        assert env.agents[0].state.get(line) == "E"
+        start = env.cycle
+        evict = env.agents[0].evict(line)
+        await env.cycles(delay)
+        _, _, status = await io.read(line)
+        await env.run(evict)
+        assert status == Status.OK
+        snooped += bool(env.snoops_since(start, line))
+        start = env.cycle
+        await env.access(1, RU, line)
+        assert not env.snoops_since(start, line), "the evicted owner was still recorded"
+        await env.release(line)
+    assert snooped, "no I/O read met the owner"
+    await env.finish()
+
+
+@cocotb.test()
+async def io_write_over_victim(dut):
+    """A partial I/O write to a line held only in the victim buffer refills from it; a full write takes
+    no data and the old entry never refills a later miss."""
+    env = await started(dut)
+    io = IoPort(env)
+    for set_index, strobe in ((3, 0x00FF_FF00_0000_F00F), (1, FULL)):
+        line = env.fresh_line(set_index)
+        await env.access(0, RU, line)
+        env.agents[0].store(line)
+        await env.release(line)
+        env.adapter.mem_wdat_ready.hold = True
+        others = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
+        await env.run(*[env.agents[1].issue(RS, other) for other in others])
+        hits = env.adapter.event_totals.get(("victim_hit", 0), 0)
+        start = env.cycle
+        await io.write(line, strobe, random_words(env))
+        assert not env.memory_reads_since(start, line), "the write read memory with the line in the victim buffer"
+        refilled = env.adapter.event_totals.get(("victim_hit", 0), 0) > hits
+        assert refilled == (strobe != FULL), f"victim refill {refilled} for strobe {strobe:#x}"
+        await env.cycles(100)
+        env.adapter.mem_wdat_ready.hold = False
+        for other in others:
+            await env.release(other)
+        await env.access(2, RS, line)
+        await env.release(line)
+    await env.finish()

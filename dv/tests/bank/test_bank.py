@@ -129,6 +129,9 @@ IO_DIRECTED = [
     "io_write_poisoned_word",
     "io_memory_read_error",
     "io_write_passes_way_wait",
+    "io_write_meets_writeback",
+    "io_read_meets_evict",
+    "io_write_over_victim",
 ]
 
 
