@@ -638,9 +638,10 @@ The control unit is an APB slave. It holds the way masks of the eight ports
 and of the four I/O classes, arms ECC injection per bank, captures the first
 error, counts errors and events (13 counters per bank, port requests and
 memory beats) and raises the interrupt. A mask write that would leave no
-valid way is refused and logged. Requests from a source other than a port
-choose their victim under the mask of I/O class 0. The registers are given in
-the register chapter.
+valid way is refused and logged. An I/O request chooses its victim under the
+mask of the I/O class in its ``mask_index``, a prefetch under the mask of the
+port in its ``mask_index``, and any other source under the mask of I/O
+class 0. The registers are given in the register chapter.
 
 Ordering and forward progress
 -----------------------------

@@ -368,6 +368,17 @@ class BankAdapter:
         msg = SimpleNamespace(opcode=int(opcode), addr=line << 6, txn=txn)
         self.req_queues[self.ports][pipe_of(line)].append((packed, msg, age))
 
+    def enqueue_prefetch(self, line, port):
+        """A prefetch from the prefetcher's queue, allocating under the mask of the given port."""
+        age = self.cycle & 0xFFFF
+        packed = REQ.pack(opcode=PKG.OpPrefetch, src=PKG.SrcPrefetch, line=line, mask_index=port, age=age)
+        msg = SimpleNamespace(opcode=PKG.OpPrefetch, addr=line << 6, txn=0)
+        self.req_queues[self.ports + 1][pipe_of(line)].append((packed, msg, age))
+
+    def set_io_mask(self, io_class, mask):
+        self.io_masks[io_class] = mask
+        self._write("ctrl_bank_io_mask_i", pack_array(self.io_masks, PKG.NumWays))
+
     def commit_io(self, entry, strobe, words):
         """Queue the two commit beats of a write, with a 64-bit byte strobe over the line."""
         for beat in (0, 1):

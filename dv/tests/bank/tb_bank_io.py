@@ -189,9 +189,7 @@ async def io_write_miss(dut):
 
     # I/O class 1 may use way 0 only, and port 1 holds way 0 of the set with its acknowledgment held back
     set_index = 2
-    adapter.io_masks[1] = 0b01
-    adapter._write("ctrl_bank_io_mask_i", sum(mask << (PKG.NumWays * index) for index, mask in
-                                              enumerate(adapter.io_masks)))
+    adapter.set_io_mask(1, 0b01)
     adapter.set_port_mask(1, 0b01)
     held = env.fresh_line(set_index)
     env.agents[1].hold_acks = True
@@ -269,9 +267,7 @@ async def io_write_passes_way_wait(dut):
     io = IoPort(env)
     adapter = env.adapter
     set_index = 1
-    adapter.io_masks[1] = 0b01
-    adapter._write("ctrl_bank_io_mask_i", sum(mask << (PKG.NumWays * index) for index, mask in
-                                              enumerate(adapter.io_masks)))
+    adapter.set_io_mask(1, 0b01)
     adapter.set_port_mask(0, 0b01)
     adapter.set_port_mask(1, 0b10)
 
@@ -391,5 +387,45 @@ async def io_write_over_victim(dut):
         for other in others:
             await env.release(other)
         await env.access(2, RS, line)
+        await env.release(line)
+    await env.finish()
+
+
+@cocotb.test()
+async def io_way_masks(dut):
+    """I/O requests allocate under the mask of their class, prefetches under the mask of their port."""
+    env = await started(dut)
+    io = IoPort(env)
+    adapter = env.adapter
+    adapter.set_io_mask(0, 0b10)
+    adapter.set_io_mask(1, 0b01)
+    adapter.set_io_mask(2, 0b10)
+
+    # each class keeps to its own way, so the third read evicts only the first
+    first, second, third = (env.fresh_line(0) for _ in range(3))
+    await io.read(first, mask_index=1)
+    await io.read(second, mask_index=2)
+    await io.read(third, mask_index=1)
+    start = env.cycle
+    await io.read(second, mask_index=2)
+    assert not env.memory_reads_since(start, second), "class 2 lost its way to class 1"
+    await io.read(first, mask_index=1)
+    assert env.memory_reads_since(start, first), "class 1 allocated outside its way"
+
+    # prefetches for ports 1 and 2, whose masks differ from I/O class 0
+    adapter.set_port_mask(1, 0b01)
+    adapter.set_port_mask(2, 0b10)
+    lines = [env.fresh_line(2) for _ in range(3)]
+    for line, port in zip(lines, (1, 2, 1)):
+        start = env.cycle
+        adapter.enqueue_prefetch(line, port)
+        await env.wait_for(lambda: env.memory_reads_since(start, line), 2000, f"prefetch of {line:#x}")
+        await env.cycles(60)
+    start = env.cycle
+    await env.access(3, RS, lines[1])
+    assert not env.memory_reads_since(start, lines[1]), "the port 2 prefetch left its way"
+    await env.access(3, RS, lines[0])
+    assert env.memory_reads_since(start, lines[0]), "the port 1 prefetch allocated outside its way"
+    for line in lines[:2]:
         await env.release(line)
     await env.finish()
