@@ -1,10 +1,15 @@
 import inspect
+import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
+from tb.bank_adapter import BankAdapter
 from tb.bank_env import BankEnv
 from tb.bank_pkg import PKG
-from tb.protocol import WORDS_PER_LINE, ReqOp, SnpOp, Status
+from tb.l1_model import L1Config, L1Model
+from tb.protocol import WORDS_PER_LINE, ReqOp, SnpOp, Status, addr_of
+from tb.reference import ReferenceModel
 
 RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
 FULL = (1 << 64) - 1
@@ -429,3 +434,159 @@ async def io_way_masks(dut):
     for line in lines[:2]:
         await env.release(line)
     await env.finish()
+
+
+class RandomIo:
+    """I/O reads and writes mixed into L1 traffic, one I/O operation per line at a time, values from the
+    reference model."""
+
+    def __init__(self, adapter, reference, rng):
+        self.adapter = adapter
+        self.reference = reference
+        self.rng = rng
+        self.busy = set()
+        self.read_tags = list(range(32))
+        self.write_tags = list(range(32))
+        self.errors = []
+        self.counts = {"read": 0, "write": 0, "full": 0}
+
+    async def wait(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await ClockCycles(self.adapter.dut.clk_i, 1)
+        self.errors.append(f"cycle {self.adapter.cycle}: {what} not done within {limit} cycles")
+        raise AssertionError(self.errors[-1])
+
+    def allowed(self, line, since, before):
+        """Each word may hold its value from before the read, or any value written to it since."""
+        record = self.reference.lines.get(line)
+        now = self.reference.line_value(line)
+        options = [{before[index], now[index]} for index in range(WORDS_PER_LINE)]
+        for cycle, _, index, value in (record.writes if record else []):
+            if cycle < 0 or cycle >= since:
+                options[index].add(value)
+        return options
+
+    async def read(self, line):
+        tag = self.read_tags.pop(0)
+        since = self.adapter.cycle
+        before = self.reference.line_value(line)
+        start = len(self.adapter.io_reads)
+        self.adapter.enqueue_io(PKG.OpIoRead, line, tag, self.rng.randrange(4))
+        await self.wait(lambda: any(item[1] == tag for item in self.adapter.io_reads[start:]), 20000,
+                        f"I/O read of {line:#x}")
+        cycle, _, words, poison, status = next(item for item in self.adapter.io_reads[start:] if item[1] == tag)
+        options = self.allowed(line, since, before)
+        if status != Status.OK or poison:
+            self.errors.append(f"cycle {cycle}: I/O read of {line:#x} status {status} poison {poison:#x}")
+        for index, word in enumerate(words):
+            if word not in options[index]:
+                self.errors.append(f"cycle {cycle}: I/O read of {line:#x} word {index} is {word:#x}, expected one "
+                                   f"of {[hex(value) for value in options[index]]}")
+                break
+        self.read_tags.append(tag)
+        self.counts["read"] += 1
+
+    async def write(self, line):
+        tag = self.write_tags.pop(0)
+        if self.rng.random() < 0.25:
+            strobe = FULL
+            self.counts["full"] += 1
+        else:
+            strobe = 0
+            for index in range(WORDS_PER_LINE):
+                choice = self.rng.random()
+                if choice < 0.3:
+                    strobe |= 0xFF << (8 * index)
+                elif choice < 0.6:
+                    strobe |= self.rng.getrandbits(8) << (8 * index)
+        words = [((0xD0 + tag) << 56) | (self.adapter.cycle << 8) | index for index in range(WORDS_PER_LINE)]
+        self.adapter.enqueue_io(PKG.OpIoWrite, line, tag, self.rng.randrange(4), io_full=strobe == FULL)
+        await self.wait(lambda: any(item[1] == tag for item in self.adapter.io_readies), 20000,
+                        f"ready of the I/O write of {line:#x}")
+        item = next(item for item in self.adapter.io_readies if item[1] == tag)
+        self.adapter.io_readies.remove(item)
+        _, _, entry, status = item
+        if status != Status.OK:
+            self.errors.append(f"I/O write of {line:#x} ready with {status}")
+        await ClockCycles(self.adapter.dut.clk_i, self.rng.randint(0, 12))
+        start = len(self.adapter.io_committed)
+        self.adapter.commit_io(entry, strobe, words)
+        await self.wait(lambda: len(self.adapter.io_committed) > start, 2000, f"commit of {line:#x}")
+        old = self.reference.line_value(line)
+        merged, _ = merge(old, 0, strobe, words)
+        record = self.reference._record(line)
+        for index, value in enumerate(merged):
+            if value != old[index]:
+                self.reference.memory[addr_of(line) + 8 * index] = value
+                record.writes.append((self.adapter.cycle, "io", index, value))
+        del record.writes[:-self.reference.history]
+        self.write_tags.append(tag)
+        self.counts["write"] += 1
+
+    async def run(self, lines, operations):
+        running = []
+        for _ in range(operations):
+            await ClockCycles(self.adapter.dut.clk_i, self.rng.randint(0, 24))
+            free = [line for line in lines if line not in self.busy]
+            if not free or not self.read_tags or not self.write_tags:
+                continue
+            line = self.rng.choice(free)
+            self.busy.add(line)
+            operation = self.read(line) if self.rng.random() < 0.4 else self.write(line)
+            running.append(cocotb.start_soon(self._release(line, operation)))
+        for task in running:
+            await task
+
+    async def _release(self, line, operation):
+        try:
+            await operation
+        finally:
+            self.busy.discard(line)
+
+
+@cocotb.test()
+async def io_random_traffic(dut):
+    """I/O reads and partial and full writes under random L1 traffic on a few contended sets."""
+    from tb_bank_random import pick_lines, read_back, run_programs, stall_windows, traffic
+
+    seed = cocotb.RANDOM_SEED
+    rng = random.Random(seed)
+    adapter = BankAdapter(dut, seed=seed, ready_rate=0.8, snoop_ready_rate=0.6, srsp_rate=0.7, request_rate=0.8,
+                          egress_delay=(0, 6), read_latency=(8, 80), write_latency=(4, 40))
+    reference = ReferenceModel()
+    reference.log = dut._log.error
+    l1s = []
+    for port in range(adapter.ports):
+        config = L1Config(sets=2, ways=2, misses=4, writebacks=rng.choice([1, 2]), rsp_credits=rng.randint(1, 15),
+                          dat_credits=rng.randint(2, 15), snp_credits=rng.randint(1, 15), credit_delay=4,
+                          evict_rate=0.02)
+        l1s.append(L1Model(port, adapter.links[port], config, reference, seed))
+
+    def step(cycle):
+        for l1 in l1s:
+            l1.step(cycle)
+        reference.watchdog(cycle)
+
+    adapter.hooks.append(step)
+    await adapter.start()
+    for index in range(PKG.NumIoClasses):
+        adapter.set_io_mask(index, rng.choice([0b01, 0b10, 0b11]))
+    cocotb.start_soon(stall_windows(adapter, random.Random(seed + 1)))
+
+    lines = pick_lines(adapter, rng, 2, adapter.ways + 3)
+    hot = lines[:3]
+    io = RandomIo(adapter, reference, random.Random(seed + 2))
+    io_done = cocotb.start_soon(io.run(lines, 150))
+    programs = [traffic(port, lines, hot, 500, random.Random(seed * 31 + port)) for port in range(adapter.ports)]
+    await run_programs(adapter, l1s, programs, 60000, "random traffic")
+    await io_done
+    await run_programs(adapter, l1s, [read_back(lines) for _ in l1s], 20000, "read-back")
+
+    adapter.check()
+    reference.assert_clean()
+    errors = io.errors + [error for l1 in l1s for error in l1.errors]
+    assert not errors, "\n".join(errors[:20])
+    assert io.counts["read"] > 20 and io.counts["write"] > 20 and io.counts["full"] > 5, f"I/O mix {io.counts}"
+    dut._log.info(f"I/O {io.counts}, {reference.completed} requests completed, {reference.checks} values checked")

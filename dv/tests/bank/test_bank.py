@@ -139,3 +139,8 @@ IO_DIRECTED = [
 @pytest.mark.parametrize("case", marked(IO_DIRECTED))
 def test_bank_io(case, monkeypatch):
     bank_sim("tb_bank_io", "io", case, 4, monkeypatch)
+
+
+@pytest.mark.parametrize("seed", [15, 16])
+def test_bank_io_random(seed, monkeypatch):
+    bank_sim("tb_bank_io", "io", "io_random_traffic", seed, monkeypatch)
