@@ -67,8 +67,10 @@ and must fail with the counterexample whose length is given there.
      - high
      - An I/O write never waits for a way or a victim entry and writes memory
        at commit without allocating when none is free.
-     - ``alq_msg`` (I/O writes never allocate), ``dv/tests/top``
-       ``io_write_one_way_read_error``, once the I/O port is built
+     - ``alq_msg`` (I/O writes never allocate), ``dv/tests/bank``
+       ``io_write_miss`` and ``io_write_passes_way_wait``, and
+       ``dv/tests/top`` ``io_write_one_way_read_error`` once the I/O port is
+       built
    * - R7
      - Two L1s with one writeback entry each cross ReadUniques while each
        WriteBack waits behind the other's transaction, so neither can
@@ -84,9 +86,9 @@ and must fail with the counterexample whose length is given there.
      - high
      - Per-word poison on dat and srsp, in tracker slots and victim entries,
        written with the uncorrectable check pattern.
-     - ``dv/tests/bank`` ``double_bit_dirty_victim``, and
-       ``dv/tests/top`` ``io_partial_write_poison`` once the I/O port is
-       built
+     - ``dv/tests/bank`` ``double_bit_dirty_victim`` and
+       ``io_write_poisoned_word``, and ``dv/tests/top``
+       ``io_partial_write_poison`` once the I/O port is built
    * - R9
      - A victim entry that refilled a miss still matches after the line is
        evicted again into a second entry, so a later miss can take stale
@@ -164,7 +166,8 @@ and must fail with the counterexample whose length is given there.
      - When a woken request is replayed for lack of a way, the first I/O
        write chained behind it goes ahead.
      - ``alq_msg`` (``FIX_IO_BYPASS``, with three requests open; the
-       ``make model`` run bounds them to two), ``dv/tests/top``
+       ``make model`` run bounds them to two), ``dv/tests/bank``
+       ``io_write_passes_way_wait``, and ``dv/tests/top``
        ``io_write_passes_way_wait`` once the I/O port is built
    * - C4
      - A SnpFwd that crosses the holder's Evict of an E line has no data to
@@ -189,7 +192,8 @@ and must fail with the counterexample whose length is given there.
      - A non-allocating I/O write clears the match of every older victim
        entry of its line, and is ordered behind them by the write-hazard
        check.
-     - ``alq_msg`` (``FIX_IO_WRITE_UNMATCH``), ``dv/tests/top``
+     - ``alq_msg`` (``FIX_IO_WRITE_UNMATCH``), ``dv/tests/bank``
+       ``io_full_write_over_victim_no_way``, and ``dv/tests/top``
        ``io_write_over_victim`` once the I/O port is built
    * - N2
      - A predecessor found at P2 completes in that same cycle, so at P3 the

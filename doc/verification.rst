@@ -138,6 +138,13 @@ Sizes
      - 4
      - 2
      - 1
+   * - io
+     - 4
+     - 4
+     - 2
+     - 8
+     - 2
+     - 1
    * - full
      - 8
      - 512
@@ -251,6 +258,73 @@ Bank tests
      - Constrained random traffic from L1 models as described above, on seeds
        11 and 12 at size small, 13 at small4 and 14 at full size.
 
+Bank I/O tests
+~~~~~~~~~~~~~~
+
+The I/O tests drive the bank's I/O source queue, sink the write ready and the
+read beats marked ``to_io`` on the response lanes, and send the commit beats.
+Expected values come from the line checker, updated with the strobed merge
+when the second commit beat is accepted. They run at size io, whose eight
+trackers let ``io_write_passes_way_wait`` hold four entries open and still
+allocate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``io_read_modified``
+     - An I/O read of a line modified in an L1 sends SnpDown, returns the L1's
+       data and leaves the L1 in S. Later reads find the data in the L2, and
+       a read miss allocates.
+   * - ``io_partial_write_modified``
+     - A partial write to a line modified in an L1 sends SnpInv, merges over
+       the L1's data without a memory read, and a later port read gets the
+       merged line.
+   * - ``io_full_write``
+     - A full write invalidates two sharers, and a full write miss reads no
+       memory and allocates.
+   * - ``io_write_miss``
+     - A partial write miss fills and allocates when a way is free. With the
+       only way of its class held by a port's open transaction, it writes
+       the merged line to memory with its tracker tag and does not allocate.
+   * - ``io_write_poisoned_word``
+     - A partial write over a line with three poisoned words clears the
+       poison of the fully written word only, as a later I/O read shows.
+   * - ``io_memory_read_error``
+     - A memory read error on a partial write gives a ready with
+       ``StatusBusError`` and leaves the line unallocated, and an I/O read of
+       the failing line returns ``StatusBusError``.
+   * - ``io_write_passes_way_wait``
+     - The per-ID commit case C3: a one-way class mask, a port read woken
+       without a way behind a failed fill, the first write chained behind it
+       and the second write holding the way. The first write must become
+       ready and be written to memory before the second commits.
+   * - ``io_write_meets_writeback``
+     - A partial write and the owner's WriteBack at distances of -4 to 4
+       cycles. Both a taken and a stale WriteBack must be seen.
+   * - ``io_read_meets_evict``
+     - An I/O read that meets the owner's Evict. The owner must not be
+       recorded afterwards.
+   * - ``io_write_over_victim``
+     - A partial write to a dirty line held only in the victim buffer refills
+       from it, and a full write takes no data from it, with W held low.
+   * - ``io_full_write_over_victim_no_way``
+     - The case N1: a full write to a dirty line held only in the victim
+       buffer, with W held low and every way of the set held open, goes to
+       memory with its tracker tag. A later miss, with the ways free again,
+       must wait for the old entry to drain and read the written data instead
+       of refilling the old copy.
+   * - ``io_way_masks``
+     - I/O reads of two classes with different one-way masks, and prefetches
+       for two ports with different one-way masks, each keep to their own way.
+   * - ``io_random_traffic``
+     - I/O reads and partial and full writes, one at a time per line, under
+       the random L1 traffic of ``random_traffic`` with random class masks,
+       on seeds 15 and 16. Each word of an I/O read must hold a value that the
+       word had during the read, and the L1 loads check every I/O write.
+
 Top-level tests
 ---------------
 
@@ -334,14 +408,15 @@ Design review findings
        until then ``atomic_unsupported`` checks the interim answer
    * - R6
      - An I/O write that wakes into a miss deadlocks its AXI ID
-     - top-level ``io_write_one_way_read_error`` once the I/O port is built
+     - ``io_write_miss``, ``io_write_passes_way_wait``, and top-level
+       ``io_write_one_way_read_error`` once the I/O port is built
    * - R7
      - Chained WriteBacks hold the buffers that an acknowledgment needs
      - ``writeback_crossing``, and ``random_traffic`` with one writeback
        entry per L1
    * - R8
      - Poison is lost when an L1 returns dirty data
-     - ``double_bit_dirty_victim``, and top-level
+     - ``double_bit_dirty_victim``, ``io_write_poisoned_word``, and top-level
        ``io_partial_write_poison`` once the I/O port is built
    * - R9
      - Two victim entries hold one line
@@ -380,7 +455,8 @@ Design review findings
      - ``memory_order_behind_victim``, ``victim_refill_and_evict``
    * - C3
      - A woken read waits for a way held by an I/O write that waits behind it
-     - top-level ``io_write_passes_way_wait`` once the I/O port is built
+     - ``io_write_passes_way_wait``, and at the top level once the I/O port
+       is built
    * - C4
      - SnpFwd crosses an Evict
      - ``forward_meets_evict``
@@ -393,7 +469,8 @@ Design review findings
    * - N1
      - A non-allocating I/O write is followed by a refill from an older
        victim entry of its line
-     - top-level ``io_write_over_victim`` once the I/O port is built
+     - ``io_full_write_over_victim_no_way``, and at the top level once the
+       I/O port is built
    * - N2
      - A predecessor found at P2 completes in that same cycle
      - ``ack_cycle``
@@ -432,10 +509,10 @@ counterexample is also a directed test.
      - ``memory_order_behind_victim``
    * - ``FIX_IO_BYPASS``
      - C3
-     - ``io_write_passes_way_wait``, once the I/O port is built
+     - ``io_write_passes_way_wait``
    * - ``FIX_IO_WRITE_UNMATCH``
      - N1
-     - ``io_write_over_victim``, once the I/O port is built
+     - ``io_full_write_over_victim_no_way``
 
 Expected failures
 -----------------

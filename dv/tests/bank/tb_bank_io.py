@@ -590,3 +590,44 @@ async def io_random_traffic(dut):
     assert not errors, "\n".join(errors[:20])
     assert io.counts["read"] > 20 and io.counts["write"] > 20 and io.counts["full"] > 5, f"I/O mix {io.counts}"
     dut._log.info(f"I/O {io.counts}, {reference.completed} requests completed, {reference.checks} values checked")
+
+
+@cocotb.test()
+async def io_full_write_over_victim_no_way(dut):
+    """A full I/O write that finds no way while its line is held only in a victim entry goes to memory
+    behind that entry, and a later miss reads the written data instead of refilling the old copy (N1)."""
+    env = await started(dut)
+    io = IoPort(env)
+    adapter = env.adapter
+    set_index = 2
+    line = env.fresh_line(set_index)
+    await env.access(0, RU, line)
+    env.agents[0].store(line)
+    await env.release(line)
+    adapter.mem_wdat_ready.hold = True
+    others = [env.fresh_line(set_index) for _ in range(adapter.ways)]
+    await env.run(*[env.agents[1].issue(RS, other) for other in others])
+
+    # every way of the set is held by an open transaction
+    for port, other in zip((2, 3), others):
+        env.agents[port].hold_acks = True
+        await env.access(port, RS, other)
+    start = env.cycle
+    hits = adapter.event_totals.get(("victim_hit", 0), 0)
+    await io.write(line, FULL, random_words(env), mask_index=3)
+
+    # with the ways free again, a miss must wait for the old entry to drain rather than refill from it
+    for port in (2, 3):
+        env.agents[port].release_acks()
+    await env.cycles(40)
+    reader = env.agents[0].issue(RS, line)
+    await env.cycles(100)
+    assert reader.finished is None, "a miss was served while the victim write was held"
+    adapter.mem_wdat_ready.hold = False
+    await env.run(reader)
+    assert adapter.event_totals.get(("victim_hit", 0), 0) == hits, "a miss refilled the old victim copy"
+    assert len(tracker_writes(env, line, start)) == 1, "the full write did not go to memory"
+    for other in others:
+        await env.release(other)
+    await env.release(line)
+    await env.finish()

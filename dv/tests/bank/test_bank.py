@@ -132,6 +132,7 @@ IO_DIRECTED = [
     "io_write_meets_writeback",
     "io_read_meets_evict",
     "io_write_over_victim",
+    "io_full_write_over_victim_no_way",
     "io_way_masks",
 ]
 
