@@ -9,7 +9,6 @@ L2_REQ_CREDITS = 8
 L2_SRSP_CREDITS = 8
 MAX_L1_CREDITS = 15
 ERR_PROTOCOL = 4
-AXI_DECERR = 3
 
 # req_op_e to bank_op_e, anything else is undefined
 BANK_OP_OF_REQ = {0: 0, 1: 1, 2: 2, 3: 3, 4: 4, 5: 5}

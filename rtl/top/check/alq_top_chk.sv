@@ -1,8 +1,7 @@
 module alq_top_chk
   import alq_pkg::*;
 #(
-    parameter  int unsigned Ports = NumPorts,
-    localparam int unsigned Lanes = NumBanks * NumPipes
+    parameter int unsigned Ports = NumPorts
 ) (
     input logic clk_i,
     input logic rst_n,
@@ -18,7 +17,6 @@ module alq_top_chk
     input bank_rsp_t [NumBanks-1:0] bank_egr_rsp,
     input logic [NumBanks-1:0][NumPipes-1:0] bank_egr_dat_valid,
     input bank_dat_t [NumBanks-1:0][NumPipes-1:0] bank_egr_dat,
-    input logic [Lanes-1:0] io_lane_valid,
 
     input logic s_io_axi_awready,
     input logic s_io_axi_wready,
@@ -67,10 +65,6 @@ module alq_top_chk
     end
   end
 
-  // the I/O port is not built, so no bank may address it
-  a_no_io_dat :
-  assert property (@(posedge clk_i) disable iff (!rst_n || !armed) io_lane_valid == '0);
-
   // i/o slave responses hold until taken
   a_io_b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
@@ -108,7 +102,6 @@ bind alq_top alq_top_chk #(
     .bank_egr_rsp       (bank_egr_rsp),
     .bank_egr_dat_valid (bank_egr_dat_valid),
     .bank_egr_dat       (bank_egr_dat),
-    .io_lane_valid      (io_lane_valid),
     .s_io_axi_awready   (s_io_axi_awready),
     .s_io_axi_wready    (s_io_axi_wready),
     .s_io_axi_arready   (s_io_axi_arready),
