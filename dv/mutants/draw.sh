@@ -90,7 +90,7 @@ candidates=$(awk -v OFS='\t' -v table="$table" '
     if (text ~ /(assert|assume|cover|property|\$error|\$fatal|\$display|\$info)/) next
     if (text ~ /^for *\(/) next
     if ((FILENAME ":" FNR) in taken) next
-    if (text !~ /(==|!=|&&|\|\||1'"'"'b[01]|'"'"'[01]|!|~| < | > |\?| & | \| | \+ | - | \^ )/) next
+    if (text !~ /(==|!=|&&|\|\||1'"'"'b[01]|'"'"'[01]|!|~| < | > |\?[^?:;()]+:[^?:;()]+;| & | \| | \+ | - | \^ )/) next
     if (text ~ /(^|[^a-z_])(if|case) *\(/ || text ~ /\?/ ||
         text ~ /^(assign +)?[a-z_]*(valid|ready|enable|grant|request|req|push|pop|full|empty|credit|start|state|write|read|bypass|none|allowed|free|victim|go_right|above|older|sync)[a-z_]*(\[[^]]*\])* *(<=|=)/)
       class = "control"
@@ -146,7 +146,7 @@ printf '%s\n%s\n' "$control" "$other" | grep . | awk -F'\t' -v OFS='\t' -v id="$
     if (name == "lt") return literal(text, " < ", " <= ")
     if (name == "gt") return literal(text, " > ", " >= ")
     if (name == "ternary") {
-      if (match(text, /\?[^?:;]+:[^?:;]+;/) == 0) return ""
+      if (match(text, /\?[^?:;()]+:[^?:;()]+;/) == 0) return ""
       arms = substr(text, RSTART + 1, RLENGTH - 2)
       colon = index(arms, ":")
       first = substr(arms, 1, colon - 1)
