@@ -731,8 +731,8 @@ into line operations. An operation by address goes to the pipe of its line in
 its bank. An operation by set and way, or each step of a whole-cache walk,
 goes to the pipe of its set and carries the set in its line field and the way
 in its way field. The walk runs a counter per bank over sets and ways and
-offers each pipe one operation a cycle. A pipe issues re-entries first, then
-maintenance operations and new requests in turn while both wait. An operation
+offers each pipe one operation a cycle. A pipe issues re-entries first, then a
+maintenance operation, then new requests. An operation
 that P3 cannot decide yet (same-set tag write, no tracker entry, no victim
 entry, full sub-bank queue) is returned to the engine, which keeps up to four
 operations per pipe in flight or waiting for reissue and holds a returned one

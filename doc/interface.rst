@@ -927,9 +927,8 @@ during reset or state-array initialisation is held and starts when the banks
 are ready.
 
 A whole-cache operation issues up to one line operation per lookup pipe and
-cycle, eight a cycle in the block. Completions in the banks go first, and a
-pipe alternates between line operations and new requests while both wait, so
-an operation proceeds under traffic. Lines allocated after the operation has
+cycle, eight a cycle in the block. Completions in the banks go first, then
+line operations, then new requests, so an operation proceeds under traffic. Lines allocated after the operation has
 visited their way are not affected. After a flush during which no request is
 sent, no line is valid and memory holds the latest data of every line.
 
@@ -967,8 +966,9 @@ sent, no line is valid and memory holds the latest data of every line.
    * - two commands in a row
      - the second is refused while the first is busy
    * - new requests and line operations competing for a lookup pipe
-     - issued in turn, so the issue bound of a request at the head of its
-       queue doubles while an operation runs
+     - line operations first; a request at the head of its queue waits while
+       its pipe has a line operation to issue, so the issue bound of the
+       arbitration row holds only outside maintenance operations
 
 Memory masters
 --------------

@@ -141,7 +141,6 @@ module alq_bank_pipe
   logic issue_valid;
   pipe_op_t issue_op;
   bank_req_t maint_issue_req;
-  logic maint_turn_q;
   logic p3_maint_request;
   logic decide_vb_snap;
   logic p2_by_way;
@@ -262,8 +261,8 @@ module alq_bank_pipe
   // issue, completions first
   assign can_issue = init_done && !tag_write_q && issue_allow_i;
   assign pipe_trk_take_o = can_issue && trk_pipe_valid_i;
-  assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && arb_pipe_valid_i
-      && !(maint_pipe_valid_i && maint_turn_q);
+  assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && !maint_pipe_valid_i
+      && arb_pipe_valid_i;
   assign issue_valid = pipe_trk_take_o || pipe_maint_take_o || pipe_arb_take_o;
 
   always_comb begin
@@ -280,18 +279,8 @@ module alq_bank_pipe
     end
   end
 
-  // maintenance, after re-entries
-  assign pipe_maint_take_o = can_issue && !trk_pipe_valid_i && maint_pipe_valid_i
-      && (maint_turn_q || !arb_pipe_valid_i);
-
-  // maintenance and new requests take turns while both wait, so that a walk does not stall the ports
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_turn_q <= 1'b1;
-    end else if (pipe_maint_take_o || pipe_arb_take_o) begin
-      maint_turn_q <= !pipe_maint_take_o;
-    end
-  end
+  // maintenance, after re-entries and ahead of new requests
+  assign pipe_maint_take_o = can_issue && !trk_pipe_valid_i && maint_pipe_valid_i;
 
   always_comb begin
     maint_issue_req = '0;

@@ -75,6 +75,8 @@ module alq_victim_buffer
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned CopyCountW = $clog2(RefillDepth + 1);
   localparam int unsigned AheadW = $clog2(Victims + 2);
+  // writes of one tag between AW and B; an entry can be reused several times within a write's latency
+  localparam int unsigned OpenW = 4;
 
   typedef struct packed {
     logic        io;
@@ -192,7 +194,7 @@ module alq_victim_buffer
   logic [Victims-1:0] maint_q;
   logic [Victims-1:0] maint_blocked;
   logic [Victims-1:0] maint_blocked_q;
-  logic [Victims-1:0][1:0] writes_open_q;
+  logic [Victims-1:0][OpenW-1:0] writes_open_q;
 
   for (genvar victim = 0; victim < Victims; victim++) begin : g_status
     assign settled[victim] = (!read_array_q[victim] || (array_done_q[victim] == '1))

@@ -24,7 +24,8 @@ SRSP = [
 ]
 MEM_RDAT = [("entry", 6), ("beat", 1), ("error", 1), ("poison", 4), ("data", 256)]
 EVENT = [("src", 2), ("entry", 6), ("error", 1), ("poisoned", 1)]
-ALLOC = [("victim", 4), ("line", 42), ("l2_dirty", 1), ("read_array", 1), ("back_invalidate", 1)]
+ALLOC = [("victim", 4), ("line", 42), ("l2_dirty", 1), ("read_array", 1), ("back_invalidate", 1), ("maint", 1),
+         ("drain_only", 1)]
 REFILL = [("victim", 4), ("entry", 6)]
 WR_REQ = [("line", 42), ("tag", 6)]
 WR_DAT = [("beat", 1), ("poison", 4), ("data", 256)]

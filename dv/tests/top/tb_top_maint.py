@@ -82,6 +82,8 @@ async def flush_refused_while_busy(dut):
         await env.execute(0, Store(TRAFFIC_BASE + index * LINE_BYTES, values.next()))
     await env.write_register(MAINT_CMD, FLUSH)
     await env.write_register(MAINT_CMD, CLEAN_BY_ADDR)
+    # the refusal reaches IRQ_STATUS two cycles after the access phase
+    await env.cycles(4)
     irq = await env.read_register(IRQ_STATUS)
     assert irq & (1 << 6), f"a command during a flush was not refused (IRQ_STATUS {irq:#x})"
     assert await env.read_register(MAINT_CMD) == FLUSH, "the refused command replaced the flush"

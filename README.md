@@ -105,6 +105,9 @@ requirements.
 | The I/O-coherent port is not built | The I/O slave answers every transaction with DECERR. The rules it must follow are in the interface specification. |
 | The atomic unit is not built | An Atomic request is answered with `StatusUnsupported` and has no effect. |
 | The prefetcher is not built | Use case 2 is measured without prefetch. |
+| The flush of a full dirty cache does not complete within 400,000 cycles | Seen in the top-level maintenance group, so the flush time of a full cache is not measured. The flush after random traffic passes. The test is an expected failure. |
+| A maintenance command written during a flush was not seen refused at the top level | The test read `IRQ_STATUS` right after the write, probably before the refusal reached it. It now waits first but has not been rerun. The register unit test of the refusal passes. The test is an expected failure. |
+| Line operations issue ahead of new requests in a pipe | A request waits while its pipe has a line operation to issue, so the arbitration bound does not hold during a maintenance operation. Issuing the two in turn made the bank-level test of operations under traffic hang with four ReadUnique requests open, which has not been explained. |
 | A maintenance operation waits for every victim write open when it is decided | The bank matches no line against victim writes in flight, so an operation also waits for unrelated writes of that moment, and freed victim entries are not reused meanwhile. |
 | A request to a victim-locked line is replayed until the lock is released rather than chained | This waits correctly, but the I/O write bypass rule of the specification assumes a chained request. It must be revisited with the I/O port. |
 | Bank requests carry no I/O class | The bank applies the mask of I/O class 0 to every source other than a port. Only the I/O port and prefetcher will use it. |
