@@ -45,6 +45,8 @@ MACRO_MODELS := dv/tests/common/asap7_macro_models.sv
 SRAM_SYN := rtl/common/syn/alq_sram_macro.sv+rtl/common/syn/alq_sram_sp.sv+$(MACRO_MODELS)
 RF_SYN := rtl/common/syn/alq_rf_macro.sv+rtl/common/syn/alq_rf_1r1w.sv+$(MACRO_MODELS)
 
+PREFETCH_SOURCES := rtl/alq_pkg.sv+rtl/common.f+rtl/top/alq_prefetch.sv+rtl/top/check/alq_prefetch_chk.sv
+
 LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 	alq_sram_sp:$(SRAM_SYN):DEPTH=256,WIDTH=496 \
 	alq_sram_sp:$(SRAM_SYN):DEPTH=2048,WIDTH=288 \
@@ -53,7 +55,9 @@ LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 	alq_rf_1r1w:$(RF_SYN):DEPTH=48,WIDTH=20 \
 	alq_bank:rtl/alq.f: \
 	alq_bank:rtl/alq.f:Ports=2,Sets=4,Ways=2,Trackers=4,Victims=2 \
-	alq_top:rtl/alq.f:
+	alq_top:rtl/alq.f: \
+	alq_prefetch:$(PREFETCH_SOURCES): \
+	alq_prefetch:$(PREFETCH_SOURCES):Ports=2,Trackers=4,Streams=4
 
 # elaboration tops from the synthesis view, same format; read_slang turns a
 # latch inferred in always_comb into a feedback mux, which scc then reports

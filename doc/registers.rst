@@ -21,8 +21,8 @@ Register map
 
 Indexed registers are given by base and stride, with p the port (0 to 7), c
 the I/O class (0 to 3), b the bank (0 to 3) and m the memory master (0 or 1).
-Unused bits read as zero. The offsets from 0x0100 to 0x03FF are kept for the
-maintenance and prefetch registers and are unmapped in this version.
+Unused bits read as zero. The offsets from 0x0100 to 0x01FF are kept for the
+maintenance registers and are unmapped in this version.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -122,6 +122,36 @@ maintenance and prefetch registers and are unmapped in this version.
      - RW, bit 0 WO
      - 0x00000000
      - ECC error injection for bank b
+   * - 0x0200
+     - ``PF_CTRL``
+     - RW
+     - 0x00000000
+     - bit 0 enables the prefetcher
+   * - 0x0204
+     - ``PF_DISTANCE``
+     - RW
+     - 0x00000008
+     - prefetch distance in strides, bits 4:0
+   * - 0x0208
+     - ``PF_THRESHOLD``
+     - RW
+     - 0x00000024
+     - busy trackers at which a bank stops taking prefetches, bits 5:0
+   * - 0x0210
+     - ``PF_ISSUED``
+     - WC
+     - 0x00000000
+     - prefetches sent to a bank
+   * - 0x0214
+     - ``PF_DROPPED``
+     - WC
+     - 0x00000000
+     - prefetches dropped by the throttle or a taken queue head
+   * - 0x0218
+     - ``PF_USED``
+     - WC
+     - 0x00000000
+     - demand requests that reached a line already prefetched
    * - 0x0400 + 0x40 × b
      - ``BANK_LOOKUPS(b)``
      - WC
@@ -345,3 +375,37 @@ bank's lookup, hit and miss counts can grow by two in one cycle, one for each
 lookup pipe. An event reaches its counter two cycles after its pulse at the
 control unit, and an event that reaches a counter in the cycle of a clearing
 write is lost.
+
+Prefetcher
+~~~~~~~~~~
+
+The prefetcher watches every ReadShared and ReadUnique that a port accepts and
+keeps 16 streams shared by the eight ports. A stream belongs to one port and
+holds the last line, a stride and a prefetch pointer. A request is matched
+against the streams of its port whose last line lies in the same aligned
+region of 4,096 lines and at most 63 lines away. A stream whose stride equals
+the distance is preferred, and the lowest-numbered stream wins a tie. A match
+with the stride confirms the stream, and any other match takes the distance
+as the new stride and clears the confirmation. A request that matches no
+stream takes an unused stream, or else one that has seen no request for a
+whole idle period of 1,024 cycles, and is otherwise ignored. Strides are
+whole lines from 1 to 63 in either direction.
+
+A confirmed stream keeps ``PF_DISTANCE`` prefetches ahead of the last request.
+The first confirmation starts the pointer one stride past the request, and
+each later confirmation lets the stream issue one more line. A stride change
+restarts the pointer. One prefetch is issued a cycle, the streams taking turns,
+and it goes to the queue head of its bank and lookup pipe. A prefetch is
+dropped and counted in ``PF_DROPPED`` when its bank has ``PF_THRESHOLD`` or
+more trackers busy, when the queue head is still taken, or when the prefetcher
+was disabled after the line was chosen. ``PF_ISSUED`` counts the prefetches
+placed in a queue head. The bank may still drop a prefetch that hits or meets
+an active line. ``PF_USED`` counts the confirming requests that found the
+stream ahead of them, that is demand requests to a line that the stream had
+already prefetched.
+
+A prefetch fills the line with no L1 holder under the way mask of the port
+that trained its stream. Clearing ``PF_CTRL`` stops training and issue at
+once. The streams keep their state, and the queue heads drain. A change of
+``PF_DISTANCE`` or ``PF_THRESHOLD`` applies from the next cycle. A distance of
+zero stops issue, and a threshold of zero drops every prefetch.

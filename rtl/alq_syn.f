@@ -35,4 +35,5 @@ rtl/top/alq_io_decerr.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
 rtl/top/alq_ctrl.sv
+rtl/top/alq_prefetch.sv
 rtl/top/alq_top.sv

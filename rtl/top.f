@@ -4,9 +4,11 @@ rtl/top/alq_io_decerr.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
 rtl/top/alq_ctrl.sv
+rtl/top/alq_prefetch.sv
 rtl/top/alq_top.sv
 rtl/top/check/alq_port_ingress_chk.sv
 rtl/top/check/alq_port_egress_chk.sv
 rtl/top/check/alq_mem_if_chk.sv
 rtl/top/check/alq_ctrl_chk.sv
+rtl/top/check/alq_prefetch_chk.sv
 rtl/top/check/alq_top_chk.sv

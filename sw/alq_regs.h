@@ -71,6 +71,19 @@
 #define ALQ_INJECT_WORD_SHIFT       4u
 #define ALQ_INJECT_WORD_MASK        0x7u
 
+/* prefetcher */
+#define ALQ_PF_CTRL                 0x0200u
+#define ALQ_PF_CTRL_ENABLE_MASK     0x1u
+#define ALQ_PF_DISTANCE             0x0204u
+#define ALQ_PF_DISTANCE_MASK        0x1Fu
+#define ALQ_PF_DISTANCE_RESET       8u
+#define ALQ_PF_THRESHOLD            0x0208u
+#define ALQ_PF_THRESHOLD_MASK       0x3Fu
+#define ALQ_PF_THRESHOLD_RESET      36u
+#define ALQ_PF_ISSUED               0x0210u
+#define ALQ_PF_DROPPED              0x0214u
+#define ALQ_PF_USED                 0x0218u
+
 /* bank event counts */
 #define ALQ_BANK_LOOKUPS(b)               (0x0400u + 0x40u * (b))
 #define ALQ_BANK_HITS(b)                  (0x0404u + 0x40u * (b))

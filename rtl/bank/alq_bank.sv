@@ -62,7 +62,10 @@ module alq_bank
     input ecc_inject_t ctrl_bank_inject_i,
     output bank_events_t bank_ctrl_events_o,
     output logic bank_ctrl_err_valid_o,
-    output err_report_t bank_ctrl_err_o
+    output err_report_t bank_ctrl_err_o,
+
+    // free trackers, for the prefetch throttle
+    output logic [$clog2(Trackers + 1)-1:0] bank_pf_free_o
 );
 
   localparam int unsigned Sources = Ports + 2;
@@ -563,6 +566,9 @@ module alq_bank
 
   logic unused;
   assign unused = ^{rsp_queue_ready};
+
+  // prefetch throttle
+  assign bank_pf_free_o = trk_free_count;
 
 endmodule
 

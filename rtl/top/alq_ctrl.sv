@@ -5,7 +5,9 @@ module alq_ctrl
     parameter int unsigned Banks = NumBanks,
     parameter int unsigned Sets = NumSets,
     parameter int unsigned Ways = NumWays,
-    parameter int unsigned Trackers = NumTrackers
+    parameter int unsigned Trackers = NumTrackers,
+    localparam int unsigned PfDistanceW = 5,
+    localparam int unsigned PfThresholdW = $clog2(Trackers + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +39,15 @@ module alq_ctrl
     input err_report_t [1:0] mem_ctrl_err_i,
     input logic [1:0] mem_ctrl_rbeat_i,
     input logic [1:0] mem_ctrl_wbeat_i,
-    input logic [Ports-1:0] ing_ctrl_req_i
+    input logic [Ports-1:0] ing_ctrl_req_i,
+
+    // prefetcher
+    output logic ctrl_pf_enable_o,
+    output logic [PfDistanceW-1:0] ctrl_pf_distance_o,
+    output logic [PfThresholdW-1:0] ctrl_pf_threshold_o,
+    input logic pf_ctrl_issued_i,
+    input logic pf_ctrl_dropped_i,
+    input logic pf_ctrl_used_i
 );
 
   localparam int unsigned Masters = 2;
@@ -557,6 +567,83 @@ module alq_ctrl
     end
   end
 
+  // prefetcher settings and counts
+  localparam logic [RegAddrW-1:0] AddrPfCtrl = RegAddrW'('h080);
+  localparam logic [RegAddrW-1:0] AddrPfDistance = RegAddrW'('h081);
+  localparam logic [RegAddrW-1:0] AddrPfThreshold = RegAddrW'('h082);
+  localparam logic [RegAddrW-1:0] AddrPfCount = RegAddrW'('h084);
+  localparam int unsigned NumPfCounters = 3;
+  localparam logic [PfDistanceW-1:0] PfDistanceReset = PfDistanceW'(8);
+  localparam logic [PfThresholdW-1:0] PfThresholdReset = PfThresholdW'(36);
+
+  logic pf_enable_q;
+  logic [PfDistanceW-1:0] pf_distance_q;
+  logic [PfThresholdW-1:0] pf_threshold_q;
+  logic [NumPfCounters-1:0] pf_inc_q;
+  logic [NumPfCounters-1:0] pf_count_clear;
+  logic [ApbDataW-1:0] pf_count[NumPfCounters];
+  logic pf_read_hit;
+  logic [ApbDataW-1:0] pf_read_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_enable_q <= 1'b0;
+      pf_distance_q <= PfDistanceReset;
+      pf_threshold_q <= PfThresholdReset;
+    end else if (apb_write && s_apb_pstrb_i[0]) begin
+      if (word_q == AddrPfCtrl) begin
+        pf_enable_q <= s_apb_pwdata_i[0];
+      end
+      if (word_q == AddrPfDistance) begin
+        pf_distance_q <= s_apb_pwdata_i[PfDistanceW-1:0];
+      end
+      if (word_q == AddrPfThreshold) begin
+        pf_threshold_q <= s_apb_pwdata_i[PfThresholdW-1:0];
+      end
+    end
+  end
+
+  assign ctrl_pf_enable_o = pf_enable_q;
+  assign ctrl_pf_distance_o = pf_distance_q;
+  assign ctrl_pf_threshold_o = pf_threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_inc_q <= '0;
+    end else begin
+      pf_inc_q <= {pf_ctrl_used_i, pf_ctrl_dropped_i, pf_ctrl_issued_i};
+    end
+  end
+
+  for (genvar counter = 0; counter < NumPfCounters; counter++) begin : g_pf_count
+    assign pf_count_clear[counter] = apb_write && word_q == AddrPfCount + RegAddrW'(counter);
+
+    alq_ctrl_counter u_count (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(pf_count_clear[counter]),
+        .inc_i  (pf_inc_q[counter]),
+        .count_o(pf_count[counter])
+    );
+  end
+
+  always_comb begin
+    pf_read_hit  = 1'b1;
+    pf_read_data = '0;
+    if (apb_word == AddrPfCtrl) begin
+      pf_read_data = 32'(pf_enable_q);
+    end else if (apb_word == AddrPfDistance) begin
+      pf_read_data = 32'(pf_distance_q);
+    end else if (apb_word == AddrPfThreshold) begin
+      pf_read_data = 32'(pf_threshold_q);
+    end else if (apb_word[RegAddrW-1:2] == AddrPfCount[RegAddrW-1:2] &&
+                 32'(apb_word[1:0]) < NumPfCounters) begin
+      pf_read_data = pf_count[apb_word[1:0]];
+    end else begin
+      pf_read_hit = 1'b0;
+    end
+  end
+
   // read mux
   logic [3:0] word_low;
 
@@ -615,6 +702,8 @@ module alq_ctrl
       read_data = port_count[PortSelW'(word_low[2:0])];
     end else if (apb_word[RegAddrW-1:2] == AddrBeatCount[RegAddrW-1:2]) begin
       read_data = beat_count[word_low[1]][word_low[0]];
+    end else if (pf_read_hit) begin
+      read_data = pf_read_data;
     end else begin
       read_hit = 1'b0;
     end

@@ -291,6 +291,50 @@ module alq_top
     );
   end
 
+  // prefetcher, trained on the reads and read-uniques that the ingresses accept
+  localparam int unsigned FreeCountW = $clog2(Trackers + 1);
+  localparam int unsigned PfDistanceW = 5;
+
+  logic                                         ctrl_pf_enable;
+  logic       [PfDistanceW-1:0]                 ctrl_pf_distance;
+  logic       [ FreeCountW-1:0]                 ctrl_pf_threshold;
+  logic       [      Ports-1:0]                 ing_pf_valid;
+  line_addr_t [      Ports-1:0]                 ing_pf_line;
+  logic       [   NumBanks-1:0][FreeCountW-1:0] bank_pf_free;
+  logic       [   NumBanks-1:0][  NumPipes-1:0] pf_bank_req_valid;
+  bank_req_t  [   NumBanks-1:0][  NumPipes-1:0] pf_bank_req;
+  logic       [   NumBanks-1:0][  NumPipes-1:0] bank_pf_req_pop;
+  logic                                         pf_ctrl_issued;
+  logic                                         pf_ctrl_dropped;
+  logic                                         pf_ctrl_used;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_pf_tap
+    assign ing_pf_valid[port] = l1_l2_req_valid_i[port] && init_done_q &&
+        l1_l2_req_opcode_i[port] inside {ReqReadShared, ReqReadUnique};
+    assign ing_pf_line[port] = l1_l2_req_addr_i[port][PaW-1:LineOffW];
+  end
+
+  alq_prefetch #(
+      .Ports   (Ports),
+      .Trackers(Trackers)
+  ) u_prefetch (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .age_i              (age_q),
+      .ctrl_pf_enable_i   (ctrl_pf_enable),
+      .ctrl_pf_distance_i (ctrl_pf_distance),
+      .ctrl_pf_threshold_i(ctrl_pf_threshold),
+      .ing_pf_valid_i     (ing_pf_valid),
+      .ing_pf_line_i      (ing_pf_line),
+      .bank_pf_free_i     (bank_pf_free),
+      .pf_bank_req_valid_o(pf_bank_req_valid),
+      .pf_bank_req_o      (pf_bank_req),
+      .bank_pf_req_pop_i  (bank_pf_req_pop),
+      .pf_ctrl_issued_o   (pf_ctrl_issued),
+      .pf_ctrl_dropped_o  (pf_ctrl_dropped),
+      .pf_ctrl_used_o     (pf_ctrl_used)
+  );
+
   // banks
   logic         [    NumBanks-1:0]               bank_egr_rsp_valid;
   bank_rsp_t    [    NumBanks-1:0]               bank_egr_rsp;
@@ -323,9 +367,9 @@ module alq_top
 
   // i/o writes, not decided by the banks yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [NumBanks-1:0] bank_io_ready_valid;
-  io_ready_t [NumBanks-1:0] bank_io_ready;
-  logic      [NumBanks-1:0] bank_io_commit_ready;
+  logic         [    NumBanks-1:0]               bank_io_ready_valid;
+  io_ready_t    [    NumBanks-1:0]               bank_io_ready;
+  logic         [    NumBanks-1:0]               bank_io_commit_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -333,8 +377,8 @@ module alq_top
     bank_req_t [Sources-1:0][NumPipes-1:0] src_req;
     logic      [  Ports-1:0]               port_srsp_valid;
     logic      [  Ports-1:0]               port_srsp_ready;
-    // the I/O port and the prefetcher are not built yet, so their queues stay
-    // empty and the bank never pops them
+    // the I/O port is not built yet, so its queue stays empty and the bank
+    // never pops it
     /* verilator lint_off UNUSEDSIGNAL */
     logic      [Sources-1:0][NumPipes-1:0] src_req_pop;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -344,6 +388,10 @@ module alq_top
         assign src_req_valid[src] = ing_bank_req_valid[src][bank];
         assign src_req[src] = ing_bank_req[src][bank];
         assign bank_ing_req_pop[src][bank] = src_req_pop[src];
+      end else if (src == Ports + 1) begin : g_prefetch
+        assign src_req_valid[src] = pf_bank_req_valid[bank];
+        assign src_req[src] = pf_bank_req[bank];
+        assign bank_pf_req_pop[bank] = src_req_pop[src];
       end else begin : g_idle
         assign src_req_valid[src] = '0;
         assign src_req[src] = '0;
@@ -404,7 +452,8 @@ module alq_top
         .ctrl_bank_inject_i      (ctrl_bank_inject[bank]),
         .bank_ctrl_events_o      (bank_ctrl_events[bank]),
         .bank_ctrl_err_valid_o   (bank_ctrl_err_valid[bank]),
-        .bank_ctrl_err_o         (bank_ctrl_err[bank])
+        .bank_ctrl_err_o         (bank_ctrl_err[bank]),
+        .bank_pf_free_o          (bank_pf_free[bank])
     );
   end
 
@@ -748,7 +797,13 @@ module alq_top
       .mem_ctrl_err_i       (mem_ctrl_err),
       .mem_ctrl_rbeat_i     (mem_ctrl_rbeat),
       .mem_ctrl_wbeat_i     (mem_ctrl_wbeat),
-      .ing_ctrl_req_i       (ing_ctrl_req)
+      .ing_ctrl_req_i       (ing_ctrl_req),
+      .ctrl_pf_enable_o     (ctrl_pf_enable),
+      .ctrl_pf_distance_o   (ctrl_pf_distance),
+      .ctrl_pf_threshold_o  (ctrl_pf_threshold),
+      .pf_ctrl_issued_i     (pf_ctrl_issued),
+      .pf_ctrl_dropped_i    (pf_ctrl_dropped),
+      .pf_ctrl_used_i       (pf_ctrl_used)
   );
 
   // i/o slave
