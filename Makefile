@@ -65,10 +65,16 @@ ELAB_TOPS := $(subst ::,:rtl/alq_syn.f:,$(COMMON_TOPS)) \
 	alq_top:rtl/alq_syn.f:
 
 PYTEST_ARGS ?= -n auto
-MODELS = $(wildcard dv/model/*.m)
 MODEL_DIR := build/model
+MODEL_THREADS ?= 2
+# model runs as MODEL or MODEL:NAME=VALUE,NAME=VALUE, which overrides constants
+# of dv/model/MODEL.m; each make model run stays under five minutes
+MODEL_RUNS ?= alq_msg:ATOMICS=false,REQUESTS=1 alq_msg:ATOMICS=false,IO_REQUESTS=0 \
+	alq_msg:IO_REQUESTS=0,REQUESTS=1 alq_msg:LINES=1 alq_pipe
+# the message model with every agent on, at two and three L1s, far longer than make model
+MODEL_FULL_RUNS ?= alq_msg alq_msg:PORTS=3
 
-.PHONY: ci lint elab test model mutants mutants-ci format format-check tools clean
+.PHONY: ci lint elab test model model-full mutants mutants-ci format format-check tools clean
 
 ci: lint elab test mutants-ci
 
@@ -129,16 +135,27 @@ test:
 
 model:
 	@command -v $(RUMUR) >/dev/null || { echo "error: rumur not found (apt-get install rumur)" >&2; exit 1; }
-	@test -n "$(MODELS)" || { echo "error: no model in dv/model" >&2; exit 1; }
 	@mkdir -p $(MODEL_DIR)
-	@for model in $(MODELS); do \
-	  name=$$(basename $$model .m); \
-	  echo "model $$name"; \
-	  $(RUMUR) --output $(MODEL_DIR)/$$name.c $$model; \
+	@for run in $(MODEL_RUNS); do \
+	  model=$${run%%:*}; \
+	  settings=$$(echo "$${run#$$model}" | tr ':,' '  '); \
+	  name=$$(echo "$$run" | tr ':,=' '__-'); \
+	  test -f dv/model/$$model.m || { echo "error: no model dv/model/$$model.m" >&2; exit 1; }; \
+	  echo "model $$run"; \
+	  cp dv/model/$$model.m $(MODEL_DIR)/$$name.m; \
+	  for setting in $$settings; do \
+	    grep -q "^  $${setting%%=*}: " $(MODEL_DIR)/$$name.m || { echo "error: no constant $${setting%%=*} in $$model" >&2; exit 1; }; \
+	    sed -i "s/^  $${setting%%=*}: .*;/  $${setting%%=*}: $${setting#*=};/" $(MODEL_DIR)/$$name.m; \
+	  done; \
+	  $(RUMUR) --threads $(MODEL_THREADS) --output $(MODEL_DIR)/$$name.c $(MODEL_DIR)/$$name.m; \
 	  cc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
-	  $(MODEL_DIR)/$$name | tee $(MODEL_DIR)/$$name.log | tail -n 5; \
-	  grep -q "No error found" $(MODEL_DIR)/$$name.log || { echo "model $$name failed" >&2; exit 1; }; \
+	  $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log || true; \
+	  grep -v "states explored in" $(MODEL_DIR)/$$name.log | tail -n 5; \
+	  grep -q "No error found" $(MODEL_DIR)/$$name.log || { echo "model $$run failed" >&2; exit 1; }; \
 	done
+
+model-full:
+	$(MAKE) model MODEL_RUNS="$(MODEL_FULL_RUNS)" MODEL_DIR=build/model-full
 
 mutants:
 	$(PYTHON) dv/mutants/run.py

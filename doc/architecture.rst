@@ -796,9 +796,6 @@ The following units are not built yet.
    * - Atomic unit
      - Atomic requests are answered with ``StatusUnsupported`` and have no
        effect.
-   * - Prefetcher
-     - The bank's prefetch handling (reserve, drop, fill with no holder,
-       takeover) is built, but the prefetcher source queues are tied off.
    * - Maintenance operations
      - Clean, invalidate, clean-and-invalidate and the whole-cache flush have
        no engine. Their opcodes would be reported as protocol errors by the
@@ -808,10 +805,17 @@ Protocol models
 ---------------
 
 The coherence protocol is model-checked with rumur before its RTL is written.
-``make model`` generates, compiles and runs both models, and fails unless each
-ends with no error. Both check every invariant in every reachable state,
-rumur's deadlock check, and a liveness property that a state where every
-request has completed can be reached from every reachable state.
+``make model`` generates, compiles and runs the message model in four
+configurations and the pipeline model once, each with two verifier threads
+(``MODEL_THREADS``), and fails unless every run ends with no error. Each run
+checks every invariant in every reachable state and rumur's deadlock check.
+The pipeline model also checks that a state where every request has completed
+can be reached from every reachable state.
+
+A run is named by its model and the constants it overrides, as in
+``alq_msg:ATOMICS=false,REQUESTS=1``. ``MODEL_RUNS`` lists the runs of ``make
+model``, and ``make model-full`` runs the list in ``MODEL_FULL_RUNS``, which is
+far longer and is not part of CI.
 
 Each model carries verification switches (constants named ``FIX_``) that
 remove one fix. They exist only to show that each fault is real. A run with a
@@ -830,14 +834,30 @@ port's requests. The bank decides each operation in one step (its P3) and
 keeps one active transaction per line with later requests chained in arrival
 order. It holds one line, so a miss to the other line back-invalidates the
 first. Victim data and non-allocating I/O writes go through a queue of memory
-writes under the write-hazard rule. The I/O port has one write ID, with full
-and partial line writes that invalidate every holder before they commit in
-order.
+writes under the write-hazard rule.
+
+The L1s send ReadShared, ReadUnique, Upgrade, WriteBack, Evict and Atomic. An
+L1 may send an Atomic from I, S, E or M, keeps its copy while the Atomic is
+outstanding and answers snoops from it. The bank snoops every holder with
+SnpInv, the requester included, performs the atomic on its own copy, marks it
+dirty with no holder and answers on rsp with no acknowledgment.
+
+The I/O port has one write ID and one read ID. A write is full or partial and
+is taken by the bank when no older write of its line is in flight. It
+invalidates every holder, allocates a way only when one is free at its P3 and
+otherwise writes memory at commit, and is ready when its merge source is in
+hand (the owner's dirty data, the L2 copy, a victim entry or a memory fill).
+The memory fill may fail, and the ready then carries ``StatusBusError``. The
+port commits ready writes in the order of its ID. A commit installs the line
+dirty, or queues a memory write behind every older write of the line, or after
+a failed fill releases the line unchanged and gives back the way it took. A
+read sends SnpDown to an owner, allocates on a miss like an L1 read and records
+no holder.
 
 Data is abstracted to a flag per copy that says whether the copy holds the
-line's latest write. A store by the M holder and an I/O commit mark every other
-copy stale, including those in flight, in memory and in the victim queue. Any
-message that a state does not expect ends the run with an error.
+line's latest write. A store by the M holder, an atomic and an I/O commit mark
+every other copy stale, including those in flight, in memory and in the victim
+queue. Any message that a state does not expect ends the run with an error.
 
 .. list-table::
    :header-rows: 1
@@ -845,35 +865,75 @@ message that a state does not expect ends the run with an error.
    * - Check
      - How
    * - single writer or many readers
-     - invariant over the L1 states of every line
+     - invariant over the L1 states of every line, an L1 with an Atomic
+       outstanding counting as the state it holds
    * - data
      - invariant that every L1 copy is current, and assertions that every
-       grant, fill, snoop merge and I/O read carries current data
+       grant, fill, snoop merge, I/O read, partial I/O write merge and atomic
+       operand is current
    * - no dirty data lost
      - invariant that memory is current for every line with no copy elsewhere
    * - directory
      - invariants that the directory records every holder, that an owner
        excludes sharers, and that a victim hit is the only copy
    * - order
-     - I/O writes of one ID commit in order, and memory writes and reads of a
+     - I/O writes of one ID commit in order, no L1 holds the line when an I/O
+       write commits or an atomic executes, and memory writes and reads of a
        line follow the write-hazard rule
    * - deadlock
      - rumur's deadlock check
 
-Parameters of the ``make model`` run: two L1s, two lines, an L2 of one line,
-one victim entry and two memory writes in flight, queues two deep, at most two
-L1 requests and two I/O writes open, and at most two requests open in all.
-The run explores 4,093,881 states. The three-L1 configuration (``PORTS`` 3)
-was run to more than six million states without finishing, so it was cut down.
-The counterexamples below were found with three L1s.
+The model has an L2 of one line, one victim entry, two memory writes in
+flight and queues two deep, and bounds the requests open at once to at most
+two. With every agent on, two L1s and two lines it does not finish within five
+minutes, so ``make model`` splits it into four runs that each leave out one
+dimension. ``make model-full`` runs the whole model at two and at three L1s.
 
-The model leaves out atomics, prefetches, maintenance operations, poison and
-errors, reset and credit return after reset (C5), the timing of the lookup
-pipes, allocation by I/O writes, and races that need three requests open at
-once. I/O reads are modelled but switched off (``IO_READS``) in the run. The
-liveness property (every request can complete) was dropped, because its proof
-takes rumur more than 20 minutes at this size. With the open requests bounded,
-a request that can never complete fills the bound and shows as a deadlock.
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Agents
+     - Lines
+     - Open requests
+   * - ``alq_msg:ATOMICS=false,REQUESTS=1``
+     - L1s without atomics, I/O writes with fill errors, I/O reads
+     - 2
+     - one L1 request and up to two I/O requests
+   * - ``alq_msg:ATOMICS=false,IO_REQUESTS=0``
+     - L1s without atomics
+     - 2
+     - two L1 requests
+   * - ``alq_msg:IO_REQUESTS=0,REQUESTS=1``
+     - L1s with atomics
+     - 2
+     - one L1 request
+   * - ``alq_msg:LINES=1``
+     - every agent
+     - 1
+     - two, of any agents
+   * - ``alq_msg`` (``make model-full``)
+     - every agent
+     - 2
+     - two, of any agents
+   * - ``alq_msg:PORTS=3`` (``make model-full``)
+     - every agent, three L1s
+     - 2
+     - two, of any agents
+
+The L1s and the lines are scalarsets, so every run uses rumur's symmetry
+reduction over both. Rumur has no hash compaction. Its state packing, which is
+on by default, is the only compression used, and a run keeps every state it
+has seen.
+
+The model leaves out prefetches, maintenance operations, poison, memory read
+errors other than the fill of a partial I/O write, atomic errors, the atomic
+unit's held copy, reset and credit return after reset (C5), the timing of the
+lookup pipes, way masks, more than one AXI ID per direction, and races that
+need three requests open at once. The liveness property (every request can
+complete) was dropped, because its proof takes rumur more than 20 minutes at
+this size. With the open requests bounded, a request that can never complete
+fills the bound and shows as a deadlock.
 
 Pipeline model
 ~~~~~~~~~~~~~~
@@ -904,8 +964,7 @@ Decisions
 ~~~~~~~~~
 
 Writing the models needed the following decisions. Each is stated in the
-interface specification or in this chapter. The decisions on I/O writes (C3,
-N1) belong to the I/O-coherent port, which is not built yet.
+interface specification or in this chapter.
 
 * A ReadShared that snooped an owner is granted S, even when the owner
   answered without keeping the line.
@@ -930,8 +989,22 @@ N1) belong to the I/O-coherent port, which is not built yet.
   held until the data has been installed.
 * A refill from a victim entry installs the line clean, because the entry
   still drains to memory.
-* A non-allocating I/O write clears the match of every older victim entry of
-  its line when it commits (N1).
+* A full-line I/O write that misses makes every matchable victim entry of its
+  line drain-only when it is decided, whether it allocates or not, because it
+  takes no data from the entry (N1, N4).
+* An I/O write allocates only when a way and, for a victim that needs one, a
+  victim entry are free at its decision. Otherwise it writes memory after its
+  commit, behind every older write of the line.
+* After a failed memory fill the I/O write's commit releases the line
+  unchanged and gives back a way that the write allocated, so the line is not
+  allocated.
+* An L1 with an Atomic outstanding keeps its copy and answers every snoop from
+  it. The atomic's SnpInv reaches the requester like every other holder, and
+  an M requester's dirty data is the atomic's operand.
+* An atomic completes when its result is sent. It needs no acknowledgment,
+  because no L1 holds the line afterwards.
+* An atomic that misses waits for a way like a ReadUnique, and an I/O write
+  chained behind it passes it like any other woken request (C3).
 * When an I/O write goes ahead of a woken request that has no way (C3), it
   becomes the line's active transaction and the request is woken again when
   the write commits.
@@ -945,9 +1018,9 @@ Counterexamples and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each run below is a model with one ``FIX_`` constant set to false. The
-pipeline runs use the ``make model`` parameters. The message runs use three
-L1s and otherwise the ``make model`` parameters, except where noted. The length
-is the number of rules fired from the start state to the failure.
+pipeline runs use the ``make model`` parameters. The message runs use the
+whole message model (``alq_msg``, every agent at two L1s), except where noted.
+The length is the number of rules fired from the start state to the failure.
 
 .. list-table::
    :header-rows: 1
@@ -987,59 +1060,84 @@ is the number of rules fired from the start state to the failure.
        way and becomes active while the victim's sharers still hold it.
      - ``dv/tests/bank`` ``back_invalidation_sharers``
    * - ``alq_msg``, ``FIX_WRITEBACK_HOLDER``
-     - 12
-     - A partial I/O write sends SnpInv to the M holder, whose WriteBack is
-       then judged stale. WriteBackAck overtakes the snoop, the holder drops
-       its data and answers from I, and the write merges stale data (C1).
+     - 13
+     - An M holder sends WriteBack while an Atomic to the other line
+       allocates and back-invalidates the holder's line. WriteBackAck
+       overtakes the SnpInv, the holder drops its data and answers from I,
+       and the dirty data is lost (C1).
      - ``dv/tests/bank`` ``writeback_ack_after_snoop``, and
        ``dv/tests/top`` ``io_write_meets_writeback``
    * - ``alq_msg``, ``FIX_WRITE_HAZARD``
-     - 4
-     - A full I/O write to a line not in the L2 commits without allocating
-       and waits in the write queue, and a partial I/O write to the same line
-       then fills from memory ahead of it and merges old data (C2).
+     - 5
+     - An I/O read holds the only way, so a full I/O write to the other line
+       commits to memory without allocating. A partial I/O write to that line
+       then fills from memory ahead of the queued write and merges old data
+       (C2).
      - ``dv/tests/bank`` ``memory_order_behind_victim``, and
        ``dv/tests/top`` ``io_write_then_miss``
-   * - ``alq_msg``, ``FIX_IO_BYPASS``, with three requests open and I/O
-       reads on
-     - 13
-     - A woken ReadShared waits for the way held by the second I/O write of
-       the ID, which waits to commit behind the first, which is chained behind
-       the ReadShared. The run ends in deadlock (C3).
+   * - ``alq_msg``, ``FIX_IO_BYPASS``, with three requests open
+     - 10
+     - A ReadShared woken behind a committed I/O write finds no way, because
+       the way holds the second I/O write of the ID, which waits to commit
+       behind the first, which is chained behind the ReadShared. The run ends
+       in deadlock (C3).
      - ``dv/tests/top`` ``io_write_passes_way_wait``
    * - ``alq_msg``, ``FIX_IO_WRITE_UNMATCH``
-     - 13
-     - A full I/O write to a line held only in a victim entry commits to
-       memory without allocating, and a later partial I/O write to the line
-       still finds the victim entry and merges the old data (N1).
-     - ``dv/tests/top`` ``io_write_over_victim``
+     - 5
+     - A full I/O write allocates its line, an I/O read evicts the line dirty
+       into a victim entry, and a second full I/O write allocates it again
+       without taking the entry's data. The entry still matches while the L2
+       holds the newer line (N4). N1 is the same fault for a write that
+       does not allocate.
+     - ``dv/tests/top`` ``io_write_over_victim``, and ``dv/tests/bank``
+       ``io_full_write_over_victim``
    * - ``alq_msg``, ``FIX_EVICT_BEFORE_RESPONSE``
      - 16
-     - An owner answers SnpDown keeping the line in S and then evicts it. The
-       Evict is decided before the response, which records the L1 as a sharer
-       again after it has left, and its next ReadUnique finds itself recorded
-       (N3).
+     - An owner answers an I/O read's SnpDown keeping the line in S and then
+       evicts it. The Evict is decided before the response, which records the
+       L1 as a sharer again after it has left, and its next ReadUnique finds
+       itself recorded (N3).
      - ``dv/tests/bank`` ``evict_overtakes_snoop_response``
 
 Running
 ~~~~~~~
 
-``make model`` writes the generated C, the verifier and its log of each model
-to ``build/model``. The last runs took 200 s for the message model and 115 s for the pipeline
-model, on an eight-core machine shared with other jobs.
+``make model`` writes the generated model, its C, the verifier and its log of
+each run to ``build/model``, and ``make model-full`` to ``build/model-full``.
+The times below are those of two verifier threads on an eight-core machine
+shared with other jobs, and vary with its load.
 
 .. list-table::
    :header-rows: 1
 
-   * - Model
+   * - Run
      - States
      - Rules fired
      - Time
-   * - ``alq_msg``
-     - 4,093,881
-     - 17,415,478
-     - 200 s
+     - Outcome
+   * - ``alq_msg:ATOMICS=false,REQUESTS=1``
+     - 3,185,453
+     - 14,114,488
+     - 254 s
+     - no error
+   * - ``alq_msg:ATOMICS=false,IO_REQUESTS=0``
+     - 2,441,252
+     - 10,367,277
+     - 227 s
+     - no error
+   * - ``alq_msg:IO_REQUESTS=0,REQUESTS=1``
+     - 202,937
+     - 731,640
+     - 11 s
+     - no error
+   * - ``alq_msg:LINES=1``
+     - 14,270
+     - 38,112
+     - 1 s
+     - no error
    * - ``alq_pipe``
      - 946,383
      - 4,376,860
-     - 115 s
+     - 133 s
+     - no error
+FULL_ROWS

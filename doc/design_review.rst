@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work began. Each finding below was
 shown with a concrete failing case and fixed in the architecture, and the
-second group settles cases that the first review left open. Findings N1 to N3
+second group settles cases that the first review left open. Findings N1 to N4
 were found by the protocol models. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
@@ -208,3 +208,14 @@ and must fail with the counterexample whose length is given there.
        still the recorded owner.
      - ``alq_msg`` (``FIX_EVICT_BEFORE_RESPONSE``), ``dv/tests/bank``
        ``evict_overtakes_snoop_response``
+   * - N4
+     - A full-line I/O write that misses allocates a way while a victim entry
+       of its line still matches, and takes no data from the entry. Once it
+       commits, the L2 and the entry both hold the line, and after the line
+       is evicted again a later miss can refill the entry's older data.
+     - high
+     - A full-line I/O write that misses makes every matchable victim entry
+       of its line drain-only when it is decided, whether it allocates or
+       not.
+     - ``alq_msg`` (``FIX_IO_WRITE_UNMATCH``), ``dv/tests/bank``
+       ``io_full_write_over_victim``, once the bank decides I/O writes

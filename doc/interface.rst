@@ -871,6 +871,16 @@ Meeting on one address or resource
      - the read returns ``StatusBusError``; the write's ready carries
        ``StatusBusError`` and its commit leaves the line unchanged; neither
        allocates the line
+   * - an Atomic from an L1 that holds the line
+     - the requester is sent SnpInv like every other holder and answers from
+       the state it holds then; when that is M, the atomic works on the data
+       it returns, stores made before the snoop included
+   * - an Atomic that meets another L1's WriteBack in flight
+     - the owner answers the SnpInv with its WriteBack data, the atomic works
+       on that data, and the WriteBack is then stale
+   * - an Atomic and an I/O write to one line
+     - decided in the bank's serial order, the later working on the line that
+       the earlier left; which comes first is free
 
 Every accepted request completes exactly once. With every L1 returning credits
 within 100 cycles and memory answering within 1,000 cycles, a request completes

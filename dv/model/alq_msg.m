@@ -9,7 +9,9 @@ const
   REQUESTS: 2;
   IO_REQUESTS: 2;
   OPEN_REQUESTS: 2;
-  IO_READS: false;
+  IO_READS: true;
+  IO_ERRORS: true;
+  ATOMICS: true;
 
   -- verification aids only: setting one to false removes a fix, and the run must then fail
   FIX_WRITEBACK_HOLDER: true;
@@ -24,14 +26,15 @@ type
   -- a copy of a line is current when it holds the line's latest write
   Data: boolean;
 
-  CacheState: enum { I, S, E, M, IS_D, IM_D, SM_A, MI_A, MI_S, EI_A, SI_A, II_A };
-  ReqType: enum { ReqReadShared, ReqReadUnique, ReqUpgrade, ReqWriteBack, ReqEvict };
-  RspType: enum { RspGrantMNoData, RspWriteBackGo, RspWriteBackAck, RspEvictAck };
+  -- IA, SA, EA and MA hold the line as I, S, E and M with an Atomic outstanding
+  CacheState: enum { I, S, E, M, IS_D, IM_D, SM_A, MI_A, MI_S, EI_A, SI_A, II_A, IA, SA, EA, MA };
+  ReqType: enum { ReqReadShared, ReqReadUnique, ReqUpgrade, ReqWriteBack, ReqEvict, ReqAtomic };
+  RspType: enum { RspGrantMNoData, RspWriteBackGo, RspWriteBackAck, RspEvictAck, RspAtomicResult };
   DatType: enum { DatGrantS, DatGrantE, DatGrantM };
   SnpType: enum { SnpInv, SnpDown, SnpFwd };
   SrspType: enum { SrspSnpAck, SrspSnpData, SrspCompAck, SrspWbData };
 
-  TxKind: enum { TxNone, TxReadShared, TxReadUnique, TxUpgrade, TxIoRead, TxIoWrite, TxWriteBack, TxVictim };
+  TxKind: enum { TxNone, TxReadShared, TxReadUnique, TxUpgrade, TxAtomic, TxIoRead, TxIoWrite, TxWriteBack, TxVictim };
   Phase: enum { Woken, NeedWay, Fill, Snoop, Ack, WbData, Ready, BackInv };
   IoState: enum { IoIdle, IoAccepted };
 
@@ -100,6 +103,7 @@ type
     state: IoState;
     partial: boolean;
     age: 0..1;
+    failed: boolean;
   end;
 
 var
@@ -251,7 +255,7 @@ end;
 
 function Holding(s: CacheState): boolean;
 begin
-  return s = S | s = E | s = M | s = SM_A;
+  return s = S | s = E | s = M | s = SM_A | s = SA | s = EA | s = MA;
 end;
 
 procedure ClearOwner(l: Line);
@@ -466,6 +470,13 @@ begin
   return a;
 end;
 
+-- an atomic snoops its own requester as well
+function SnoopExcept(l: Line): Agent;
+begin
+  if bank[l].kind = TxAtomic then return IoAgent(); end;
+  return bank[l].who;
+end;
+
 procedure Finish(l: Line);
 var p: Port;
 begin
@@ -496,6 +507,15 @@ begin
     assert bank[l].data "I/O read returns stale data";
     ioRead.state := IoIdle;
     undefine ioRead.line;
+    Complete(l);
+  case TxAtomic:
+    p := bank[l].who.port;
+    assert bank[l].data "atomic reads stale data";
+    assert !AnyHolder(l) "atomic executes while an L1 holds the line";
+    Supersede(l);
+    bank[l].data := true;
+    bank[l].dirty := true;
+    PushRsp(p, RspAtomicResult, l);
     Complete(l);
   case TxIoWrite:
     if ioWrite[l].partial then
@@ -541,8 +561,8 @@ begin
     else
       SnoopAll(l, SnpInv, bank[l].who);
     end;
-  case TxUpgrade, TxIoWrite:
-    SnoopAll(l, SnpInv, bank[l].who);
+  case TxUpgrade, TxIoWrite, TxAtomic:
+    SnoopAll(l, SnpInv, SnoopExcept(l));
   end;
   if bank[l].snooped then
     bank[l].phase := Snoop;
@@ -557,6 +577,16 @@ begin
     bank[l].kind := TxReadUnique;
   end;
   if bank[l].kind = TxIoWrite & !bank[l].present then
+    -- a full write takes no data from a victim entry, which then no longer holds the only copy
+    if !ioWrite[l].partial & FIX_IO_WRITE_UNMATCH then
+      for i := 0 to WRITES - 1 do
+        if i < writes.count then
+          if writes.entry[i].line = l then writes.entry[i].match := false; end;
+        end;
+      end;
+    end;
+    -- an I/O write allocates only when a way is free at once, and otherwise writes memory at commit
+    if WayFor(l) then Allocate(l); end;
     if ioWrite[l].partial then
       bank[l].phase := Fill;
     else
@@ -583,6 +613,7 @@ begin
   case ReqReadShared: return TxReadShared;
   case ReqReadUnique: return TxReadUnique;
   case ReqUpgrade: return TxUpgrade;
+  case ReqAtomic: return TxAtomic;
   else return TxNone;
   end;
 end;
@@ -620,7 +651,9 @@ var n: 0..PORTS;
 begin
   n := 0;
   for p: Port do
-    if cache[p][l].state = E | cache[p][l].state = M then n := n + 1; end;
+    if cache[p][l].state = E | cache[p][l].state = M | cache[p][l].state = EA | cache[p][l].state = MA then
+      n := n + 1;
+    end;
   end;
   return n;
 end;
@@ -630,7 +663,7 @@ var n: 0..PORTS;
 begin
   n := 0;
   for p: Port do
-    if cache[p][l].state = S | cache[p][l].state = SM_A then n := n + 1; end;
+    if cache[p][l].state = S | cache[p][l].state = SM_A | cache[p][l].state = SA then n := n + 1; end;
   end;
   return n;
 end;
@@ -638,7 +671,9 @@ end;
 function Quiet(l: Line): boolean;
 begin
   return !bank[l].present & bank[l].kind = TxNone & !WriteFor(l)
-       & forall p: Port do cache[p][l].state != M & cache[p][l].state != MI_A end;
+       & forall p: Port do
+           cache[p][l].state != M & cache[p][l].state != MA & cache[p][l].state != MI_A
+         end;
 end;
 
 startstate
@@ -679,6 +714,7 @@ begin
     ioWrite[l].state := IoIdle;
     undefine ioWrite[l].partial;
     undefine ioWrite[l].age;
+    undefine ioWrite[l].failed;
   end;
   writes.count := 0;
   undefine writes.entry;
@@ -714,13 +750,31 @@ ruleset p: Port; l: Line do
     cache[p][l].state := SM_A;
   end;
 
+  rule "l1 atomic"
+    ATOMICS & MayRequest()
+    & (cache[p][l].state = I | cache[p][l].state = S | cache[p][l].state = E | cache[p][l].state = M)
+  ==>
+  begin
+    SendRequest(p, l, ReqAtomic);
+    switch cache[p][l].state
+    case I: cache[p][l].state := IA;
+    case S: cache[p][l].state := SA;
+    case E: cache[p][l].state := EA;
+    else cache[p][l].state := MA;
+    end;
+  end;
+
   rule "l1 store"
-    cache[p][l].state = E | cache[p][l].state = M
+    cache[p][l].state = E | cache[p][l].state = M | cache[p][l].state = EA | cache[p][l].state = MA
   ==>
   begin
     Supersede(l);
     cache[p][l].data := true;
-    cache[p][l].state := M;
+    if cache[p][l].state = E | cache[p][l].state = M then
+      cache[p][l].state := M;
+    else
+      cache[p][l].state := MA;
+    end;
   end;
 
   rule "l1 evict"
@@ -796,6 +850,9 @@ ruleset p: Port do
         error "RspEvictAck without an evict";
       end;
       cache[p][l].state := I;
+    case RspAtomicResult:
+      if cache[p][l].state != IA then error "atomic result without an atomic"; end;
+      cache[p][l].state := I;
     end;
     PopRsp(p);
   end;
@@ -817,32 +874,32 @@ ruleset p: Port do
     keepShared := false;
     d := false;
     switch cache[p][l].state
-    case M:
+    case M, MA:
       hasData := true;
       dirty := true;
       d := cache[p][l].data;
       if k = SnpDown then
         keepShared := true;
-        cache[p][l].state := S;
+        if cache[p][l].state = M then cache[p][l].state := S; else cache[p][l].state := SA; end;
       else
-        cache[p][l].state := I;
+        if cache[p][l].state = M then cache[p][l].state := I; else cache[p][l].state := IA; end;
         undefine cache[p][l].data;
       end;
-    case E:
+    case E, EA:
       if k = SnpFwd then
         hasData := true;
         d := cache[p][l].data;
       end;
       if k = SnpDown then
         keepShared := true;
-        cache[p][l].state := S;
+        if cache[p][l].state = E then cache[p][l].state := S; else cache[p][l].state := SA; end;
       else
-        cache[p][l].state := I;
+        if cache[p][l].state = E then cache[p][l].state := I; else cache[p][l].state := IA; end;
         undefine cache[p][l].data;
       end;
-    case S:
+    case S, SA:
       if k != SnpInv then error "SnpDown or SnpFwd to a sharer"; end;
-      cache[p][l].state := I;
+      if cache[p][l].state = S then cache[p][l].state := I; else cache[p][l].state := IA; end;
       undefine cache[p][l].data;
     case SM_A:
       if k != SnpInv then error "SnpDown or SnpFwd to a sharer with an upgrade"; end;
@@ -859,7 +916,7 @@ ruleset p: Port do
     case SI_A:
       if k != SnpInv then error "SnpDown or SnpFwd to an evicting sharer"; end;
       cache[p][l].state := II_A;
-    case I, IS_D, IM_D:
+    case I, IS_D, IM_D, IA:
     else
       error "second snoop to a line already answered";
     end;
@@ -984,28 +1041,43 @@ ruleset l: Line do
     end;
   end;
 
+  -- the ready then carries StatusBusError
+  rule "memory fill for an I/O write fails"
+    IO_ERRORS & bank[l].kind = TxIoWrite & bank[l].phase = Fill
+    & !MatchFor(l) & (!FIX_WRITE_HAZARD | !WriteFor(l))
+  ==>
+  begin
+    ioWrite[l].failed := true;
+    bank[l].phase := Ready;
+  end;
+
+  -- the ready has reached the I/O port, which commits the writes of its ID in order
   rule "I/O write commits"
     bank[l].kind = TxIoWrite & bank[l].phase = Ready & ioWrite[l].age = 0
-    & (bank[l].present | writes.count < WRITES)
+    & (bank[l].present | ioWrite[l].failed | writes.count < WRITES)
   ==>
   begin
     assert forall p: Port do !Holding(cache[p][l].state) end "I/O write commits while an L1 holds the line";
-    Supersede(l);
-    if bank[l].present then
-      bank[l].data := true;
-      bank[l].dirty := true;
-    else
-      -- an older victim entry stops being the only copy, so it must not refill a miss
-      for i := 0 to WRITES - 1 do
-        if i < writes.count then
-          if writes.entry[i].line = l & FIX_IO_WRITE_UNMATCH then writes.entry[i].match := false; end;
-        end;
+    if ioWrite[l].failed then
+      -- data discarded, and a way allocated for the write is given back
+      if bank[l].present then
+        bank[l].present := false;
+        bank[l].dirty := false;
+        undefine bank[l].data;
       end;
-      AddWrite(l, true, false, false, false, true);
+    else
+      Supersede(l);
+      if bank[l].present then
+        bank[l].data := true;
+        bank[l].dirty := true;
+      else
+        AddWrite(l, true, false, false, false, true);
+      end;
     end;
     ioWrite[l].state := IoIdle;
     undefine ioWrite[l].partial;
     undefine ioWrite[l].age;
+    undefine ioWrite[l].failed;
     for m: Line do
       if ioWrite[m].state != IoIdle then ioWrite[m].age := 0; end;
     end;
@@ -1112,6 +1184,7 @@ ruleset l: Line; partial: boolean do
   begin
     ioWrite[l].state := IoAccepted;
     ioWrite[l].partial := partial;
+    ioWrite[l].failed := false;
     ioWrite[l].age := 0;
     for m: Line do
       if ioWrite[m].state != IoIdle & m != l then ioWrite[l].age := 1; end;
@@ -1158,7 +1231,7 @@ invariant "every holder sees the latest write"
 
 invariant "directory covers every holder"
   forall p: Port do forall l: Line do
-    cache[p][l].state = S -> (bank[l].sharer[p] | bank[l].pending[p])
+    (cache[p][l].state = S | cache[p][l].state = SA) -> (bank[l].sharer[p] | bank[l].pending[p])
   end end
   &
   forall p: Port do forall l: Line do
@@ -1166,7 +1239,7 @@ invariant "directory covers every holder"
   end end
   &
   forall p: Port do forall l: Line do
-    (cache[p][l].state = E | cache[p][l].state = M)
+    (cache[p][l].state = E | cache[p][l].state = M | cache[p][l].state = EA | cache[p][l].state = MA)
       -> ((bank[l].hasOwner & bank[l].owner = p) | bank[l].pending[p])
   end end;
 
