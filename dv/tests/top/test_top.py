@@ -62,6 +62,7 @@ CASES = {
     ],
     "use_case2": [
         "use_case2_streaming",
+        "use_case2_streaming_prefetch",
     ],
     "bringup": [
         "ports_open_and_hit_latency",
@@ -74,6 +75,8 @@ CASES = {
 EXPECTED_FAILURES = {
     "use_case1_bandwidth": "the block delivers 2.79 line transfers per cycle against a target of 3.2",
     "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
+    "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
+    "reach 0.836 lines per cycle against a target of 0.85",
 }
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
