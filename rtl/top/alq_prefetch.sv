@@ -225,15 +225,18 @@ module alq_prefetch
 
   // t2: the stream written in t2 last cycle is not trusted, because t1 read it
   // before that write
-  logic [Streams-1:0] t2_written_q;
-  logic               t2_hit;
-  logic [Streams-1:0] replaceable;
-  logic               t2_allocate;
-  logic [StreamW-1:0] t2_victim;
-  logic [Streams-1:0] t2_write;
-  logic               t2_used;
+  logic       [Streams-1:0] t2_written_q;
+  logic                     t2_hit;
+  logic       [Streams-1:0] replaceable;
+  logic                     t2_allocate;
+  logic       [StreamW-1:0] t2_victim;
+  logic       [Streams-1:0] t2_write;
+  logic                     t2_used;
 
-  assign t2_hit = t2_valid_q && t2_hit_q && !t2_written_q[t2_stream_q];
+  line_addr_t               t2_next;
+
+  assign t2_hit  = t2_valid_q && t2_hit_q && !t2_written_q[t2_stream_q];
+  assign t2_next = t2_line_q + line_addr_t'(signed'(t2_stride_q));
 
   always_comb begin
     for (int stream = 0; stream < Streams; stream++) begin
@@ -367,7 +370,7 @@ module alq_prefetch
         data_q[stream].last   <= t2_line_q;
         data_q[stream].stride <= t2_hit ? t2_stride_q : '0;
         if (!t2_hit || !t2_confirm_q || state_q[stream].issued == '0) begin
-          data_q[stream].next <= t2_line_q + line_addr_t'(signed'(t2_stride_q));
+          data_q[stream].next <= t2_next;
         end
       end else if (issue_grant[stream]) begin
         data_q[stream].next <= stream_advance[stream];
