@@ -380,21 +380,23 @@ Prefetcher
 ~~~~~~~~~~
 
 The prefetcher watches every ReadShared and ReadUnique that a port accepts and
-keeps 16 streams shared by the eight ports. A stream belongs to one port and
+keeps 16 streams shared by the eight ports. Each port queues up to two
+requests for training, a request that finds its queue full is not seen, and
+one request a cycle is trained, the ports taking turns. A stream belongs to one port and
 holds the last line, a stride and a prefetch pointer. A request is matched
 against the streams of its port whose last line lies in the same aligned
 region of 4,096 lines and at most 63 lines away. A stream whose stride equals
 the distance is preferred, and the lowest-numbered stream wins a tie. A match
 with the stride confirms the stream, and any other match takes the distance
 as the new stride and clears the confirmation. A request that matches no
-stream takes an unused stream, or else one that has seen no request for a
-whole idle period of 1,024 cycles, and is otherwise ignored. Strides are
+stream takes an unused stream, or else one that has seen no request during
+the last whole idle period of 1,024 cycles, and is otherwise ignored. Strides are
 whole lines from 1 to 63 in either direction.
 
 A confirmed stream keeps ``PF_DISTANCE`` prefetches ahead of the last request.
-The first confirmation starts the pointer one stride past the request, and
-each later confirmation lets the stream issue one more line. A stride change
-restarts the pointer. One prefetch is issued a cycle, the streams taking turns,
+A confirmation that finds no prefetch of the stream ahead starts the pointer
+one stride past the request, and every other confirmation lets the stream
+issue one more line. A stride change restarts the pointer. One prefetch is issued a cycle, the streams taking turns,
 and it goes to the queue head of its bank and lookup pipe. A prefetch is
 dropped and counted in ``PF_DROPPED`` when its bank has ``PF_THRESHOLD`` or
 more trackers busy, when the queue head is still taken, or when the prefetcher
@@ -405,7 +407,8 @@ stream ahead of them, that is demand requests to a line that the stream had
 already prefetched.
 
 A prefetch fills the line with no L1 holder under the way mask of the port
-that trained its stream. Clearing ``PF_CTRL`` stops training and issue at
-once. The streams keep their state, and the queue heads drain. A change of
-``PF_DISTANCE`` or ``PF_THRESHOLD`` applies from the next cycle. A distance of
+that trained its stream. Clearing ``PF_CTRL`` stops the training of new
+requests and the issue of prefetches at once. The streams keep their state,
+and the queue heads drain. A change of ``PF_DISTANCE`` applies from the next
+cycle and one of ``PF_THRESHOLD`` within two cycles. A distance of
 zero stops issue, and a threshold of zero drops every prefetch.
