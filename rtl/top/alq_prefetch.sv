@@ -225,15 +225,16 @@ module alq_prefetch
 
   // t2: the stream written in t2 last cycle is not trusted, because t1 read it
   // before that write
-  logic       [Streams-1:0] t2_written_q;
-  logic                     t2_hit;
-  logic       [Streams-1:0] replaceable;
-  logic                     t2_allocate;
-  logic       [StreamW-1:0] t2_victim;
-  logic       [Streams-1:0] t2_write;
-  logic                     t2_used;
+  logic       [Streams-1:0]                t2_written_q;
+  logic                                    t2_hit;
+  logic       [Streams-1:0]                replaceable;
+  logic                                    t2_allocate;
+  logic       [StreamW-1:0]                t2_victim;
+  logic       [Streams-1:0]                t2_write;
+  logic                                    t2_used;
+  logic       [Streams-1:0][DistanceW-1:0] placed_q;
 
-  line_addr_t               t2_next;
+  line_addr_t                              t2_next;
 
   assign t2_hit  = t2_valid_q && t2_hit_q && !t2_written_q[t2_stream_q];
   assign t2_next = t2_line_q + line_addr_t'(signed'(t2_stride_q));
@@ -254,7 +255,7 @@ module alq_prefetch
   end
 
   assign t2_allocate = t2_valid_q && !t2_hit && replaceable != '0;
-  assign t2_used = t2_hit && t2_confirm_q && state_q[t2_stream_q].issued != '0;
+  assign t2_used = t2_hit && t2_confirm_q && placed_q[t2_stream_q] != '0;
 
   always_comb begin
     t2_write = '0;
@@ -383,6 +384,7 @@ module alq_prefetch
   logic                        i1_valid_q;
   line_addr_t                  i1_line_q;
   logic       [PortIndexW-1:0] i1_port_q;
+  logic       [   Streams-1:0] i1_grant_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,8 +396,9 @@ module alq_prefetch
 
   always_ff @(posedge clk_i) begin
     if (issue_take) begin
-      i1_line_q <= issue_line;
-      i1_port_q <= issue_port;
+      i1_line_q  <= issue_line;
+      i1_port_q  <= issue_port;
+      i1_grant_q <= issue_grant;
     end
   end
 
@@ -459,6 +462,28 @@ module alq_prefetch
 
   assign pf_bank_req_valid_o = head_valid_q;
   assign pf_bank_req_o = head_q;
+
+  // prefetches placed ahead of each stream, so that a dropped one is never
+  // counted as used
+  for (genvar stream = 0; stream < Streams; stream++) begin : g_placed
+    logic placed;
+
+    assign placed = i1_load && i1_grant_q[stream];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        placed_q[stream] <= '0;
+      end else if (t2_write[stream] || placed) begin
+        if (t2_write[stream] && !(t2_hit && t2_confirm_q)) begin
+          placed_q[stream] <= '0;
+        end else if (t2_write[stream] && !placed) begin
+          placed_q[stream] <= (placed_q[stream] == '0) ? '0 : placed_q[stream] - 1'b1;
+        end else if (!t2_write[stream] && placed_q[stream] != '1) begin
+          placed_q[stream] <= placed_q[stream] + 1'b1;
+        end
+      end
+    end
+  end
 
   // events
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -58,6 +58,7 @@ class Stream:
         self.stride = 0
         self.confirmed = False
         self.ahead = 0
+        self.placed = 0
         self.next = line
         self.last_sample = 0
 
@@ -94,15 +95,18 @@ class PrefetchModel:
             stream = self.streams[index]
             if delta == stream.stride:
                 stream.confirmed = True
+                if stream.placed:
+                    stream.placed -= 1
+                    self.used += 1
                 if stream.ahead:
                     stream.ahead -= 1
-                    self.used += 1
                 else:
                     stream.next = line + delta
             else:
                 stream.stride = delta
                 stream.confirmed = False
                 stream.ahead = 0
+                stream.placed = 0
                 stream.next = line + delta
             stream.last = line
             stream.last_sample = now
@@ -124,6 +128,7 @@ class PrefetchModel:
             line = stream.next
             if self.occupancy[bank_of(line)] < self.threshold:
                 self.issued.append((stream.port, line))
+                stream.placed += 1
             else:
                 self.dropped.append((stream.port, line))
             stream.next += stream.stride
@@ -226,7 +231,10 @@ class Bench:
             )
             assert self.events["dropped"] == len(model.dropped), (self.events, len(model.dropped))
         assert self.events["issued"] == len(self.popped), (self.events, len(self.popped))
-        assert self.events["used"] == model.used, (self.events, model.used)
+        if exact:
+            assert self.events["used"] == model.used, (self.events, model.used)
+        else:
+            assert 0 < self.events["used"] <= model.used, (self.events, model.used)
 
 
 @cocotb.test()
@@ -309,6 +317,14 @@ async def throttle(dut):
     await bench.settle()
     bench.check()
     assert any(bank_of(line) == 3 for _, line in bench.model.issued[-8:])
+    # with every prefetch dropped, no demand request counts as using one
+    bench.set_threshold(0)
+    used = bench.events["used"]
+    for step in range(10):
+        await bench.sample(5, (10 << 24) + 2 * step)
+    await bench.settle()
+    bench.check()
+    assert bench.events["used"] == used and len(bench.model.dropped) > 8
 
 
 @cocotb.test()
