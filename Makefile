@@ -71,8 +71,9 @@ MODEL_THREADS ?= 2
 # of dv/model/MODEL.m; each make model run stays under five minutes
 MODEL_RUNS ?= alq_msg:ATOMICS=false,REQUESTS=1 alq_msg:ATOMICS=false,IO_REQUESTS=0 \
 	alq_msg:IO_REQUESTS=0,REQUESTS=1 alq_msg:LINES=1 alq_pipe
-# the message model with every agent on, at two and three L1s, far longer than make model
-MODEL_FULL_RUNS ?= alq_msg alq_msg:PORTS=3
+# three L1s on one line, three L1s with atomics and one request open, and the whole
+# message model at two and three L1s; the last two have not been run to the end
+MODEL_FULL_RUNS ?= alq_msg:PORTS=3,LINES=1 alq_msg:PORTS=3,IO_REQUESTS=0,REQUESTS=1 alq_msg alq_msg:PORTS=3
 
 .PHONY: ci lint elab test model model-full mutants mutants-ci format format-check tools clean
 

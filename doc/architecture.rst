@@ -887,7 +887,10 @@ The model has an L2 of one line, one victim entry, two memory writes in
 flight and queues two deep, and bounds the requests open at once to at most
 two. With every agent on, two L1s and two lines it does not finish within five
 minutes, so ``make model`` splits it into four runs that each leave out one
-dimension. ``make model-full`` runs the whole model at two and at three L1s.
+dimension. ``make model-full`` runs the whole model at three L1s on one line,
+the atomics at three L1s with one request open, and the whole model at two and
+three L1s on two lines. The last two have not been run to the end, so the crossings that need every agent, two L1 requests and two lines at
+once are covered only as far as those runs got.
 
 .. list-table::
    :header-rows: 1
@@ -912,6 +915,14 @@ dimension. ``make model-full`` runs the whole model at two and at three L1s.
      - every agent
      - 1
      - two, of any agents
+   * - ``alq_msg:PORTS=3,LINES=1`` (``make model-full``)
+     - every agent, three L1s
+     - 1
+     - two, of any agents
+   * - ``alq_msg:PORTS=3,IO_REQUESTS=0,REQUESTS=1`` (``make model-full``)
+     - L1s with atomics, three L1s
+     - 2
+     - one L1 request
    * - ``alq_msg`` (``make model-full``)
      - every agent
      - 2
@@ -1140,4 +1151,29 @@ shared with other jobs, and vary with its load.
      - 4,376,860
      - 133 s
      - no error
-FULL_ROWS
+   * - ``alq_msg:PORTS=3,LINES=1``
+     - 29,040
+     - 86,440
+     - 2 s
+     - no error
+   * - ``alq_msg``
+     - more than 12,350,000
+     - more than 27,000,000
+     - stopped at 1,500 s
+     - not finished, no error in the states explored
+   * - ``alq_msg:PORTS=3``
+     - more than 8,020,000
+     - more than 15,160,000
+     - stopped at 1,300 s
+     - not finished, no error in the states explored
+   * - ``alq_msg:PORTS=3,IO_REQUESTS=0,REQUESTS=1``
+     - 863,056
+     - 3,663,438
+     - 84 s
+     - no error
+
+The five ``make model`` runs take about ten minutes in all. The last four
+rows are ``make model-full`` runs, two of which were stopped with their
+queues still growing. The largest configurations that finished are the four
+``make model`` runs at two L1s, and at three L1s the whole model on one line
+and the atomics with one request open on two lines.
