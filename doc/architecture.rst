@@ -1181,8 +1181,8 @@ The length is the number of rules fired from the start state to the failure.
        without taking the entry's data. The entry still matches while the L2
        holds the newer line (N4). N1 is the same fault for a write that
        does not allocate.
-     - ``dv/tests/top`` ``io_write_over_victim``, and ``dv/tests/bank``
-       ``io_full_write_over_victim``
+     - ``dv/tests/bank`` ``io_write_over_victim`` and
+       ``io_full_write_over_victim_no_way``
    * - ``alq_msg``, ``FIX_EVICT_BEFORE_RESPONSE``
      - 16
      - An owner answers an I/O read's SnpDown keeping the line in S and then

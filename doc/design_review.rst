@@ -222,4 +222,4 @@ and must fail with the counterexample whose length is given there.
        of its line drain-only when it is decided, whether it allocates or
        not.
      - ``alq_msg`` (``FIX_IO_WRITE_UNMATCH``), ``dv/tests/bank``
-       ``io_full_write_over_victim``, once the bank decides I/O writes
+       ``io_write_over_victim``
