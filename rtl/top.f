@@ -10,3 +10,4 @@ rtl/top/check/alq_port_egress_chk.sv
 rtl/top/check/alq_mem_if_chk.sv
 rtl/top/check/alq_ctrl_chk.sv
 rtl/top/check/alq_top_chk.sv
+rtl/top/check/alq_io_axi_chk.sv

@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field
 
 from .protocol import (
+    WORD_MASK,
     WORDS_PER_LINE,
     ReqOp,
     Status,
@@ -39,7 +40,225 @@ class LineRecord:
     atomics: list = field(default_factory=list)
 
 
-class ReferenceModel:
+# DMA writes and reads through the I/O-coherent port
+
+
+@dataclass
+class IoWrite:
+    ident: int
+    order: int
+    line: int
+    words: dict
+    cycle: int
+    applied: bool = False
+    dropped: bool = False
+
+
+@dataclass
+class IoRead:
+    lines: dict
+    cycle: int
+
+
+class IoState:
+    def __init__(self):
+        self.order = 0
+        self.pending = {}
+        self.by_id = {}
+        self.applied = 0
+        self.settled = 0
+
+
+class IoReferenceMixin:
+    """Orders DMA writes at their commit, which the testbench sees only between the write data and its B response.
+
+    A write of one line is pending from its submission until it is seen, either in data read back from the
+    line or at its B response. Data seen with a pending write already in it places the write, every older
+    write of its line and every older write of its AXI ID in the line's serial order at that point.
+    """
+
+    _io = None
+
+    def _io_state(self) -> IoState:
+        if self._io is None:
+            self._io = IoState()
+        return self._io
+
+    def io_reset(self):
+        self._io = None
+
+    def io_write_begin(self, ident, pieces, cycle):
+        state = self._io_state()
+        writes = []
+        for line, words in pieces:
+            write = IoWrite(ident, state.order, line, words, cycle)
+            state.order += 1
+            state.pending.setdefault(line, []).append(write)
+            state.by_id.setdefault(ident, []).append(write)
+            writes.append(write)
+        return writes
+
+    def io_write_end(self, writes, committed, cycle):
+        for write in writes:
+            if write.applied or write.dropped:
+                continue
+            if committed:
+                self._io_apply(write, cycle)
+            else:
+                self._io_forget(write)
+                write.dropped = True
+
+    def io_pending(self, line=None):
+        state = self._io
+        if state is None:
+            return 0
+        if line is None:
+            return sum(len(writes) for writes in state.pending.values())
+        return len(state.pending.get(line, ()))
+
+    def _io_forget(self, write):
+        state = self._io_state()
+        for table, key in ((state.pending, write.line), (state.by_id, write.ident)):
+            queue = table.get(key)
+            if queue is not None and write in queue:
+                queue.remove(write)
+                if not queue:
+                    del table[key]
+
+    def _io_apply(self, write, cycle):
+        # older writes of the same id and of the same line commit first
+        state = self._io_state()
+        for queue in (state.by_id.get(write.ident, ()), state.pending.get(write.line, ())):
+            for older in sorted(queue, key=lambda item: item.order):
+                if older.order >= write.order:
+                    break
+                if not older.applied:
+                    self._io_apply(older, cycle)
+        record = self._record(write.line)
+        for word_addr, (mask, data) in sorted(write.words.items()):
+            new = (self.value(word_addr) & ~mask) | (data & mask)
+            self.memory[word_addr] = new
+            if mask == WORD_MASK:
+                self.poison.discard(word_addr)
+                self.expected_poison.discard(word_addr)
+            record.writes.append((cycle, "io", word_index(word_addr), new))
+        if len(record.writes) > self.history:
+            del record.writes[: len(record.writes) - self.history]
+        write.applied = True
+        state.applied += 1
+        self._io_forget(write)
+
+    @staticmethod
+    def _io_overlay(values, writes):
+        values = dict(values)
+        for write in sorted(writes, key=lambda item: item.order):
+            for word_addr, (mask, data) in write.words.items():
+                if word_addr in values:
+                    values[word_addr] = (values[word_addr] & ~mask) | (data & mask)
+        return values
+
+    def _io_choices(self, line):
+        # writes to one line commit in the order of their data, so only a prefix of the pending ones can have
+        state = self._io
+        pending = state.pending.get(line) if state is not None else None
+        if not pending:
+            return []
+        ordered = sorted(pending, key=lambda item: item.order)
+        return [ordered[:count] for count in range(1, len(ordered) + 1)]
+
+    def _io_settle(self, line, seen, cycle, masks=None):
+        """Places the pending writes that the data seen must contain. seen maps word addresses to values."""
+        if self._io is None or not seen:
+            return True
+        masks = masks or {}
+        current = {word_addr: self.value(word_addr) for word_addr in seen}
+
+        def matches(values):
+            return all((values[word_addr] ^ seen[word_addr]) & masks.get(word_addr, WORD_MASK) == 0 for word_addr in seen)
+
+        if matches(current):
+            return True
+        for chosen in self._io_choices(line):
+            if matches(self._io_overlay(current, chosen)):
+                for write in sorted(chosen, key=lambda item: item.order):
+                    if not write.applied:
+                        self._io_apply(write, cycle)
+                self._io.settled += 1
+                return True
+        return False
+
+    def _io_settle_line(self, line, words, poison, cycle):
+        if self._io is not None:
+            base = addr_of(line)
+            self._io_settle(line, {base + 8 * index: word for index, word in enumerate(words) if not poison >> index & 1}, cycle)
+
+    def io_read_begin(self, lines, cycle):
+        snapshots = {}
+        for line in lines:
+            record = self._record(line)
+            base = addr_of(line)
+            poison = {base + 8 * index for index in range(WORDS_PER_LINE) if base + 8 * index in self.poison}
+            marker = record.writes[-1] if record.writes else None
+            snapshots[line] = (self.line_value(line), poison, marker)
+        return IoRead(snapshots, cycle)
+
+    def _io_history(self, read, line):
+        # every value the line held since the read was issued, oldest first
+        words, poison, marker = read.lines[line]
+        base = addr_of(line)
+        words = list(words)
+        poison = set(poison)
+        yield list(words), set(poison)
+        writes = self._record(line).writes
+        start = 0
+        if marker is not None:
+            found = [index for index in range(len(writes) - 1, -1, -1) if writes[index] is marker]
+            if not found:
+                raise CheckFailure(f"line {line:#x}: more writes during an I/O read than the reference keeps")
+            start = found[0] + 1
+        for _, _, slot, value in writes[start:]:
+            words[slot] = value
+            poison.discard(base + 8 * slot)
+            yield list(words), set(poison)
+
+    def io_read_check(self, read, line, seen, cycle, source="I/O read"):
+        """Checks the bytes of one line returned by a DMA read. seen maps byte addresses to values.
+
+        Returns the set of poisoned word addresses of the value matched, or None after reporting a mismatch.
+        """
+        base = addr_of(line)
+        words_seen = {}
+        masks = {}
+        for byte_addr, byte in seen.items():
+            word_addr = byte_addr & ~7
+            shift = (byte_addr & 7) * 8
+            words_seen[word_addr] = words_seen.get(word_addr, 0) | (byte << shift)
+            masks[word_addr] = masks.get(word_addr, 0) | (0xFF << shift)
+
+        def matches(words, poison):
+            for word_addr, value in words_seen.items():
+                if word_addr in poison:
+                    continue
+                if (words[(word_addr - base) >> 3] ^ value) & masks[word_addr]:
+                    return False
+            return True
+
+        history = list(self._io_history(read, line))
+        for words, poison in history[:-1]:
+            if matches(words, poison):
+                return poison
+        current = {word_addr: self.value(word_addr) for word_addr in words_seen}
+        live = {word_addr: value for word_addr, value in words_seen.items() if word_addr not in self.poison}
+        if self._io_settle(line, live, cycle, masks):
+            return {base + 8 * index for index in range(WORDS_PER_LINE) if base + 8 * index in self.poison}
+        shown = ", ".join(
+            f"w{(word_addr - base) >> 3}={value:#x}/{current[word_addr]:#x}" for word_addr, value in sorted(words_seen.items())
+        )
+        self.error(cycle, source, f"line {line:#x} read back differs from every value it held (seen/expected {shown})")
+        return None
+
+
+class ReferenceModel(IoReferenceMixin):
     """Expected value and holders of every line.
 
     A store changes the expected value of its word in the cycle the L1 performs
@@ -126,6 +345,8 @@ class ReferenceModel:
     def on_load(self, port, addr, value, poisoned, cycle):
         self.checks += 1
         word_addr = addr & ~7
+        if not poisoned:
+            self._io_settle(line_of(addr), {word_addr: value}, cycle)
         if word_addr in self.poison:
             if not poisoned:
                 self.error(cycle, f"l1[{port}]", f"load {addr:#x} missed the poison of its word")
@@ -142,6 +363,7 @@ class ReferenceModel:
         if words is None:
             return
         self._settle_atomics(line, words, poison, cycle)
+        self._io_settle_line(line, words, poison, cycle)
         self.check_line(cycle, f"l1[{port}] {kind}", line, words, poison)
 
     def check_line(self, cycle, source, line, words, poison):

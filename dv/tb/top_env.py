@@ -6,6 +6,7 @@ from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from .axi_memory import AxiMemoryModel, Memory, MemoryConfig
+from .io_master import DmaMaster
 from .l1_model import L1Config, L1Model
 from .port import CoherentPort
 from .protocol import (
@@ -321,6 +322,7 @@ class TopEnv:
         self.apb = None
         self.cycle_hooks = []
         self.waiters = []
+        self.dma = None
 
     # latency of first grant beat
 
@@ -362,6 +364,8 @@ class TopEnv:
         for model in self.axi:
             model.reset()
         self.reference.reset()
+        if self.dma is not None:
+            self.dma.reset()
         self.reference.memory = dict(self.memory.words)
         self.reference.poison = set(self.memory.poison)
         self.hit_latency.clear()
@@ -401,6 +405,8 @@ class TopEnv:
         self.packed.prepare(cycle)
         for pins, model in zip(self.pins, self.axi):
             pins.prepare(model)
+        if self.dma is not None and not in_reset:
+            self._sample_io(cycle)
         for hook in self.cycle_hooks:
             hook(cycle)
         if cycle % 10_000 == 0 and cycle:
@@ -411,6 +417,8 @@ class TopEnv:
         if cycle % 64 == 0:
             try:
                 self.reference.watchdog(cycle)
+                if self.dma is not None:
+                    self.dma.watchdog(cycle, self.reference.bound)
             except CheckFailure:
                 self.dut._log.error(self.pending_summary())
                 raise
@@ -449,6 +457,7 @@ class TopEnv:
             all(l1.program is None and l1.idle() for l1 in self.l1s)
             and all(model.idle() for model in self.axi)
             and not any(port.rsp or port.dat or port.snp for port in self.ports)
+            and (self.dma is None or self.dma.idle())
         )
 
     async def wait_idle(self, limit=COMPLETION_BOUND, settle=40):
@@ -503,6 +512,33 @@ class TopEnv:
     def poison_word(self, addr):
         self.memory.poison.add(addr & ~7)
         self.reference.poison.add(addr & ~7)
+
+    # DMA engine on the I/O slave, off unless a test enables it
+
+    def enable_dma(self, seed=None, io_class=0):
+        self.dma = DmaMaster(
+            self.dut,
+            self.dut.clk_i,
+            self.dut.rst_ni,
+            self.reference,
+            lambda: self.cycle,
+            self.wait_for,
+            seed=self.seed * 31 + 5 if seed is None else seed,
+            io_class=io_class,
+        )
+        # a DMA read is checked against every value its line held while it was open
+        self.reference.history = max(self.reference.history, 256)
+        names = ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready", "rvalid", "rready", "bvalid", "bready")
+        self._io_pins = [_reader(getattr(self.dut, f"s_io_axi_{name}")) for name in names]
+        self.io_beats = {"aw": [], "w": [], "ar": [], "r": [], "b": []}
+        return self.dma
+
+    def _sample_io(self, cycle):
+        pins = self._io_pins
+        beats = self.io_beats
+        for index, channel in enumerate(("aw", "w", "ar", "r", "b")):
+            if pins[2 * index]() and pins[2 * index + 1]():
+                beats[channel].append(cycle)
 
     def check(self):
         self.reference.assert_clean()

@@ -76,6 +76,26 @@ EXPECTED_FAILURES = {
     "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
 }
 
+# I/O-coherent port and use case 4
+GROUPS["dma"] = {
+    "modules": ["tb_top_use_case4", "tb_top_dma"],
+    "seed": 17,
+}
+CASES["dma"] = [
+    "use_case4_flag_after_buffer",
+    "use_case4_read_modified_lines",
+    "io_partial_write_to_modified_line",
+    "io_partial_write_poison",
+    "dma_random_bursts",
+    "io_write_one_way_read_error",
+    "io_write_passes_way_wait",
+    "io_read_poison_and_errors",
+    "io_throughput",
+    "io_reset_under_traffic",
+]
+IO_PORT_MISSING = "the I/O-coherent port is not built: a DMA write gets B DECERR where OKAY is expected, and a read gets DECERR beats"
+EXPECTED_FAILURES.update({case: IO_PORT_MISSING for case in CASES["dma"]})
+
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
 BUILD_DIR = TOP / "alq_top"
