@@ -264,6 +264,150 @@ Top-level tests
      - Requests from the L1 models reach memory through the whole block and
        return checked data.
 
+I/O slave and use case 4
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DMA master drives the I/O slave in the tests of the ``dma`` group. It is
+switched on by ``TopEnv.enable_dma`` and is absent from every other group. It
+uses the AXI channel drivers of cocotbext-axi, one per channel, and lays out
+its bursts by the AXI4 addressing rules: ``INCR``, ``WRAP`` and ``FIXED``,
+every ``AxSIZE``, aligned and unaligned starts, and any strobe pattern,
+all-zero beats included. The packaged ``AxiMaster`` is not used, because it
+cannot send sparse strobes, splits a ``WRAP`` burst at a 4 KB boundary and
+moves the lanes of a narrow ``FIXED`` burst. Each B and R beat is matched to
+the oldest open burst of its ID, and ``RLAST``, every response code and the
+completion of every burst within the watchdog bound are checked. A test can
+give every channel random backpressure, as valid gaps on AW, W and AR and as
+ready gaps on B and R, or hold one channel for a number of cycles.
+
+The reference model orders a DMA write at its commit, which the testbench
+cannot see directly. A write burst is split into line requests in beat order,
+with a new request each time the burst changes line, as the specification's
+I/O slave section describes. Each request is pending from its submission until
+its data is seen or its B response arrives. Data read back by a core or by the
+DMA that contains a pending write places that write, every older write of its
+line and every older write of its ID at that point in the line's serial order.
+Writes to one line commit in the order of their data, so only a prefix of a
+line's pending writes is tried. A DMA read is compared, line by line and over
+the whole 16-byte quarter of every beat, with each value the line held between
+its AR and its last beat and with the line's pending writes. A beat is expected
+to be ``SLVERR`` when its byte lanes fall in a poisoned word and on every beat
+of a line whose memory read failed, and its data is then not compared.
+
+The checker ``alq_io_axi_chk`` is bound into ``alq_top`` and runs in every
+top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
+
+.. list-table:: I/O slave assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_aw_held``, ``a_w_held``, ``a_ar_held``, ``a_b_held``, ``a_r_held``
+     - a valid stays high until ready, with the payload unchanged
+   * - ``a_wlast_on_last_beat``, ``a_early_data_length``
+     - ``WLAST`` comes with beat ``AWLEN``, also for data that arrives before
+       its address
+   * - ``a_rlast_on_last_beat``
+     - ``RLAST`` comes with beat ``ARLEN`` of the oldest read of the ID
+   * - ``a_b_outstanding``
+     - B only for an ID with a burst whose address and last data beat have
+       both been accepted, one per burst
+   * - ``a_r_outstanding``
+     - R only for an ID with a read outstanding
+   * - ``a_closed_in_reset``, ``a_quiet_in_reset``
+     - no AW, W or AR transfer during reset or before initialisation ends,
+       and no B or R valid during reset
+   * - ``a_write_tracking_depth``, ``a_early_tracking_depth``,
+       ``a_read_tracking_depth``
+     - the checker's own tracking of 32 bursts is not exceeded
+
+.. list-table:: I/O slave and use case 4 tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``use_case4_flag_after_buffer``
+     - Six rounds in which the DMA writes a 16-line buffer over all four banks
+       and then a flag word on one ID, without waiting for B in between,
+       while four cores poll the flag and other cores keep shared copies of
+       the buffer. On every poll that shows a new flag, the poller reads the
+       whole buffer and must find the new data. The DMA reads the pollers'
+       acknowledgments from lines modified in their L1s. Polls must have
+       fallen inside the DMA writes, and at least one write must have been
+       seen before its B response.
+   * - ``use_case4_read_modified_lines``
+     - DMA reads of sixteen lines each modified in an L1, which must return
+       the stored data after a SnpDown of the owner in M, and then DMA reads
+       while the owners keep storing to their lines.
+   * - ``io_partial_write_to_modified_line``
+     - A partial write with strobes covering parts of three words and all of
+       a fourth, to a line that an L1 holds in M when the write's SnpInv
+       arrives. Every word read back by cores and by the DMA must equal the
+       merge computed in the test.
+   * - ``io_partial_write_poison``
+     - A partial write to a line whose poisoned word comes back from an L1
+       keeps that word poisoned (design review R8).
+   * - ``dma_random_bursts``
+     - 400 random bursts of every type, size and strobe pattern on five IDs,
+       half reads, against core loads and stores to the same lines and to a
+       set with more lines than ways, with backpressure on every AXI channel
+       and on memory. At least 24 of the 30 combinations of burst type, size
+       and direction must occur. Every line is then read back by the DMA
+       and by cores.
+   * - ``io_write_one_way_read_error``
+     - Design review R6: an I/O class confined to one way, a core miss whose
+       memory read fails, and three writes of one ID, the first to the
+       missing line and two to other lines of its set. Every request must
+       complete, the first write having been accepted while the miss was open.
+   * - ``io_write_passes_way_wait``
+     - Design review C3 and the specification's rule that the first I/O write
+       behind a woken request retried for a way proceeds. A port and an I/O
+       class are confined to one way, and a woken store whose line failed to
+       fill must be retried for lack of a way (``BANK_REPLAY_WAYS_BUSY``)
+       while the I/O write behind it completes.
+   * - ``io_read_poison_and_errors``
+     - ``SLVERR`` exactly on the full and narrow beats that touch a poisoned
+       word, poison cleared by a write of all eight bytes and kept by a
+       partial one, ``SLVERR`` on every beat of a line whose memory read
+       fails with the line not allocated, and ``SLVERR`` for a partial write
+       whose fill fails, with that line unchanged and the burst's other line
+       written.
+   * - ``io_throughput``
+     - 256 line-aligned lines written and 256 read at once in 16-beat bursts,
+       the reads hitting in the L2, from one ID and then from eight. The rate
+       is measured over the middle 80% of the beats of each direction.
+   * - ``io_reset_under_traffic``
+     - Reset with DMA bursts and core traffic open, then a write and a read
+       presented in the first cycle after reset. Neither may be accepted
+       before initialisation ends, no response may arrive for a burst
+       discarded by the reset, and the data must read back.
+
+.. list-table:: I/O slave figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Measured by
+   * - Write beats per cycle with reads at once, one ID and eight IDs
+     - 1.0, the specification's I/O slave throughput
+     - not yet, the I/O port is not built
+     - ``make test`` (``io_throughput``)
+   * - Read beats per cycle with writes at once, one ID and eight IDs
+     - 1.0, the specification's I/O slave throughput
+     - not yet, the I/O port is not built
+     - ``make test`` (``io_throughput``)
+
+The ten tests above are expected failures until the I/O-coherent port is
+built, because the interim slave answers every burst with ``DECERR``. They
+were run against that slave, which fails each of them at its first response
+and passes every assertion of the checker. The checker was also run with a
+``WLAST`` on the wrong beat and with an ``AWVALID`` withdrawn before
+``AWREADY``, and stopped the simulation each time. Its slave-side properties
+have not yet been seen to fail.
+
 Cover points
 ------------
 
@@ -466,5 +610,5 @@ leaves ``results.xml`` and one coverage database per test
 
 The bank suite takes about three and a half minutes from a clean tree on eight
 cores, and about two and a quarter minutes when the models are already built.
-The top-level tests named above for R5, R6, R8, R10 to R13, R15, C3 and N1 do
+The top-level tests named above for R5, R10 to R13, R15 and N1 do
 not exist yet, and no coverage goal is checked for the bank cover points yet.
