@@ -147,13 +147,13 @@ class DmaMaster:
         self.rng = random.Random(seed)
         self.io_class = io_class
         self.log = log
+        # the channel drivers log every reset edge at INFO
+        logging.getLogger(f"cocotb.{dut._name}.{prefix}").setLevel(logging.WARNING)
         self.aw = AxiAWSource(AxiAWBus.from_prefix(dut, prefix), clock, reset, reset_active_level=False)
         self.w = AxiWSource(AxiWBus.from_prefix(dut, prefix), clock, reset, reset_active_level=False)
         self.b = AxiBSink(AxiBBus.from_prefix(dut, prefix), clock, reset, reset_active_level=False)
         self.ar = AxiARSource(AxiARBus.from_prefix(dut, prefix), clock, reset, reset_active_level=False)
         self.r = AxiRSink(AxiRBus.from_prefix(dut, prefix), clock, reset, reset_active_level=False)
-        for channel in (self.aw, self.w, self.b, self.ar, self.r):
-            channel.log.setLevel(logging.WARNING)
         self.id_count = 1 << len(self.aw.bus.awid)
         self.writes_open = {}
         self.reads_open = {}

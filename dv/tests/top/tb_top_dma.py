@@ -6,10 +6,10 @@ from cocotbext.axi import AxiResp
 from tb.axi_memory import MemoryConfig
 from tb.io_master import DATA_BYTES, FIXED, INCR, PAGE_BYTES, WRAP, WRAP_LENGTHS, beat_lanes, lane_mask, legal
 from tb.l1_model import Fence, L1Config, Load, Store
-from tb.protocol import LINE_BYTES, NUM_PORTS, bank_of, line_of
+from tb.protocol import LINE_BYTES, NUM_PORTS, line_of
 from tb.top_env import TopEnv
 from tb.traffic import ValueSource
-from top_common import SET_STRIDE
+from top_common import PORT_MASK, SET_STRIDE, written
 
 IO_MASK = 0x0060
 IO_CLASS = 2
@@ -164,6 +164,8 @@ async def io_write_one_way_read_error(dut):
     # and the second to a line of the same set, under a class confined to one way
     env = await start_dma_env(dut, 72, memory_config=MemoryConfig(read_latency=400, read_jitter=0), io_class=IO_CLASS)
     await confine_io(env, IO_CLASS, 0x0001)
+    # the core miss takes another way, so that the second write can take the class's only way
+    await env.write_register(PORT_MASK, 0x0002)
     rng = random.Random(72)
     first = 0x31_0000
     second = first + SET_STRIDE
@@ -188,6 +190,10 @@ async def io_write_one_way_read_error(dut):
     assert accepted and accepted[0] < miss.done_cycle, f"first I/O write accepted at {accepted[:1]}, miss done at {miss.done_cycle}"
     assert all(item.resp == [AxiResp.OKAY] for item in writes), [item.resp for item in writes]
 
+    # woken into a miss with the class's way held by the second write, the first wrote memory without allocating
+    await env.wait_idle()
+    assert written(env, line_of(first)) >= 1, "the first I/O write allocated instead of writing memory"
+
     # every line reads back through a core and the DMA
     for addr in (first, second, third):
         await env.execute(1, Load(addr + 16))
@@ -201,14 +207,13 @@ async def io_write_passes_way_wait(dut):
     # write of an ID whose first write waits behind it on the same line
     env = await start_dma_env(dut, 73, memory_config=MemoryConfig(read_latency=300, read_jitter=0), io_class=IO_CLASS)
     await confine_io(env, IO_CLASS, 0x0001)
-    await env.write_register(0x0040 + 4 * 1, 0x0001)
+    await env.write_register(PORT_MASK, 0x0002)
+    await env.write_register(PORT_MASK + 4, 0x0001)
     rng = random.Random(73)
     first = 0x32_0000
     second = first + SET_STRIDE
     for model in env.axi:
         model.inject_read_error(line_of(first))
-    ways_busy = 0x0418 + 0x40 * bank_of(line_of(first))
-    replays = await env.read_register(ways_busy)
 
     owner = Load(first, wait=True)
     env.l1s[0].submit(owner)
@@ -221,9 +226,14 @@ async def io_write_passes_way_wait(dut):
     await env.dma.wait_all(writes, 20_000)
     for op in (owner, waiting):
         assert await env.wait_for(lambda op=op: op.done, 20_000), f"{op.kind} {op.addr:#x} did not complete"
-    assert env.io_beats["aw"][0] < waiting.done_cycle, "the I/O write did not meet the waiting request"
     assert owner.status.name == "BUS_ERROR", owner.status
-    assert await env.read_register(ways_busy) > replays, "the woken request was never retried for lack of a way"
+
+    # the store was woken without a way and then waited for the write chained behind it, which wrote memory
+    assert writes[0].done_cycle < waiting.done_cycle, (
+        f"the I/O write completed at {writes[0].done_cycle}, after the store it waited behind ({waiting.done_cycle})"
+    )
+    await env.wait_idle()
+    assert written(env, line_of(first)) >= 1, "the I/O write that went ahead allocated instead of writing memory"
     await env.execute(2, Load(first + 32))
     await env.dma.read(first, 4, ident=4)
     await settle(env)
