@@ -357,16 +357,19 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        and direction must occur. Every line is then read back by the DMA
        and by cores.
    * - ``io_write_one_way_read_error``
-     - Design review R6: an I/O class confined to one way, a core miss whose
-       memory read fails, and three writes of one ID, the first to the
-       missing line and two to other lines of its set. Every request must
-       complete, the first write having been accepted while the miss was open.
+     - Design review R6: an I/O class confined to one way, a core miss kept
+       off that way whose memory read fails, and three writes of one ID, the
+       first to the missing line and two to other lines of its set. Every
+       request must complete, the first write must have been accepted while
+       the miss was open, and it must reach memory without allocating,
+       because the second write holds the class's way.
    * - ``io_write_passes_way_wait``
      - Design review C3 and the specification's rule that the first I/O write
-       behind a woken request retried for a way proceeds. A port and an I/O
-       class are confined to one way, and a woken store whose line failed to
-       fill must be retried for lack of a way (``BANK_REPLAY_WAYS_BUSY``)
-       while the I/O write behind it completes.
+       behind a woken request retried for a way proceeds. A core miss whose
+       memory read fails, a store from a port confined to the I/O class's
+       only way chained behind it, and two writes of one ID, the first behind
+       the store and the second holding that way. The first write must
+       complete before the store and reach memory without allocating.
    * - ``io_read_poison_and_errors``
      - ``SLVERR`` exactly on the full and narrow beats that touch a poisoned
        word, poison cleared by a write of all eight bytes and kept by a
