@@ -408,8 +408,12 @@ built, because the interim slave answers every burst with ``DECERR``. They
 were run against that slave, which fails each of them at its first response
 and passes every assertion of the checker. The checker was also run with a
 ``WLAST`` on the wrong beat and with an ``AWVALID`` withdrawn before
-``AWREADY``, and stopped the simulation each time. Its slave-side properties
-have not yet been seen to fail.
+``AWREADY`` from the DMA master, and, driven alone, with a B before the last
+W beat, a B for an ID with no burst, a second B for one burst, an early
+``RLAST``, an R payload changed while stalled, an R beat with no read
+outstanding and an AR transfer before initialisation ended. It stopped the
+simulation each time, and passed the same sequence without the faults. These
+fault runs are not part of ``make test``.
 
 Cover points
 ------------
