@@ -356,6 +356,12 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        and on memory. At least 24 of the 30 combinations of burst type, size
        and direction must occur. Every line is then read back by the DMA
        and by cores.
+   * - ``dma_random_hot_lines``
+     - 300 random bursts of nine IDs on eight lines, 60% writes, against core
+       loads and stores to the same lines from small L1s with random
+       evictions, with backpressure on every AXI channel, so that writes of
+       different IDs, reads and core stores meet on one line. At least one
+       write must be seen before its B response.
    * - ``io_write_one_way_read_error``
      - Design review R6: an I/O class confined to one way, a core miss kept
        off that way whose memory read fails, and three writes of one ID, the
@@ -403,7 +409,7 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
      - not yet, the I/O port is not built
      - ``make test`` (``io_throughput``)
 
-The ten tests above are expected failures until the I/O-coherent port is
+The eleven tests above are expected failures until the I/O-coherent port is
 built, because the interim slave answers every burst with ``DECERR``. They
 were run against that slave, which fails each of them at its first response
 and passes every assertion of the checker. The checker was also run with a

@@ -87,6 +87,7 @@ CASES["dma"] = [
     "io_partial_write_to_modified_line",
     "io_partial_write_poison",
     "dma_random_bursts",
+    "dma_random_hot_lines",
     "io_write_one_way_read_error",
     "io_write_passes_way_wait",
     "io_read_poison_and_errors",
