@@ -278,7 +278,7 @@ moves the lanes of a narrow ``FIXED`` burst. Each B and R beat is matched to
 the oldest open burst of its ID, and ``RLAST``, every response code and the
 completion of every burst within the watchdog bound are checked. A test can
 give every channel random backpressure, as valid gaps on AW, W and AR and as
-ready gaps on B and R, or hold one channel for a number of cycles.
+ready gaps on B and R, and hold one channel for 10 to 120 cycles at a time.
 
 The reference model orders a DMA write at its commit, which the testbench
 cannot see directly. A write burst is split into line requests in beat order,

@@ -86,7 +86,6 @@ class IoBurst:
     writes: list = field(default_factory=list)
     read: object = None
     event: Event = field(default_factory=Event)
-    flushed: bool = False
 
     @property
     def done(self):
@@ -140,13 +139,13 @@ class DmaMaster:
     narrow FIXED burst.
     """
 
-    def __init__(self, dut, clock, reset, reference, cycle, waiter, prefix="s_io_axi", seed=0, io_class=0, log=None):
+    def __init__(self, dut, clock, reset, reference, cycle, waiter, prefix="s_io_axi", seed=0, io_class=0):
         self.reference = reference
         self.cycle = cycle
         self.waiter = waiter
         self.rng = random.Random(seed)
         self.io_class = io_class
-        self.log = log
+        self.pause_probability = 0.0
         # the channel drivers log every reset edge at INFO
         logging.getLogger(f"cocotb.{dut._name}.{prefix}").setLevel(logging.WARNING)
         self.aw = AxiAWSource(AxiAWBus.from_prefix(dut, prefix), clock, reset, reset_active_level=False)
@@ -158,45 +157,38 @@ class DmaMaster:
         self.writes_open = {}
         self.reads_open = {}
         self.completed = []
-        self.errors = []
-        self.on_write_done = []
-        self.on_read_done = []
         cocotb.start_soon(self._collect_b())
         cocotb.start_soon(self._collect_r())
 
     # errors go to the reference model, which fails the test at its end
 
     def _error(self, text):
-        message = f"cycle {self.cycle()}: dma: {text}"
-        self.errors.append(message)
         self.reference.error(self.cycle(), "dma", text)
 
     # backpressure
 
-    def backpressure(self, probability, seed=None):
-        rng = random.Random(self.rng.random() if seed is None else seed)
+    def _pauses(self, hold=0):
+        rng = random.Random(self.rng.random())
+        probability = self.pause_probability
+        for _ in range(hold):
+            yield True
+        while True:
+            yield rng.random() < probability
 
-        def pauses():
-            while True:
-                yield rng.random() < probability
-
+    def backpressure(self, probability):
+        """Valid gaps on AW, W and AR and ready gaps on B and R, each cycle with the given probability."""
+        self.pause_probability = probability
         for channel in (self.aw, self.w, self.b, self.ar, self.r):
             if probability:
-                channel.set_pause_generator(pauses())
+                channel.set_pause_generator(self._pauses())
             else:
+                # clearing the generator leaves the last pause in place
                 channel.clear_pause_generator()
+                channel.pause = False
 
     def hold(self, channel, cycles):
-        """Holds one channel (aw, w, b, ar or r) for a number of cycles."""
-        handle = getattr(self, channel)
-
-        def pauses():
-            for _ in range(cycles):
-                yield True
-            while True:
-                yield False
-
-        handle.set_pause_generator(pauses())
+        """Holds one channel (aw, w, b, ar or r) for a number of cycles, then returns it to the random gaps."""
+        getattr(self, channel).set_pause_generator(self._pauses(cycles))
 
     # bursts
 
@@ -349,8 +341,6 @@ class DmaMaster:
                 self._error(f"write id {ident} addr {item.addr:#x}: B {resp.name}, expected {expected.name}")
             self.reference.io_write_end(item.writes, resp != AxiResp.DECERR, self.cycle())
             self.completed.append(item)
-            for hook in self.on_write_done:
-                hook(item)
             item.event.set()
 
     async def _collect_r(self):
@@ -373,8 +363,6 @@ class DmaMaster:
             item.done_cycle = self.cycle()
             self._check_read(item)
             self.completed.append(item)
-            for hook in self.on_read_done:
-                hook(item)
             item.event.set()
 
     def _check_read(self, item):
@@ -416,7 +404,6 @@ class DmaMaster:
         for table in (self.writes_open, self.reads_open):
             for queue in table.values():
                 for item in queue:
-                    item.flushed = True
                     item.event.set()
             table.clear()
         self.reference.io_reset()

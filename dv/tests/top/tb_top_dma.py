@@ -99,12 +99,14 @@ def read_back(lines, port):
     yield Fence()
 
 
-async def random_dma(env, rng, base, span, bursts, ids, window, write_fraction=0.5):
+async def random_dma(env, rng, base, span, bursts, ids, window, write_fraction=0.5, holds=False):
     dma = env.dma
     open_items = []
-    for _ in range(bursts):
+    for count in range(bursts):
         while len([item for item in open_items if not item.done]) >= window:
             await env.cycles(1)
+        if holds and count % 40 == 39:
+            dma.hold(rng.choice(("aw", "w", "b", "ar", "r")), rng.randint(10, 120))
         open_items = [item for item in open_items if not item.done]
         kind, addr, length, size = random_burst(rng, base, span)
         ident = rng.choice(ids)
@@ -132,7 +134,7 @@ async def dma_random_bursts(dut):
     conflict = [base + 0x1_0000 + way * SET_STRIDE for way in range(20)]
     for port in range(NUM_PORTS):
         env.l1s[port].run(core_program(port, shared + conflict, 400, seed))
-    await random_dma(env, rng, base, span, 400, ids=(0, 1, 2, 5, 63), window=12)
+    await random_dma(env, rng, base, span, 400, ids=(0, 1, 2, 5, 63), window=12, holds=True)
     clean(env, "the random bursts")
 
     # quiet, then every line read back by the DMA and by two cores
@@ -162,7 +164,7 @@ async def dma_random_hot_lines(dut):
     lines = [base + index * LINE_BYTES for index in range(8)]
     for port in range(NUM_PORTS):
         env.l1s[port].run(core_program(port, lines, 300, seed))
-    await random_dma(env, rng, base, span, 300, ids=tuple(range(0, 64, 7)), window=16, write_fraction=0.6)
+    await random_dma(env, rng, base, span, 300, ids=tuple(range(0, 64, 7)), window=16, write_fraction=0.6, holds=True)
     clean(env, "the random bursts")
     await settle(env)
     item = await env.dma.read(base, span // DATA_BYTES, 1)
