@@ -376,6 +376,11 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        only way chained behind it, and two writes of one ID, the first behind
        the store and the second holding that way. The first write must
        complete before the store and reach memory without allocating.
+   * - ``io_write_over_victim``
+     - Design review N1: a full write, under an I/O class whose only way is
+       held by a miss, to a line whose dirty victim waits in the victim
+       buffer with memory write data held. A core read of the line must get
+       the written data, and memory must end with it after both writes.
    * - ``io_read_poison_and_errors``
      - ``SLVERR`` exactly on the full and narrow beats that touch a poisoned
        word, poison cleared by a write of all eight bytes and kept by a
@@ -409,7 +414,7 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
      - not yet, the I/O port is not built
      - ``make test`` (``io_throughput``)
 
-The eleven tests above are expected failures until the I/O-coherent port is
+The twelve tests above are expected failures until the I/O-coherent port is
 built, because the interim slave answers every burst with ``DECERR``. They
 were run against that slave, which fails each of them at its first response
 and passes every assertion of the checker. The checker was also run with a
@@ -623,5 +628,5 @@ leaves ``results.xml`` and one coverage database per test
 
 The bank suite takes about three and a half minutes from a clean tree on eight
 cores, and about two and a quarter minutes when the models are already built.
-The top-level tests named above for R5, R10 to R13, R15 and N1 do
+The top-level tests named above for R5 and R10 to R13 and R15 do
 not exist yet, and no coverage goal is checked for the bank cover points yet.

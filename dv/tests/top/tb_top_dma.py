@@ -9,7 +9,7 @@ from tb.l1_model import Fence, L1Config, Load, Store
 from tb.protocol import LINE_BYTES, NUM_PORTS, line_of
 from tb.top_env import TopEnv
 from tb.traffic import ValueSource
-from top_common import PORT_MASK, SET_STRIDE, written
+from top_common import PORT_MASK, SET_STRIDE, WAYS, confine, written
 
 IO_MASK = 0x0060
 IO_CLASS = 2
@@ -263,6 +263,52 @@ async def io_write_passes_way_wait(dut):
     await env.execute(2, Load(first + 32))
     await env.dma.read(first, 4, ident=4)
     await settle(env)
+
+
+@cocotb.test()
+async def io_write_over_victim(dut):
+    # design review N1: a full write that cannot allocate, to a line whose dirty victim waits in the victim buffer
+    env = await start_dma_env(dut, 78, io_class=IO_CLASS)
+    await confine(env, range(4))
+    await confine_io(env, IO_CLASS, 0x0001)
+    rng = random.Random(78)
+    addr = 0x34_0000
+    line = line_of(addr)
+
+    def hold_writes(held):
+        for model in env.axi:
+            model.config.w_ready = 0.0 if held else 1.0
+
+    await env.execute(0, Store(addr, 0xB01))
+    env.l1s[0].evict(line)
+    await env.wait_idle()
+    hold_writes(True)
+    for index in range(1, 3 * WAYS):
+        await env.execute(1, Load(addr + index * SET_STRIDE))
+        if any(line in model.writes_open for model in env.axi):
+            break
+    assert any(line in model.writes_open for model in env.axi), "the dirty line never reached the victim buffer"
+
+    # a miss holds the set's only allowed way while the write arrives
+    busy = Load(addr + 3 * WAYS * SET_STRIDE, wait=True)
+    env.l1s[1].submit(busy)
+    await env.cycles(4)
+    payload = full_line(rng)
+    write = env.dma.write_line_data(addr, payload, ident=6)[0]
+    await env.cycles(300)
+    reader = Load(addr + 8, wait=True)
+    env.l1s[2].submit(reader)
+    await env.cycles(200)
+    assert not busy.done or busy.done_cycle > env.io_beats["aw"][-1], "the way was free when the write arrived"
+    hold_writes(False)
+    await env.dma.wait(write)
+    assert await env.wait_for(lambda: reader.done, 20_000), "the read behind the write did not complete"
+    assert reader.result == int.from_bytes(payload[8:16], "little"), f"the read got {reader.result:#x}, older data"
+    await settle(env)
+    assert written(env, line) >= 2, "the write neither reached memory nor followed the victim's write"
+    assert [env.memory.read(addr + 8 * word) for word in range(8)] == [
+        int.from_bytes(payload[8 * word : 8 * word + 8], "little") for word in range(8)
+    ], "memory does not end with the I/O write's data"
 
 
 # errors and poison

@@ -90,6 +90,7 @@ CASES["dma"] = [
     "dma_random_hot_lines",
     "io_write_one_way_read_error",
     "io_write_passes_way_wait",
+    "io_write_over_victim",
     "io_read_poison_and_errors",
     "io_throughput",
     "io_reset_under_traffic",
