@@ -381,6 +381,12 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        held by a miss, to a line whose dirty victim waits in the victim
        buffer with memory write data held. A core read of the line must get
        the written data, and memory must end with it after both writes.
+   * - ``io_write_then_miss``
+     - Design review C2: a full write that goes to memory without allocating,
+       because its class's only way is held by a miss, and a core miss of the
+       line issued once the write data has reached memory. The miss must wait
+       for the write's B response, 400 cycles later, and get the written
+       data.
    * - ``io_read_poison_and_errors``
      - ``SLVERR`` exactly on the full and narrow beats that touch a poisoned
        word, poison cleared by a write of all eight bytes and kept by a
@@ -414,7 +420,7 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
      - not yet, the I/O port is not built
      - ``make test`` (``io_throughput``)
 
-The twelve tests above are expected failures until the I/O-coherent port is
+The thirteen tests above are expected failures until the I/O-coherent port is
 built, because the interim slave answers every burst with ``DECERR``. They
 were run against that slave, which fails each of them at its first response
 and passes every assertion of the checker. The checker was also run with a
@@ -628,5 +634,5 @@ leaves ``results.xml`` and one coverage database per test
 
 The bank suite takes about three and a half minutes from a clean tree on eight
 cores, and about two and a quarter minutes when the models are already built.
-The top-level tests named above for R5 and R10 to R13 and R15 do
-not exist yet, and no coverage goal is checked for the bank cover points yet.
+The top-level tests named above for R5, R10 to R13 and R15 do not
+exist yet, and no coverage goal is checked for the bank cover points yet.

@@ -311,6 +311,34 @@ async def io_write_over_victim(dut):
     ], "memory does not end with the I/O write's data"
 
 
+@cocotb.test()
+async def io_write_then_miss(dut):
+    # design review C2: a core miss right behind a write that went to memory without allocating
+    env = await start_dma_env(dut, 79, memory_config=MemoryConfig(write_latency=400, write_jitter=0), io_class=IO_CLASS)
+    await confine_io(env, IO_CLASS, 0x0001)
+    await env.write_register(PORT_MASK, 0x0001)
+    rng = random.Random(79)
+    addr = 0x35_0000
+    line = line_of(addr)
+
+    busy = Load(addr + SET_STRIDE, wait=True)
+    env.l1s[0].submit(busy)
+    await env.cycles(20)
+    payload = full_line(rng)
+    write = env.dma.write_line_data(addr, payload, ident=8)[0]
+    assert await env.wait_for(lambda: written(env, line) >= 1, 2_000), "the write allocated instead of going to memory"
+    sent = env.cycle
+    assert not busy.done or busy.done_cycle > env.io_beats["aw"][-1], "the way was free when the write arrived"
+
+    # the miss must wait for the write's B, 400 cycles after its data
+    seen = await env.execute(1, Load(addr + 40))
+    assert seen.result == int.from_bytes(payload[40:48], "little"), f"the miss got {seen.result:#x}, older data"
+    assert seen.done_cycle >= sent + 400, f"the miss completed {seen.done_cycle - sent} cycles after the write's data"
+    await env.dma.wait(write)
+    assert write.resp == [AxiResp.OKAY]
+    await settle(env)
+
+
 # errors and poison
 
 

@@ -91,6 +91,7 @@ CASES["dma"] = [
     "io_write_one_way_read_error",
     "io_write_passes_way_wait",
     "io_write_over_victim",
+    "io_write_then_miss",
     "io_read_poison_and_errors",
     "io_throughput",
     "io_reset_under_traffic",
