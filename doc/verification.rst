@@ -353,8 +353,8 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
      - 400 random bursts of every type, size and strobe pattern on five IDs,
        half reads, against core loads and stores to the same lines and to a
        set with more lines than ways, with backpressure on every AXI channel
-       and on memory. At least 24 of the 30 combinations of burst type, size
-       and direction must occur. Every line is then read back by the DMA
+       and on memory. Every one of the 30 combinations of burst type, size and
+       direction must occur. Every line is then read back by the DMA
        and by cores.
    * - ``dma_random_hot_lines``
      - 300 random bursts of nine IDs on eight lines, 60% writes, against core

@@ -147,7 +147,7 @@ async def dma_random_bursts(dut):
     env.l1s[1].run(read_back(lines[1::2], 1))
     await settle(env)
     kinds = {(item.burst, item.size, item.write) for item in env.dma.completed}
-    assert len(kinds) >= 24, f"only {len(kinds)} burst kind, size and direction combinations ran"
+    assert len(kinds) == 30, f"only {len(kinds)} of the 30 combinations of burst type, size and direction ran"
     assert env.reference.io_pending() == 0
     env.dut._log.info(f"{len(env.dma.completed)} bursts, {env.reference._io.settled} writes placed by data seen before their B")
 
