@@ -92,7 +92,7 @@ def core_program(port, lines, operations, seed):
     yield Fence()
 
 
-def read_back(lines, port):
+def read_back(lines):
     for line in lines:
         for word in range(8):
             yield Load(line + 8 * word)
@@ -143,8 +143,8 @@ async def dma_random_bursts(dut):
     items = [env.dma.start_read(base + offset, PAGE_BYTES // DATA_BYTES, 7) for offset in range(0, span, PAGE_BYTES)]
     await env.dma.wait_all(items)
     lines = [base + index * LINE_BYTES for index in range(span // LINE_BYTES)]
-    env.l1s[0].run(read_back(lines[::2], 0))
-    env.l1s[1].run(read_back(lines[1::2], 1))
+    env.l1s[0].run(read_back(lines[::2]))
+    env.l1s[1].run(read_back(lines[1::2]))
     await settle(env)
     kinds = {(item.burst, item.size, item.write) for item in env.dma.completed}
     assert len(kinds) == 30, f"only {len(kinds)} of the 30 combinations of burst type, size and direction ran"
@@ -169,7 +169,7 @@ async def dma_random_hot_lines(dut):
     await settle(env)
     item = await env.dma.read(base, span // DATA_BYTES, 1)
     assert all(resp == AxiResp.OKAY for resp in item.resp)
-    env.l1s[2].run(read_back(lines, 2))
+    env.l1s[2].run(read_back(lines))
     await settle(env)
     assert env.reference.io_pending() == 0
     assert env.reference._io.settled > 0, "no DMA write was seen before its B response"
