@@ -4,8 +4,8 @@ Verification
 Alenquer-L2 is verified in two cocotb testbenches on Verilator. The top-level
 testbench drives the whole block through its ports: eight L1 models on the
 coherent ports, two AXI memory models on the memory masters, and an APB
-master on the control port. The I/O slave is held idle until the I/O-coherent
-port is built. The bank, as the hardest unit, also has a testbench of its own
+master on the control port, and the I/O tests add a DMA master on the I/O
+slave. The bank, as the hardest unit, also has a testbench of its own
 that drives one ``alq_bank`` at its boundary. Both testbenches are written
 from the interface specification, and their expected values come from the
 transaction-level reference model or from the specification's tables, never
@@ -487,24 +487,21 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
      - Measured by
    * - Write beats per cycle with reads at once, one ID and eight IDs
      - 1.0, the specification's I/O slave throughput
-     - not yet, the I/O port is not built
+     - 1.000 and 1.000
      - ``make test`` (``io_throughput``)
    * - Read beats per cycle with writes at once, one ID and eight IDs
      - 1.0, the specification's I/O slave throughput
-     - not yet, the I/O port is not built
+     - 1.000 and 1.000
      - ``make test`` (``io_throughput``)
 
-The thirteen tests above are expected failures until the I/O-coherent port is
-built, because the interim slave answers every burst with ``DECERR``. They
-were run against that slave, which fails each of them at its first response
-and passes every assertion of the checker. The checker was also run with a
-``WLAST`` on the wrong beat and with an ``AWVALID`` withdrawn before
-``AWREADY`` from the DMA master, and, driven alone, with a B before the last
-W beat, a B for an ID with no burst, a second B for one burst, an early
-``RLAST``, an R payload changed while stalled, an R beat with no read
-outstanding and an AR transfer before initialisation ended. It stopped the
-simulation each time, and passed the same sequence without the faults. These
-fault runs are not part of ``make test``.
+Every test above passes, and no assertion of the checker fails in any
+top-level group. The checker was also run with a ``WLAST`` on the wrong beat
+and with an ``AWVALID`` withdrawn before ``AWREADY`` from the DMA master, and,
+driven alone, with a B before the last W beat, a B for an ID with no burst, a
+second B for one burst, an early ``RLAST``, an R payload changed while
+stalled, an R beat with no read outstanding and an AR transfer before
+initialisation ended. It stopped the simulation each time, and passed the same
+sequence without the faults. These fault runs are not part of ``make test``.
 
 Cover points
 ------------
@@ -577,7 +574,7 @@ Design review findings
    * - R6
      - An I/O write that wakes into a miss deadlocks its AXI ID
      - ``io_write_miss``, ``io_write_passes_way_wait``, and top-level
-       ``io_write_one_way_read_error`` once the I/O port is built
+       ``io_write_one_way_read_error``
    * - R7
      - Chained WriteBacks hold the buffers that an acknowledgment needs
      - ``writeback_crossing``, and ``random_traffic`` with one writeback
@@ -585,7 +582,7 @@ Design review findings
    * - R8
      - Poison is lost when an L1 returns dirty data
      - ``double_bit_dirty_victim``, ``io_write_poisoned_word``, and top-level
-       ``io_partial_write_poison`` once the I/O port is built
+       ``io_partial_write_poison``
    * - R9
      - Two victim entries hold one line
      - ``victim_refill_and_evict``
@@ -620,11 +617,11 @@ Design review findings
      - ``writeback_ack_after_snoop``
    * - C2
      - A memory access of a line overtakes its victim write
-     - ``memory_order_behind_victim``, ``victim_refill_and_evict``
+     - ``memory_order_behind_victim``, ``victim_refill_and_evict``, and
+       top-level ``io_write_then_miss``
    * - C3
      - A woken read waits for a way held by an I/O write that waits behind it
-     - ``io_write_passes_way_wait``, and at the top level once the I/O port
-       is built
+     - ``io_write_passes_way_wait``, at the bank and at the top level
    * - C4
      - SnpFwd crosses an Evict
      - ``forward_meets_evict``
@@ -637,8 +634,8 @@ Design review findings
    * - N1
      - A non-allocating I/O write is followed by a refill from an older
        victim entry of its line
-     - ``io_full_write_over_victim_no_way``, and at the top level once the
-       I/O port is built
+     - ``io_full_write_over_victim_no_way``, and top-level
+       ``io_write_over_victim``
    * - N2
      - A predecessor found at P2 completes in that same cycle
      - ``ack_cycle``

@@ -95,8 +95,6 @@ CASES["dma"] = [
     "io_throughput",
     "io_reset_under_traffic",
 ]
-IO_PORT_MISSING = "the I/O-coherent port is not built: a DMA write gets B DECERR where OKAY is expected, and a read gets DECERR beats"
-EXPECTED_FAILURES.update({case: IO_PORT_MISSING for case in CASES["dma"]})
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
