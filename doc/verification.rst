@@ -425,7 +425,8 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        keeps that word poisoned (design review R8).
    * - ``dma_random_bursts``
      - 400 random bursts of every type, size and strobe pattern on five IDs,
-       half reads, against core loads and stores to the same lines and to a
+       half reads, a fifth of them exclusive or with other ``AxCACHE``,
+       ``AxPROT`` and ``AxQOS`` values, against core loads and stores to the same lines and to a
        set with more lines than ways, with backpressure on every AXI channel
        and on memory. Every one of the 30 combinations of burst type, size and
        direction must occur. Every line is then read back by the DMA
@@ -462,7 +463,8 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        for the write's B response, 400 cycles later, and get the written
        data.
    * - ``io_read_poison_and_errors``
-     - ``SLVERR`` exactly on the full and narrow beats that touch a poisoned
+     - ``OKAY``, never ``EXOKAY``, for an exclusive write and read,
+       ``SLVERR`` exactly on the full and narrow beats that touch a poisoned
        word, poison cleared by a write of all eight bytes and kept by a
        partial one, ``SLVERR`` on every beat of a line whose memory read
        fails with the line not allocated, and ``SLVERR`` for a partial write

@@ -211,7 +211,17 @@ class DmaMaster:
         )
 
     def start_write(
-        self, addr, length, ident=0, size=MAX_SIZE, burst=INCR, data=None, strobes=None, io_class=None, expected_error=()
+        self,
+        addr,
+        length,
+        ident=0,
+        size=MAX_SIZE,
+        burst=INCR,
+        data=None,
+        strobes=None,
+        io_class=None,
+        expected_error=(),
+        attributes=None,
     ):
         """Queues a write burst. data and strobes give one 128-bit value and one 16-bit strobe per beat.
 
@@ -234,10 +244,11 @@ class DmaMaster:
         aw.awlen = length - 1
         aw.awsize = size
         aw.awburst = int(burst)
-        aw.awlock = 0
-        aw.awcache = 0b0011
-        aw.awprot = 0
-        aw.awqos = 0
+        lock, cache, prot, qos = attributes or (0, 0b0011, 0, 0)
+        aw.awlock = lock
+        aw.awcache = cache
+        aw.awprot = prot
+        aw.awqos = qos
         aw.awuser = item.io_class
         self.aw.send_nowait(aw)
         for index in range(length):
@@ -248,7 +259,7 @@ class DmaMaster:
             self.w.send_nowait(beat)
         return item
 
-    def start_read(self, addr, length, ident=0, size=MAX_SIZE, burst=INCR, io_class=None, expected_error=()):
+    def start_read(self, addr, length, ident=0, size=MAX_SIZE, burst=INCR, io_class=None, expected_error=(), attributes=None):
         item = self._burst(False, addr, length, size, burst, ident, io_class)
         item.expected_error = set(expected_error)
         item.read = self.reference.io_read_begin(item.lines, self.cycle())
@@ -259,10 +270,11 @@ class DmaMaster:
         ar.arlen = length - 1
         ar.arsize = size
         ar.arburst = int(burst)
-        ar.arlock = 0
-        ar.arcache = 0b0011
-        ar.arprot = 0
-        ar.arqos = 0
+        lock, cache, prot, qos = attributes or (0, 0b0011, 0, 0)
+        ar.arlock = lock
+        ar.arcache = cache
+        ar.arprot = prot
+        ar.arqos = qos
         ar.aruser = item.io_class
         self.ar.send_nowait(ar)
         return item

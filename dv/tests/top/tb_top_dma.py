@@ -99,6 +99,11 @@ def read_back(lines):
     yield Fence()
 
 
+def random_attributes(rng):
+    # exclusive accesses, cache, protection and QoS values, which the slave performs as normal accesses
+    return rng.randint(0, 1), rng.randrange(16), rng.randrange(8), rng.randrange(16)
+
+
 async def random_dma(env, rng, base, span, bursts, ids, window, write_fraction=0.5, holds=False):
     dma = env.dma
     open_items = []
@@ -110,11 +115,12 @@ async def random_dma(env, rng, base, span, bursts, ids, window, write_fraction=0
         open_items = [item for item in open_items if not item.done]
         kind, addr, length, size = random_burst(rng, base, span)
         ident = rng.choice(ids)
+        attributes = random_attributes(rng) if rng.random() < 0.2 else None
         if rng.random() < write_fraction:
             strobes = [random_strobe(rng, low, high) for _, low, high in beat_lanes(addr, length, size, kind)]
-            open_items.append(dma.start_write(addr, length, ident, size=size, burst=kind, strobes=strobes))
+            open_items.append(dma.start_write(addr, length, ident, size=size, burst=kind, strobes=strobes, attributes=attributes))
         else:
-            open_items.append(dma.start_read(addr, length, ident, size=size, burst=kind))
+            open_items.append(dma.start_read(addr, length, ident, size=size, burst=kind, attributes=attributes))
     await dma.wait_all(open_items, CYCLE_LIMIT)
 
 
@@ -347,6 +353,13 @@ async def io_read_poison_and_errors(dut):
     env = await start_dma_env(dut, 74)
     rng = random.Random(74)
     base = 0x33_0000
+
+    # an exclusive access is performed as a normal one and answered OKAY
+    exclusive = (1, 0b0011, 0, 0)
+    item = await env.dma.write(base + 0x600, 4, ident=1, attributes=exclusive)
+    assert item.resp == [AxiResp.OKAY], item.resp
+    item = await env.dma.read(base + 0x600, 4, ident=1, attributes=exclusive)
+    assert all(resp == AxiResp.OKAY for resp in item.resp), item.resp
 
     # a poisoned word gives SLVERR on the beats whose bytes fall in it
     poisoned = base + 3 * 8
