@@ -426,11 +426,11 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
    * - ``dma_random_bursts``
      - 400 random bursts of every type, size and strobe pattern on five IDs,
        half reads, a fifth of them exclusive or with other ``AxCACHE``,
-       ``AxPROT`` and ``AxQOS`` values, against core loads and stores to the same lines and to a
-       set with more lines than ways, with backpressure on every AXI channel
-       and on memory. Every one of the 30 combinations of burst type, size and
-       direction must occur. Every line is then read back by the DMA
-       and by cores.
+       ``AxPROT`` and ``AxQOS`` values, against core loads and stores to the
+       same lines and to a set with more lines than ways, with backpressure on
+       every AXI channel and on memory. Every one of the 30 combinations of
+       burst type, size and direction must occur. Every line is then read back
+       by the DMA and by cores.
    * - ``dma_random_hot_lines``
      - 300 random bursts of nine IDs on eight lines, 60% writes, against core
        loads and stores to the same lines from small L1s with random
