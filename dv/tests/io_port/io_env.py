@@ -26,6 +26,7 @@ OKAY, SLVERR = 0, 2
 BEAT_BYTES = 16
 INIT_CYCLES = 24
 WATCHDOG = 20_000
+STALL_LIMIT = 2_000
 
 
 class PortView:
@@ -95,6 +96,8 @@ class IoEnv:
         self.waits = 0
         self.in_reset = False
         self.raw = True
+        self.open_bursts = 0
+        self.idle_cycles = 0
         self.clear_bookkeeping()
 
     def clear_bookkeeping(self):
@@ -168,10 +171,31 @@ class IoEnv:
                 ready = [int(getattr(dut, f"s_axi_{name}ready_o").value) for name in ("aw", "w", "ar")]
                 if ready != [0, 0, 0]:
                     self.fail(f"ready (aw, w, ar) {ready} during reset or initialisation")
-            if dut.s_axi_wvalid_i.value and dut.s_axi_wready_o.value:
+            fired = {
+                name: bool(getattr(dut, f"s_axi_{name}valid_{direction}").value)
+                and bool(getattr(dut, f"s_axi_{name}ready_{'o' if direction == 'i' else 'i'}").value)
+                for name, direction in (("aw", "i"), ("w", "i"), ("b", "o"), ("ar", "i"), ("r", "o"))
+            }
+            if fired["w"]:
                 self.w_accepted += 1
-            if self.cycle > WATCHDOG * 10:
-                self.fail("watchdog")
+
+            # a raised watchdog ends the test, so no wait in a test can hang it
+            if not dut.rst_ni.value:
+                self.open_bursts = 0
+            else:
+                self.open_bursts += fired["aw"] + fired["ar"] - fired["b"]
+                self.open_bursts -= fired["r"] and bool(dut.s_axi_rlast_o.value)
+            waiting = self.open_bursts > 0 or any(
+                getattr(dut, f"s_axi_{name}valid_i").value for name in ("aw", "w", "ar")
+            )
+            self.idle_cycles = self.idle_cycles + 1 if waiting and not any(fired.values()) else 0
+            if self.idle_cycles > STALL_LIMIT:
+                raise AssertionError(
+                    f"cycle {self.cycle}: no AXI transfer for {STALL_LIMIT} cycles "
+                    f"with {self.open_bursts} bursts open"
+                )
+            if self.cycle > WATCHDOG:
+                raise AssertionError(f"cycle {self.cycle}: test still running after {WATCHDOG} cycles")
 
     # write bursts
     def write_burst(self, awid, addr, beats, size, burst, strobe="random", lock=0, data=None):
@@ -333,7 +357,7 @@ class IoEnv:
                 read.done = True
                 self.outstanding -= 1
 
-    async def drain(self, limit=WATCHDOG):
+    async def drain(self, limit=STALL_LIMIT * 4):
         for _ in range(limit):
             if self.outstanding == 0:
                 await ClockCycles(self.dut.clk_i, 4)

@@ -14,6 +14,7 @@ OP_IO_WRITE = 9
 STATUS_OK = 0
 STATUS_BUS_ERROR = 1
 ENTRIES = 48
+AGE_SPAN = 0x4000
 
 
 class Layout:
@@ -153,6 +154,13 @@ class BankModel:
             self.fail(f"request src {req.src} offset {req.offset}")
         if self.check_class and req.mask_index != io_class_of(req.line):
             self.fail(f"line {req.line:#x} class {req.mask_index}")
+        atomic = (req.amo_op, req.amo_size64, req.operand, req.compare)
+        if atomic != (0, 0, 0, 0):
+            self.fail(f"line {req.line:#x} atomic fields {atomic}, all zero expected")
+        if req.opcode == OP_IO_READ and req.io_full:
+            self.fail(f"read of line {req.line:#x} marked full")
+        if (int(self.dut.age_i.value) - req.age) & 0xFFFF > AGE_SPAN:
+            self.fail(f"line {req.line:#x} age {req.age:#x} at age {int(self.dut.age_i.value):#x}")
         due = self.cycle + self._latency()
         if req.opcode == OP_IO_READ:
             if req.txn in self.read_tags:

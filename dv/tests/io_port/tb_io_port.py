@@ -74,13 +74,13 @@ async def backpressure_every_channel(dut):
         elif burst == INCR:
             beats = min(beats, (0x1000 - (base & 0xFFF)) >> size)
         env.write_burst(awid, base, max(beats, 1), size, burst)
-    await env.drain(limit=60_000)
+    await env.drain()
     env.compare_memory()
     for round_index in range(40):
         base = regions[round_index % 4] + ((round_index * 0x140) & 0xFFF)
         base -= base % 64
         env.read_burst(round_index % 3, base, min(12, (0x1000 - (base & 0xFFF)) // 16), 4, INCR)
-    await env.drain(limit=60_000)
+    await env.drain()
     env.check()
     assert env.model.stats["commits"] > 0
 
@@ -301,7 +301,7 @@ async def random_mixed_traffic(dut):
             if previous:
                 read_addr, read_beats, read_size, read_burst = env.rng.choice(previous)
                 env.read_burst(env.rng.randrange(8), read_addr, read_beats, read_size, read_burst)
-        await env.drain(limit=100_000)
+        await env.drain()
         env.compare_memory()
         previous = current
     env.check()
