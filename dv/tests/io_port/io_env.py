@@ -98,6 +98,7 @@ class IoEnv:
         self.raw = True
         self.open_bursts = 0
         self.idle_cycles = 0
+        self.held = defaultdict(int)
         self.clear_bookkeeping()
 
     def clear_bookkeeping(self):
@@ -111,6 +112,7 @@ class IoEnv:
         self.errors = []
         self.b_seen = 0
         self.r_beats = 0
+        self.r_errors = 0
         self.stats = defaultdict(int)
 
     def fail(self, text):
@@ -171,11 +173,13 @@ class IoEnv:
                 ready = [int(getattr(dut, f"s_axi_{name}ready_o").value) for name in ("aw", "w", "ar")]
                 if ready != [0, 0, 0]:
                     self.fail(f"ready (aw, w, ar) {ready} during reset or initialisation")
-            fired = {
-                name: bool(getattr(dut, f"s_axi_{name}valid_{direction}").value)
-                and bool(getattr(dut, f"s_axi_{name}ready_{'o' if direction == 'i' else 'i'}").value)
-                for name, direction in (("aw", "i"), ("w", "i"), ("b", "o"), ("ar", "i"), ("r", "o"))
-            }
+            fired = {}
+            for name, direction in (("aw", "i"), ("w", "i"), ("b", "o"), ("ar", "i"), ("r", "o")):
+                valid = bool(getattr(dut, f"s_axi_{name}valid_{direction}").value)
+                ready = bool(getattr(dut, f"s_axi_{name}ready_{'o' if direction == 'i' else 'i'}").value)
+                fired[name] = valid and ready
+                if valid and not ready and dut.init_done_i.value:
+                    self.held[name] += 1
             if fired["w"]:
                 self.w_accepted += 1
 
@@ -337,6 +341,7 @@ class IoEnv:
             read = self.r_pending[rid][0]
             values, resp, beat_addr = read.beats[read.index]
             data = int(r.rdata)
+            self.r_errors += int(r.rresp) == SLVERR
             if int(r.rresp) != resp:
                 self.fail(f"id {rid} beat {read.index} rresp {int(r.rresp)} expected {resp}")
             if resp == OKAY:

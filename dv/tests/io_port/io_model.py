@@ -133,7 +133,10 @@ class BankModel:
         self.read_tags = set()
         self.write_tags = set()
         self.commit_open = [None] * NUM_BANKS
-        self.stats = {"reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0}
+        self.stats = {
+            "reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0, "pops_held": 0,
+            "commits_held": 0,
+        }
 
     def fail(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -270,6 +273,7 @@ class BankModel:
                     self._pop(queue, req)
                 else:
                     self.shown[queue] = raw
+                    self.stats["pops_held"] += 1
 
             # commits
             commit_ready = 0
@@ -281,6 +285,8 @@ class BankModel:
                 commit_ready |= int(ready) << bank
                 if (commit_valid >> bank) & 1 and ready:
                     self._commit(bank, IO_COMMIT.unpack(int(dut.io_bank_commit_o.value)))
+                elif (commit_valid >> bank) & 1:
+                    self.stats["commits_held"] += 1
 
             # write ready, one per bank a cycle
             ready_out = [None] * NUM_BANKS

@@ -83,6 +83,9 @@ async def backpressure_every_channel(dut):
     await env.drain()
     env.check()
     assert env.model.stats["commits"] > 0
+    held = {name: env.held[name] for name in ("aw", "w", "b", "ar", "r")}
+    held.update({name: env.model.stats[name] for name in ("pops_held", "commits_held")})
+    assert all(held.values()), f"a channel was never held: {held}"
 
 
 @cocotb.test()
@@ -129,6 +132,7 @@ async def read_error_and_poison(dut):
     await env.drain()
     env.check()
     assert env.r_beats == 16 + 16 + 1 + 8
+    assert env.r_errors > 0 and env.r_errors < env.r_beats, env.r_errors
     # a partial write clears the poison of whole words it writes and keeps the rest
     env.write_burst(4, 0x50110, 1, 3, INCR, strobe="all")
     env.write_burst(4, 0x50128, 1, 2, INCR, strobe="all")
