@@ -5,15 +5,15 @@ module io_write_ready_reset
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                              line_record,
-    input txn_t                              beat_tag,
-    input logic [IoTags-1:0][NumBanks-1:0]   ready_hit,
-    input logic [IoTags-1:0]                 ready_q,
-    input logic [IoPtrW-1:0]                 done_ptr_q,
-    input logic [IoPtrW-1:0]                 send_ptr_q,
-    input logic [IoPtrW-1:0]                 read_ptr_q,
-    input logic                              wr_req_pop_i,
-    input logic                              wr_req_valid_o
+    input logic                            line_record,
+    input txn_t                            beat_tag,
+    input logic [IoTags-1:0][NumBanks-1:0] ready_hit,
+    input logic [IoTags-1:0]               ready_q,
+    input logic [IoPtrW-1:0]               done_ptr_q,
+    input logic [IoPtrW-1:0]               send_ptr_q,
+    input logic [IoPtrW-1:0]               read_ptr_q,
+    input logic                            wr_req_pop_i,
+    input logic                            wr_req_valid_o
 );
 
   // the ready bits of the mutant, set to ones by reset
