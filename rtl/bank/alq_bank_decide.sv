@@ -101,6 +101,9 @@ module alq_bank_decide
   logic io_no_way;
   logic way_wait;
 
+  // tracker wait
+  wait_e tracker_wait;
+
   // requester
   assign from_port = (op_i.req.src < SrcW'(Ports));
   assign port = op_i.req.src[PortW-1:0];
@@ -110,6 +113,12 @@ module alq_bank_decide
   assign requester_owns = from_port && hit_i && hit_dir_i.owner_valid && hit_dir_i.owner == port;
   assign is_prefetch = (op_i.req.src == SrcPrefetch) || (op_i.req.opcode == OpPrefetch);
   assign alloc_ok = alloc_valid_i && (!is_prefetch || free_count_i > FreeCountW'(Reserve));
+
+  // The last free entry is offered to the pipes in turn. A request that finds it offered to the
+  // other pipe can take it a cycle later, so it waits for no event, since none may ever come.
+  assign tracker_wait = (!alloc_valid_i && free_count_i != '0
+                         && (!is_prefetch || free_count_i > FreeCountW'(Reserve))) ? WaitNone
+      : WaitTracker;
   assign entry = (op_i.kind == KindRequest) ? alloc_entry_i : op_i.entry;
 
   // an upgrade that lost its shared copy is served as a read for ownership
@@ -227,7 +236,7 @@ module alq_bank_decide
             if (!alloc_ok) begin
               retry = 1'b1;
               retry_cause = ReplayNoTracker;
-              retry_wait = WaitTracker;
+              retry_wait = tracker_wait;
             end else begin
               writeback_o = 1'b1;
               rsp_valid_o = 1'b1;
@@ -280,7 +289,7 @@ module alq_bank_decide
           if (!alloc_ok) begin
             retry = 1'b1;
             retry_cause = ReplayNoTracker;
-            retry_wait = WaitTracker;
+            retry_wait = tracker_wait;
           end else begin
             slot_clear_valid_o = 1'b1;
             trk_cmd_o.valid = 1'b1;
@@ -294,7 +303,7 @@ module alq_bank_decide
         end else if (op_i.kind == KindRequest && !alloc_ok) begin
           retry = 1'b1;
           retry_cause = ReplayNoTracker;
-          retry_wait = WaitTracker;
+          retry_wait = tracker_wait;
         end else if (hit_i && (io_read || io_write)) begin
           // i/o request that hits at the head of its line
           if ((io_read && hit_dir_i.owner_valid) || io_write_snoop) begin

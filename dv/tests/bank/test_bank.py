@@ -142,6 +142,12 @@ def test_bank_io(case, monkeypatch):
     bank_sim("tb_bank_io", "io", case, 4, monkeypatch)
 
 
+# with four trackers the second write of the ID meets the last free entry, which alternates between the pipes
+@pytest.mark.parametrize("case", marked(["io_write_passes_way_wait"]))
+def test_bank_io_four_trackers(case, monkeypatch):
+    bank_sim("tb_bank_io", "small4", case, 4, monkeypatch)
+
+
 @pytest.mark.parametrize("seed", [15, 16])
 def test_bank_io_random(seed, monkeypatch):
     bank_sim("tb_bank_io", "io", "io_random_traffic", seed, monkeypatch)
