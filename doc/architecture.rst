@@ -224,13 +224,15 @@ before P3. Each cause has an event counter.
    * - ReplayNoTracker
      - no tracker entry offered to the pipe, or a prefetch with eight or
        fewer entries free
-     - a tracker entry freed or a line released
+     - at once when the last free entry was offered to the other pipe,
+       otherwise a tracker entry freed, a line released or an I/O write
+       chained
    * - ReplayNoVictim
      - the victim is dirty or has an owner and no victim entry is offered
      - a victim entry freed
    * - ReplayWaysBusy
      - no allowed way is free
-     - a tracker entry freed or a line released
+     - a tracker entry freed, a line released or an I/O write chained
    * - ReplayWaysBusy
      - the line is locked as the victim of a back-invalidation
      - a back-invalidation completed
