@@ -300,7 +300,9 @@ allocate.
      - The per-ID commit case C3: a one-way class mask, a port read woken
        without a way behind a failed fill, the first write chained behind it
        and the second write holding the way. The first write must become
-       ready and be written to memory before the second commits.
+       ready and be written to memory before the second commits. It also
+       runs at size small4, where the second write finds only the last free
+       tracker entry, offered to the pipes in turn.
    * - ``io_write_meets_writeback``
      - A partial write and the owner's WriteBack at distances of -4 to 4
        cycles. Both a taken and a stale WriteBack must be seen.
