@@ -67,10 +67,10 @@ Units
      - 8, one per pipe
      - tag and state arrays of half the sets, compare, victim choice,
        protocol decision
-   * - Tracker (``alq_tracker``)
+   * - Tracker (``alq_tracker``, ``alq_tracker_io``)
      - 4
      - 48 entries for both pipes, chaining, wake, acknowledgments, victim
-       lock, memory reads
+       lock, memory reads, I/O write ready and non-allocating memory writes
    * - Snoop engine (``alq_snoop_engine``)
      - 4
      - one snoop record per tracker entry, multicast, response collection

@@ -5,6 +5,7 @@ rtl/bank/alq_state_array.sv
 rtl/bank/alq_bank_arb.sv
 rtl/bank/alq_bank_decide.sv
 rtl/bank/alq_bank_pipe.sv
+rtl/bank/alq_tracker_io.sv
 rtl/bank/alq_tracker.sv
 rtl/bank/alq_snoop_engine.sv
 rtl/bank/alq_bank_srsp.sv

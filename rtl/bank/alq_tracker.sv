@@ -118,18 +118,8 @@ module alq_tracker
   // i/o requests
   logic [Trackers-1:0][PortW-1:0] mask_index_q;
   logic [Trackers-1:0] io_full_q;
-  logic [Trackers-1:0] io_ready_q;
-  logic [Trackers-1:0] io_mem_q;
-  logic [Trackers-1:0] io_ready_pick;
-  logic [Trackers-1:0] io_mem_pick;
   logic [Trackers-1:0] io_committed;
   logic [Trackers-1:0] io_accepted;
-  logic io_ready_valid_q;
-  io_ready_t io_ready_out_q;
-  logic io_offer_valid_q;
-  logic [EntryW-1:0] io_offer_entry_q;
-  line_addr_t io_offer_line_q;
-  logic io_offer_load;
   logic io_chain;
 
   // an i/o write chained on a woken line that found no way moves to the head
@@ -441,110 +431,30 @@ module alq_tracker
     end
   end
 
-  // i/o write status per entry
-  for (genvar entry = 0; entry < Trackers; entry++) begin : g_io
-    localparam logic [EntryW-1:0] Self = EntryW'(entry);
-
-    logic [NumPipes-1:0] cmd_hit;
-
-    always_comb begin
-      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-        cmd_hit[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].entry == Self;
-      end
-    end
-
-    assign io_committed[entry] = data_trk_commit_valid_i && data_trk_commit_entry_i == Self
-        && phase_q[entry] == PhaseWbData && !reenter_q[entry];
-    assign io_accepted[entry] = data_trk_io_accept_valid_i && data_trk_io_accept_entry_i == Self;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        io_ready_q[entry] <= 1'b0;
-        io_mem_q[entry]   <= 1'b0;
-      end else begin
-        if ((cmd_hit[0] && pipe_trk_cmd_i[0].io_ready)
-            || (cmd_hit[1] && pipe_trk_cmd_i[1].io_ready)) begin
-          io_ready_q[entry] <= 1'b1;
-        end else if (io_ready_pick[entry]) begin
-          io_ready_q[entry] <= 1'b0;
-        end
-        if ((cmd_hit[0] && pipe_trk_cmd_i[0].io_mem_write)
-            || (cmd_hit[1] && pipe_trk_cmd_i[1].io_mem_write)) begin
-          io_mem_q[entry] <= 1'b1;
-        end else if (io_offer_load && io_mem_pick[entry]) begin
-          io_mem_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // one write ready a cycle, lowest entry first
-  always_comb begin
-    io_ready_pick = '0;
-    for (int entry = Trackers - 1; entry >= 0; entry--) begin
-      if (io_ready_q[entry]) begin
-        io_ready_pick = '0;
-        io_ready_pick[entry] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_ready_valid_q <= 1'b0;
-    end else begin
-      io_ready_valid_q <= io_ready_pick != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (io_ready_pick[entry]) begin
-        io_ready_out_q.txn <= txn_q[entry];
-        io_ready_out_q.entry <= EntryW'(entry);
-        io_ready_out_q.status <= fill_error_q[entry] ? StatusBusError : StatusOk;
-      end
-    end
-  end
-
-  assign bank_io_ready_valid_o = io_ready_valid_q;
-  assign bank_io_ready_o = io_ready_out_q;
-
-  // memory writes of i/o writes without a way, offered one at a time from a register
-  always_comb begin
-    io_mem_pick = '0;
-    for (int entry = Trackers - 1; entry >= 0; entry--) begin
-      if (io_mem_q[entry]) begin
-        io_mem_pick = '0;
-        io_mem_pick[entry] = 1'b1;
-      end
-    end
-  end
-
-  assign io_offer_load = !io_offer_valid_q || data_trk_io_wr_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_offer_valid_q <= 1'b0;
-    end else if (io_offer_load) begin
-      io_offer_valid_q <= io_mem_pick != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (io_offer_load) begin
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (io_mem_pick[entry]) begin
-          io_offer_entry_q <= EntryW'(entry);
-          io_offer_line_q  <= line_q[entry];
-        end
-      end
-    end
-  end
-
-  assign trk_data_io_wr_valid_o = io_offer_valid_q;
-  assign trk_data_io_wr_o.line  = io_offer_line_q;
-  assign trk_data_io_wr_o.tag   = io_offer_entry_q;
+  // i/o write ready, commit and memory writes without a way
+  alq_tracker_io #(
+      .Trackers(Trackers)
+  ) u_io (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .pipe_trk_cmd_i            (pipe_trk_cmd_i),
+      .phase_i                   (phase_q),
+      .reenter_i                 (reenter_q),
+      .txn_i                     (txn_q),
+      .fill_error_i              (fill_error_q),
+      .line_i                    (line_q),
+      .data_trk_commit_valid_i   (data_trk_commit_valid_i),
+      .data_trk_commit_entry_i   (data_trk_commit_entry_i),
+      .data_trk_io_accept_valid_i(data_trk_io_accept_valid_i),
+      .data_trk_io_accept_entry_i(data_trk_io_accept_entry_i),
+      .committed_o               (io_committed),
+      .accepted_o                (io_accepted),
+      .bank_io_ready_valid_o     (bank_io_ready_valid_o),
+      .bank_io_ready_o           (bank_io_ready_o),
+      .trk_data_io_wr_valid_o    (trk_data_io_wr_valid_o),
+      .trk_data_io_wr_o          (trk_data_io_wr_o),
+      .data_trk_io_wr_ready_i    (data_trk_io_wr_ready_i)
+  );
 
   // bypass search, at most one i/o write per line is in the bank
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_bypass
