@@ -133,6 +133,7 @@ class BankModel:
         self.read_tags = set()
         self.write_tags = set()
         self.commit_open = [None] * NUM_BANKS
+        self.classes = {}
         self.stats = {
             "reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0, "pops_held": 0,
             "commits_held": 0,
@@ -155,6 +156,7 @@ class BankModel:
             self.fail(f"line {req.line:#x} shown at bank {bank} pipe {pipe}")
         if req.src != SRC_IO or req.offset != 0:
             self.fail(f"request src {req.src} offset {req.offset}")
+        self.classes[req.line] = req.mask_index
         if self.check_class and req.mask_index != io_class_of(req.line):
             self.fail(f"line {req.line:#x} class {req.mask_index}")
         atomic = (req.amo_op, req.amo_size64, req.operand, req.compare)

@@ -174,6 +174,9 @@ async def exclusive_and_class(dut):
         assert read.data == payload
     env.check()
     assert env.model.stats["writes"] == 4 and env.model.stats["reads"] == 4
+    for page in range(4):
+        line = (0x70000 + (page << 12)) >> 6
+        assert env.model.classes.get(line) == page, f"page {page} class {env.model.classes.get(line)}"
 
 
 async def stream(env, write, ids, lines, base):
