@@ -14,6 +14,7 @@ OP_IO_WRITE = 9
 STATUS_OK = 0
 STATUS_BUS_ERROR = 1
 ENTRIES = 48
+AGE_SPAN = 0x4000
 
 
 class Layout:
@@ -132,7 +133,11 @@ class BankModel:
         self.read_tags = set()
         self.write_tags = set()
         self.commit_open = [None] * NUM_BANKS
-        self.stats = {"reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0}
+        self.classes = {}
+        self.stats = {
+            "reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0, "pops_held": 0,
+            "commits_held": 0,
+        }
 
     def fail(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -151,8 +156,16 @@ class BankModel:
             self.fail(f"line {req.line:#x} shown at bank {bank} pipe {pipe}")
         if req.src != SRC_IO or req.offset != 0:
             self.fail(f"request src {req.src} offset {req.offset}")
+        self.classes[req.line] = req.mask_index
         if self.check_class and req.mask_index != io_class_of(req.line):
             self.fail(f"line {req.line:#x} class {req.mask_index}")
+        atomic = (req.amo_op, req.amo_size64, req.operand, req.compare)
+        if atomic != (0, 0, 0, 0):
+            self.fail(f"line {req.line:#x} atomic fields {atomic}, all zero expected")
+        if req.opcode == OP_IO_READ and req.io_full:
+            self.fail(f"read of line {req.line:#x} marked full")
+        if (int(self.dut.age_i.value) - req.age) & 0xFFFF > AGE_SPAN:
+            self.fail(f"line {req.line:#x} age {req.age:#x} at age {int(self.dut.age_i.value):#x}")
         due = self.cycle + self._latency()
         if req.opcode == OP_IO_READ:
             if req.txn in self.read_tags:
@@ -262,6 +275,7 @@ class BankModel:
                     self._pop(queue, req)
                 else:
                     self.shown[queue] = raw
+                    self.stats["pops_held"] += 1
 
             # commits
             commit_ready = 0
@@ -273,6 +287,8 @@ class BankModel:
                 commit_ready |= int(ready) << bank
                 if (commit_valid >> bank) & 1 and ready:
                     self._commit(bank, IO_COMMIT.unpack(int(dut.io_bank_commit_o.value)))
+                elif (commit_valid >> bank) & 1:
+                    self.stats["commits_held"] += 1
 
             # write ready, one per bank a cycle
             ready_out = [None] * NUM_BANKS
