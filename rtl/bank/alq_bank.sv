@@ -64,6 +64,9 @@ module alq_bank
     output logic bank_ctrl_err_valid_o,
     output err_report_t bank_ctrl_err_o,
 
+    // free trackers, for the prefetch throttle
+    output logic [$clog2(Trackers + 1)-1:0] bank_pf_free_o,
+
     // maintenance line operations, one per pipe
     input logic [NumPipes-1:0] maint_bank_valid_i,
     input maint_op_t [NumPipes-1:0] maint_bank_op_i,
@@ -621,6 +624,9 @@ module alq_bank
 
   logic unused;
   assign unused = ^{rsp_queue_ready};
+
+  // prefetch throttle
+  assign bank_pf_free_o = trk_free_count;
 
 endmodule
 
