@@ -44,7 +44,7 @@ package alq_pkg;
   localparam int unsigned VictimIdBase = 48;
 
   // credits: the l2 grants these to each l1, an l1 grants up to MaxL1Credits per channel
-  localparam int unsigned L2ReqCredits = 8;
+  localparam int unsigned L2ReqCredits = 16;
   localparam int unsigned L2SrspCredits = 8;
   localparam int unsigned MaxL1Credits = 15;
   localparam int unsigned CreditW = 4;

@@ -1,7 +1,7 @@
 module alq_port_egress
   import alq_pkg::*;
 #(
-    parameter int unsigned DatDepth = 4,
+    parameter int unsigned DatDepth = 8,
     localparam int unsigned Lanes = NumBanks * NumPipes
 ) (
     input logic clk_i,

@@ -4,6 +4,7 @@ import cocotb
 
 from tb.axi_memory import MemoryConfig
 from tb.l1_model import L1Config, Load, Store
+from tb.latency_probe import LatencyProbe
 from tb.protocol import LINE_BYTES, NUM_PORTS, line_of
 from tb.traffic import ValueSource, warm
 from top_common import finish, start_env
@@ -44,12 +45,12 @@ async def use_case1_bandwidth(dut):
     env = await start_env(dut, l1_config=SMALL_L1, memory_config=RAM, seed=21)
     await warm_footprint(env)
     reads_after_warm = sum(model.read_bursts for model in env.axi)
+    probe = LatencyProbe(env)
 
     for port, l1 in enumerate(env.l1s):
         l1.run(sharing_program(port, 21))
     await env.cycles(2_000)
-    occupancy = []
-    env.cycle_hooks.append(lambda cycle: occupancy.append(len(env.reference.outstanding)))
+    probe.start()
     beats = env.packed.dat_beats
     rsp = env.packed.rsp_messages
     req = env.packed.req_sent
@@ -59,16 +60,18 @@ async def use_case1_bandwidth(dut):
     rsp = env.packed.rsp_messages - rsp
     req = env.packed.req_sent - req
     srsp = env.packed.srsp_sent - srsp
-    env.cycle_hooks.clear()
+    probe.stop()
     for l1 in env.l1s:
         l1.program = None
     await env.wait_idle()
+    env.cycle_hooks.clear()
+    probe.report(dut._log.info)
 
     transfers = beats / 2 / WINDOW
     per_port = {"req": req, "rsp": rsp, "dat": beats, "srsp": srsp}
     for channel, count in per_port.items():
         dut._log.info(f"{channel} per port per cycle: {count / NUM_PORTS / WINDOW:.3f}")
-    dut._log.info(f"requests open on average: {sum(occupancy) / len(occupancy):.1f}")
+    dut._log.info(f"requests open on average: {probe.occupancy['requests open'].mean:.1f}")
     dut._log.info(f"memory reads after warm-up: {sum(model.read_bursts for model in env.axi) - reads_after_warm}")
     met = env.report("use case 1 line transfers per cycle", transfers, BANDWIDTH_TARGET)
     await finish(env)

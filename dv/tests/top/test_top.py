@@ -6,6 +6,7 @@ from xml.etree import ElementTree
 
 import pytest
 from sim_util import REPO_ROOT, SimFailure, build_sim, run_sim
+from tb.latency_probe import verilator_config
 
 # The block is built once per session and every group runs its own simulation of
 # that build, since the seed is a run-time plusarg. Every cocotb test in a group is
@@ -30,6 +31,13 @@ GROUPS = {
         "test_dir": "dv/tests/top_unit",
     },
 }
+
+# The use case 1 profile runs the bandwidth test on a second build that exposes the
+# internal signals read by the latency probe. It takes a build of its own, so it runs
+# only when ALQ_PROFILE is set (make profile).
+PROFILE = bool(os.environ.get("ALQ_PROFILE"))
+if PROFILE:
+    GROUPS["use_case1_profile"] = {"modules": ["tb_top_use_case1"], "seed": 12, "build": "profile"}
 
 CASES = {
     "directed": [
@@ -69,6 +77,8 @@ CASES = {
         "reset_in_traffic",
     ],
 }
+if PROFILE:
+    CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
@@ -78,7 +88,7 @@ EXPECTED_FAILURES = {
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
-BUILD_DIR = TOP / "alq_top"
+BUILD_DIRS = {"ports": TOP / "alq_top", "profile": TOP / "alq_top_profile"}
 
 # -O1 compiles the model about three times faster than the default -Os and runs about as fast
 OPT_FAST = "-O1"
@@ -97,12 +107,21 @@ def _once(lock_name, marker_dir, action):
         return (marker_path / "error").read_text()
 
 
-def _build():
+def _build(kind):
+    extra = []
+    if kind == "profile":
+        visible = REPO_ROOT / BUILD_DIRS[kind] / "probe.vlt"
+        visible.parent.mkdir(parents=True, exist_ok=True)
+        text = verilator_config()
+        if not visible.is_file() or visible.read_text() != text:
+            visible.write_text(text)
+        extra.append(str(visible))
     try:
         build_sim(
             toplevel="alq_top",
-            build_dir=str(BUILD_DIR),
+            build_dir=str(BUILD_DIRS[kind]),
             filelists=["rtl/bank.f", "rtl/top.f"],
+            extra_build_args=extra,
             ports_only=True,
             opt_fast=OPT_FAST,
         )
@@ -115,8 +134,11 @@ def _run_group(group):
     run_dir = TOP / group
     results = REPO_ROOT / run_dir / "results.xml"
 
+    kind = GROUPS[group].get("build", "ports")
+    build_dir = BUILD_DIRS[kind]
+
     def simulate():
-        error = _once("build.lock", BUILD_DIR, _build)
+        error = _once(f"{kind}.lock", build_dir, lambda: _build(kind))
         if error:
             if results.exists():
                 results.unlink()
@@ -125,7 +147,7 @@ def _run_group(group):
             run_sim(
                 toplevel="alq_top",
                 test_module=",".join(GROUPS[group]["modules"]),
-                build_dir=str(BUILD_DIR),
+                build_dir=str(build_dir),
                 run_dir=str(run_dir),
                 seed=GROUPS[group]["seed"],
                 test_dir=GROUPS[group].get("test_dir", "dv/tests/top"),

@@ -5,7 +5,7 @@ LINE_OFFSET_BITS = 6
 LINE_BITS = PA_BITS - LINE_OFFSET_BITS
 NUM_BANKS = 4
 NUM_PIPES = 2
-L2_REQ_CREDITS = 8
+L2_REQ_CREDITS = 16
 L2_SRSP_CREDITS = 8
 MAX_L1_CREDITS = 15
 ERR_PROTOCOL = 4
@@ -57,6 +57,8 @@ BANK_REQ = Layout(
     ("amo_size64", 1),
     ("operand", 64),
     ("compare", 64),
+    ("mask_index", 3),
+    ("io_full", 1),
     ("age", 16),
 )
 SRSP_MSG = Layout(

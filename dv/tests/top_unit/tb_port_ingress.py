@@ -68,6 +68,8 @@ class IngressModel:
                 amo_size64=msg["amo_size64"],
                 operand=msg["operand"],
                 compare=msg["compare"],
+                mask_index=0,
+                io_full=0,
                 age=age,
             ),
         )
@@ -179,7 +181,9 @@ async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, 
         elif credit_wait is None and init_delay:
             credit_wait = cycle
         if credit_wait is not None and cycle - credit_wait in range(1, 1 + L2_REQ_CREDITS):
-            assert req_credit and srsp_credit, f"initial credits not back to back, cycle {cycle}"
+            assert req_credit, f"initial req credits not back to back, cycle {cycle}"
+        if credit_wait is not None and cycle - credit_wait in range(1, 1 + L2_SRSP_CREDITS):
+            assert srsp_credit, f"initial srsp credits not back to back, cycle {cycle}"
         model.req_credits += req_credit
         model.srsp_credits += srsp_credit
 

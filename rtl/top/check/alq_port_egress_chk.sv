@@ -1,7 +1,7 @@
 module alq_port_egress_chk
   import alq_pkg::*;
 #(
-    parameter int unsigned DatDepth = 4,
+    parameter int unsigned DatDepth = 8,
     localparam int unsigned Lanes = NumBanks * NumPipes,
     localparam int unsigned DatCountW = $clog2(DatDepth + 1),
     localparam int unsigned CreditCountW = $clog2(MaxL1Credits + 1),

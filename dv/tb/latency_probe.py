@@ -1,0 +1,459 @@
+from collections import defaultdict
+
+from .protocol import L2_REQ_CREDITS, NUM_PORTS, SrspOp
+from .top_env import _reader
+
+NUM_BANKS = 4
+NUM_PIPES = 2
+REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain")
+
+# internal signals read by the probe, per module; a build that exposes them passes this to Verilator
+PROBE_SIGNALS = {
+    "alq_port_ingress": ["queue_count", "entry_free_q"],
+    "alq_port_egress": ["dat_count_q", "rsp_valid_q"],
+    "alq_bank": [
+        "pipe_arb_take",
+        "arb_pipe_req",
+        "pipe_arb_replay_valid",
+        "pipe_arb_replay",
+        "pipe_rsp_valid",
+        "pipe_rsp",
+        "pipe_data_cmd_valid",
+        "pipe_data_cmd",
+        "rsp_queue_count",
+        "trk_free_count",
+        "srsp_trk_ack_valid",
+        "srsp_trk_ack_entry",
+        "issue_allow",
+        "pipe_trk_take",
+        "arb_pipe_valid",
+        "trk_pipe_valid",
+    ],
+    "alq_bank_pipe": ["tag_write_q"],
+    "alq_bank_arb": ["replay_valid_q"],
+    "alq_data_pipe": ["lane_push", "lane_beat", "lane_count"],
+    "alq_subbank": ["queue_valid_q"],
+    "alq_top": ["bank_egr_rsp_valid", "egr_bank_rsp_ready", "bank_egr_rsp",
+                "bank_egr_dat_valid", "egr_bank_dat_ready", "bank_egr_dat"],
+}
+
+
+def verilator_config():
+    lines = ["`verilator_config"]
+    for module, names in PROBE_SIGNALS.items():
+        for name in names:
+            lines.append(f'public_flat_rw -module "{module}" -var "{name}"')
+    return "\n".join(lines) + "\n"
+
+
+def _layout(fields):
+    # packed struct fields, most significant first, as name -> (lsb, width)
+    positions = {}
+    lsb = sum(width for _, width in fields)
+    for name, width in fields:
+        lsb -= width
+        positions[name] = (lsb, width)
+    return positions, sum(width for _, width in fields)
+
+
+BANK_REQ, BANK_REQ_W = _layout(
+    [("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4), ("amo_size64", 1),
+     ("operand", 64), ("compare", 64), ("mask_index", 3), ("io_full", 1), ("age", 16)]
+)
+REPLAY_W = BANK_REQ_W + 6
+BANK_RSP, BANK_RSP_W = _layout([("dst", 3), ("opcode", 3), ("txn", 5), ("id", 8), ("status", 2), ("data", 64)])
+DARR_CMD, DARR_CMD_W = _layout(
+    [("opcode", 3), ("set", 9), ("way", 4), ("entry", 6), ("line", 42), ("grant_valid", 1), ("dst", 3), ("to_io", 1),
+     ("gopcode", 2), ("txn", 5), ("id", 8), ("status", 2)]
+)
+BANK_DAT, BANK_DAT_W = _layout(
+    [("dst", 3), ("to_io", 1), ("opcode", 2), ("txn", 5), ("id", 8), ("beat", 1), ("status", 2), ("poison", 4),
+     ("data", 256)]
+)
+
+
+def _get(value, layout, name):
+    lsb, width = layout[name]
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def _slice(vector, index, width):
+    return (vector >> (index * width)) & ((1 << width) - 1)
+
+
+def _scope(parent, name, index):
+    # generate scopes are looked up by their full name, since Verilator does not index them
+    return parent[f"{name}[{index}]"]
+
+
+def bank_of(line):
+    bank = 0
+    for shift in range(0, 12, 2):
+        bank ^= (line >> shift) & 3
+    return bank
+
+
+class Record:
+    __slots__ = ("port", "txn", "opcode", "line", "times", "replays", "replay_wait", "issues", "last_replay")
+
+    def __init__(self, port, txn, opcode, line, cycle):
+        self.port = port
+        self.txn = txn
+        self.opcode = opcode
+        self.line = line
+        self.times = {"create": cycle}
+        self.replays = defaultdict(int)
+        self.replay_wait = defaultdict(int)
+        self.issues = 0
+        self.last_replay = None
+
+
+class Occupancy:
+    def __init__(self):
+        self.total = 0
+        self.samples = 0
+        self.peak = 0
+
+    def add(self, value):
+        self.total += value
+        self.samples += 1
+        self.peak = max(self.peak, value)
+
+    @property
+    def mean(self):
+        return self.total / self.samples if self.samples else 0.0
+
+
+class LatencyProbe:
+    """Splits the life of every request in a window into the waits along its path.
+
+    Port-side times come from the testbench. Times inside the block are read from
+    internal signals when the build exposes them (see PROBE_SIGNALS).
+    """
+
+    def __init__(self, env, internal=True):
+        self.env = env
+        self.dut = env.dut
+        self.open = {}
+        self.done = []
+        self.by_grant = {}
+        self.by_ack = {}
+        self.active = False
+        self.occupancy = defaultdict(Occupancy)
+        self.internal = internal and self._bind()
+        self._hook_testbench()
+
+    # signal access
+
+    def _bind(self):
+        dut = self.dut
+        try:
+            self.top = {name: _reader(getattr(dut, name)) for name in PROBE_SIGNALS["alq_top"]}
+            self.banks = []
+            for bank in range(NUM_BANKS):
+                unit = _scope(dut, "g_bank", bank).u_bank
+                readers = {name: _reader(getattr(unit, name)) for name in PROBE_SIGNALS["alq_bank"]}
+                readers["tag_write"] = [_reader(_scope(unit, "g_pipe", pipe).u_pipe.tag_write_q) for pipe in range(NUM_PIPES)]
+                readers["replay_slots"] = [_reader(_scope(unit, "g_pipe", pipe).u_arb.replay_valid_q) for pipe in range(NUM_PIPES)]
+                data_pipes = [_scope(unit.u_data, "g_pipe", pipe).u_pipe for pipe in range(NUM_PIPES)]
+                readers["lane_push"] = [_reader(pipe.lane_push) for pipe in data_pipes]
+                readers["lane_beat"] = [_reader(pipe.lane_beat) for pipe in data_pipes]
+                readers["lane_count"] = [_reader(pipe.lane_count) for pipe in data_pipes]
+                readers["subbank"] = [
+                    _reader(_scope(pipe, "g_subbank", index).u_subbank.queue_valid_q) for pipe in data_pipes for index in range(4)
+                ]
+                self.banks.append(readers)
+            self.ingress = [
+                {name: _reader(getattr(_scope(dut, "g_ingress", port).u_ingress, name)) for name in PROBE_SIGNALS["alq_port_ingress"]}
+                for port in range(NUM_PORTS)
+            ]
+            self.egress = [
+                {name: _reader(getattr(_scope(dut, "g_egress", port).u_egress, name)) for name in PROBE_SIGNALS["alq_port_egress"]}
+                for port in range(NUM_PORTS)
+            ]
+        except (AttributeError, KeyError, TypeError) as missing:
+            self.dut._log.info(f"latency probe: internal signals not visible ({missing}), port times only")
+            return False
+        return True
+
+    def _hook_testbench(self):
+        env = self.env
+        reference = env.reference
+        on_request = reference.on_request
+
+        def request(port, txn, opcode, line, cycle):
+            on_request(port, txn, opcode, line, cycle)
+            if self.active:
+                self.open[(port, txn)] = Record(port, txn, opcode, line, cycle)
+
+        reference.on_request = request
+
+        on_req = env.packed.on_req
+
+        def sent(port, message, cycle):
+            on_req(port, message, cycle)
+            record = self.open.get((port, message.txn))
+            if record is not None:
+                record.times["sent"] = cycle + 1
+
+        env.packed.on_req = sent
+
+        for port, l1 in enumerate(env.l1s):
+            self._hook_l1(port, l1)
+
+    def _hook_l1(self, port, l1):
+        response = l1._response
+        data = l1._data
+        link = l1.port
+        next_message = link.next_message
+
+        def on_response(message):
+            record = self.open.pop((port, message.txn), None)
+            if record is not None:
+                record.times["l1"] = self.env.cycle
+                self.done.append(record)
+            response(message)
+
+        def on_data(message):
+            record = self.open.get((port, message.txn))
+            if record is not None:
+                if message.beat == 0:
+                    record.times["l1"] = self.env.cycle
+                    self.by_grant[(port, message.id)] = record
+                else:
+                    record.times["l1_last"] = self.env.cycle
+            data(message)
+
+        def on_next(channel):
+            message = next_message(channel)
+            if message is not None and channel == "srsp" and message.opcode == SrspOp.COMP_ACK:
+                record = self.by_grant.pop((port, message.id), None)
+                if record is not None:
+                    record.times["ack_sent"] = self.env.cycle + 1
+                    self.by_ack[(port, message.id)] = record
+                    self.open.pop((record.port, record.txn), None)
+                    self.done.append(record)
+            return message
+
+        l1._response = on_response
+        l1._data = on_data
+        link.next_message = on_next
+
+    # window
+
+    def start(self):
+        self.active = True
+        self.env.cycle_hooks.append(self._sample)
+
+    def stop(self):
+        self.active = False
+
+    def _find(self, port, txn):
+        return self.open.get((port, txn))
+
+    def _sample(self, cycle):
+        # occupancy is sampled in the window only, and events until every request of the window is done
+        occupancy = self.occupancy if self.active else defaultdict(Occupancy)
+        occupancy["requests open"].add(len(self.env.reference.outstanding))
+        occupancy["L1 req waiting for a credit"].add(sum(len(link.req) for link in self.env.ports))
+        if not self.internal:
+            return
+        top = self.top
+
+        for bank, readers in enumerate(self.banks):
+            take = readers["pipe_arb_take"]()
+            if take:
+                requests = readers["arb_pipe_req"]()
+                for pipe in range(NUM_PIPES):
+                    if take >> pipe & 1:
+                        request = _slice(requests, pipe, BANK_REQ_W)
+                        record = self._find(_get(request, BANK_REQ, "src"), _get(request, BANK_REQ, "txn"))
+                        if record is not None:
+                            record.issues += 1
+                            record.times.setdefault("issue", cycle)
+                            record.times["issue_last"] = cycle
+                            if record.last_replay is not None:
+                                cause, when = record.last_replay
+                                record.replay_wait[cause] += cycle - when
+                                record.last_replay = None
+            replay = readers["pipe_arb_replay_valid"]()
+            if replay:
+                entries = readers["pipe_arb_replay"]()
+                for pipe in range(NUM_PIPES):
+                    if replay >> pipe & 1:
+                        entry = _slice(entries, pipe, REPLAY_W)
+                        request = entry >> 6
+                        cause = REPLAY_CAUSES[(entry >> 3) & 7]
+                        record = self._find(_get(request, BANK_REQ, "src"), _get(request, BANK_REQ, "txn"))
+                        if record is not None:
+                            record.replays[cause] += 1
+                            record.last_replay = (cause, cycle)
+            pushed = readers["pipe_rsp_valid"]()
+            if pushed:
+                messages = readers["pipe_rsp"]()
+                for pipe in range(NUM_PIPES):
+                    if pushed >> pipe & 1:
+                        message = _slice(messages, pipe, BANK_RSP_W)
+                        record = self._find(_get(message, BANK_RSP, "dst"), _get(message, BANK_RSP, "txn"))
+                        if record is not None:
+                            record.times["p3"] = cycle
+                            record.times["rsp_push"] = cycle
+            commands = readers["pipe_data_cmd_valid"]()
+            if commands:
+                values = readers["pipe_data_cmd"]()
+                for pipe in range(NUM_PIPES):
+                    if commands >> pipe & 1:
+                        command = _slice(values, pipe, DARR_CMD_W)
+                        if _get(command, DARR_CMD, "grant_valid") and not _get(command, DARR_CMD, "to_io"):
+                            record = self._find(_get(command, DARR_CMD, "dst"), _get(command, DARR_CMD, "txn"))
+                            if record is not None:
+                                record.times["data_cmd"] = cycle
+            for pipe in range(NUM_PIPES):
+                if readers["lane_push"][pipe]():
+                    beat = readers["lane_beat"][pipe]()
+                    if _get(beat, BANK_DAT, "beat") == 0:
+                        record = self._find(_get(beat, BANK_DAT, "dst"), _get(beat, BANK_DAT, "txn"))
+                        if record is not None:
+                            record.times["lane_push"] = cycle
+            acks = readers["srsp_trk_ack_valid"]()
+            if acks:
+                entries = readers["srsp_trk_ack_entry"]()
+                for port in range(NUM_PORTS):
+                    if acks >> port & 1:
+                        grant_id = (bank << 6) | _slice(entries, port, 6)
+                        record = self.by_ack.pop((port, grant_id), None)
+                        if record is not None:
+                            record.times["ack_bank"] = cycle
+
+            # pipe issue: a request, a tracker re-entry, or idle with a reason
+            trk_take = readers["pipe_trk_take"]()
+            offered = readers["arb_pipe_valid"]()
+            allow = readers["issue_allow"]()
+            for pipe in range(NUM_PIPES):
+                if take >> pipe & 1:
+                    state = "request"
+                elif trk_take >> pipe & 1:
+                    state = "tracker re-entry"
+                elif not offered >> pipe & 1:
+                    state = "nothing offered"
+                elif readers["tag_write"][pipe]():
+                    state = "held by a tag write"
+                elif not allow >> pipe & 1:
+                    state = "held by the rsp count"
+                else:
+                    state = "held otherwise"
+                for name in ("request", "tracker re-entry", "nothing offered", "held by a tag write", "held by the rsp count", "held otherwise"):
+                    occupancy[f"pipe issue: {name} b{bank}p{pipe}"].add(int(state == name))
+
+            # occupancy
+            counts = readers["rsp_queue_count"]()
+            for pipe in range(NUM_PIPES):
+                occupancy[f"bank rsp queue (of 8) b{bank}p{pipe}"].add(_slice(counts, pipe, 4))
+                occupancy[f"replay slots (of 8) b{bank}p{pipe}"].add(bin(readers["replay_slots"][pipe]()).count("1"))
+                occupancy[f"response lane (of 6) b{bank}p{pipe}"].add(readers["lane_count"][pipe]())
+            occupancy[f"trackers in use (of 48) b{bank}"].add(48 - readers["trk_free_count"]())
+            for index, read in enumerate(readers["subbank"]):
+                occupancy[f"sub-bank queue (of 4) b{bank}s{index}"].add(bin(read()).count("1"))
+
+        # bank rsp outputs and lane heads, taken by an egress
+        valid = top["bank_egr_rsp_valid"]()
+        if valid:
+            ready = top["egr_bank_rsp_ready"]()
+            messages = top["bank_egr_rsp"]()
+            for bank in range(NUM_BANKS):
+                if valid >> bank & 1:
+                    message = _slice(messages, bank, BANK_RSP_W)
+                    record = self._find(_get(message, BANK_RSP, "dst"), _get(message, BANK_RSP, "txn"))
+                    if record is not None:
+                        record.times.setdefault("rsp_head", cycle)
+                        if ready >> bank & 1:
+                            record.times["rsp_take"] = cycle
+                occupancy[f"bank rsp output blocked b{bank}"].add(int((valid >> bank & 1) and not (ready >> bank & 1)))
+        valid = top["bank_egr_dat_valid"]()
+        if valid:
+            ready = top["egr_bank_dat_ready"]()
+            beats = top["bank_egr_dat"]()
+            for lane in range(NUM_BANKS * NUM_PIPES):
+                if valid >> lane & 1:
+                    beat = _slice(beats, lane, BANK_DAT_W)
+                    if _get(beat, BANK_DAT, "beat") == 0:
+                        record = self._find(_get(beat, BANK_DAT, "dst"), _get(beat, BANK_DAT, "txn"))
+                        if record is not None:
+                            record.times.setdefault("lane_head", cycle)
+                            if ready >> lane & 1:
+                                record.times["lane_take"] = cycle
+                    occupancy[f"lane head blocked l{lane}"].add(int(not (ready >> lane & 1)))
+                else:
+                    occupancy[f"lane head blocked l{lane}"].add(0)
+
+        for port in range(NUM_PORTS):
+            counts = self.ingress[port]["queue_count"]()
+            used = L2_REQ_CREDITS - bin(self.ingress[port]["entry_free_q"]()).count("1")
+            occupancy[f"ingress entries (of {L2_REQ_CREDITS}) p{port}"].add(used)
+            width = L2_REQ_CREDITS.bit_length()
+            occupancy["ingress, longest bank pipe queue of a port"].add(max(_slice(counts, queue, width) for queue in range(8)))
+            occupancy[f"egress dat buffer p{port}"].add(self.egress[port]["dat_count_q"]())
+            occupancy[f"egress rsp register p{port}"].add(self.egress[port]["rsp_valid_q"]())
+
+    # report
+
+    SEGMENTS = (
+        ("req credit at the L1", "create", "sent"),
+        ("ingress queue and bank arbiter", "sent", "issue"),
+        ("replays and pipe to P3", "issue", "p3"),
+        ("tracker (fill, snoop, chain)", "p3", "data_cmd"),
+        ("sub-bank queue and array read", "data_cmd", "lane_push"),
+        ("response lane", "lane_push", "lane_take"),
+        ("egress buffer", "lane_take", "l1"),
+        ("bank rsp queue", "rsp_push", "rsp_head"),
+        ("bank rsp output", "rsp_head", "rsp_take"),
+        ("egress rsp register", "rsp_take", "l1"),
+        ("grant to acknowledgment", "l1", "ack_sent"),
+        ("acknowledgment to tracker", "ack_sent", "ack_bank"),
+    )
+
+    def _fill_p3(self, record):
+        # a grant's P3 is not seen directly; it is taken as four cycles after its last issue
+        times = record.times
+        if "p3" not in times and "issue_last" in times:
+            times["p3"] = times["issue_last"] + 4
+
+    def breakdown(self):
+        groups = defaultdict(list)
+        for record in self.done:
+            self._fill_p3(record)
+            name = record.opcode.name.lower()
+            groups[name].append(record)
+        rows = []
+        for name, records in sorted(groups.items()):
+            rows.append((name, len(records), self._segments(records)))
+        return rows
+
+    def _segments(self, records):
+        result = []
+        life = [record.times["l1"] - record.times["create"] for record in records if "l1" in record.times]
+        result.append(("life to first response", sum(life) / len(life) if life else 0.0, len(life)))
+        for label, first, last in self.SEGMENTS:
+            values = [record.times[last] - record.times[first] for record in records if first in record.times and last in record.times]
+            if values:
+                result.append((label, sum(values) / len(values), len(values)))
+        for cause in REPLAY_CAUSES:
+            count = sum(record.replays[cause] for record in records)
+            if count:
+                wait = sum(record.replay_wait[cause] for record in records)
+                result.append((f"replay {cause} ({count / len(records):.2f} each)", wait / len(records), len(records)))
+        return result
+
+    def report(self, log):
+        for name, count, segments in self.breakdown():
+            log(f"profile: {name}, {count} requests")
+            for label, mean, samples in segments:
+                log(f"profile:   {label:<44s} {mean:7.2f} cycles ({samples})")
+        grouped = defaultdict(list)
+        for name, value in self.occupancy.items():
+            key = name.rsplit(" ", 1)[0] if name[-1].isdigit() and " " in name else name
+            grouped[key].append(value)
+        for key, values in sorted(grouped.items()):
+            mean = sum(value.mean for value in values) / len(values)
+            peak = max(value.peak for value in values)
+            log(f"profile: occupancy {key:<44s} mean {mean:6.2f} peak {peak}")
