@@ -64,7 +64,7 @@ PYTEST_ARGS ?= -n auto
 MODELS = $(wildcard dv/model/*.m)
 MODEL_DIR := build/model
 
-.PHONY: ci lint elab test model mutants mutants-ci format format-check tools clean
+.PHONY: ci lint elab test profile model mutants mutants-ci format format-check tools clean
 
 ci: lint elab test mutants-ci
 
@@ -122,6 +122,11 @@ elab: tools
 
 test:
 	$(PYTHON) -m pytest $(PYTEST_ARGS) -o cache_dir=build/.pytest_cache dv/tests
+
+# use case 1 on a build that exposes the internal queues, with the latency breakdown in the log
+profile:
+	@mkdir -p build
+	ALQ_PROFILE=1 $(PYTHON) -m pytest -s -o cache_dir=build/.pytest_cache dv/tests/top/test_top.py | tee build/profile.log
 
 model:
 	@command -v $(RUMUR) >/dev/null || { echo "error: rumur not found (apt-get install rumur)" >&2; exit 1; }

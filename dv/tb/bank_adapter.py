@@ -422,7 +422,7 @@ class BankAdapter:
         self._write("ing_bank_srsp_valid_i", srsp_valid)
         self._write("ing_bank_srsp_i", srsp_data)
 
-        self._write("egr_bank_rsp_ready_i", int(self.rsp_ready()))
+        self._write("egr_bank_rsp_ready_i", pack_array([int(self.rsp_ready()) for _ in range(PIPES)], 1))
         self._write("egr_bank_dat_ready_i", pack_array([int(ready()) for ready in self.dat_ready], 1))
         self._write("egr_bank_snp_ready_i", pack_array([int(ready()) for ready in self.snp_ready], 1))
 
@@ -488,20 +488,26 @@ class BankAdapter:
                     self.srsp_presented[port] = False
                     self.credits_due[port]["srsp"] += 1
 
-        # rsp lane
-        if self._read("bank_egr_rsp_valid_o"):
-            packed = self._read("bank_egr_rsp_o")
-            self._check_stable("rsp", packed, True)
-            if self.written["egr_bank_rsp_ready_i"]:
-                self.stalled.pop("rsp", None)
-                out = RSP.unpack(packed)
-                msg = RspMsg(RspOp(out.msg.opcode), out.msg.txn, out.msg.id, Status(out.msg.status), out.msg.data)
-                if msg.opcode in (RspOp.GRANT_M_NO_DATA, RspOp.WRITE_BACK_GO):
-                    self._check_id(msg.opcode.name, msg.id)
-                self.responses.append((cycle, out.dst, msg))
-                self._to_port(out.dst, "rsp", msg)
-        else:
-            self._check_stable("rsp", None, False)
+        # rsp outputs, one per pipe
+        rsp_valid = self._read("bank_egr_rsp_valid_o")
+        rsp_ready = self.written["egr_bank_rsp_ready_i"]
+        if rsp_valid:
+            outputs = self._read("bank_egr_rsp_o")
+        for pipe in range(PIPES):
+            name = f"rsp{pipe}"
+            if (rsp_valid >> pipe) & 1:
+                packed = (outputs >> (pipe * RSP.width)) & ((1 << RSP.width) - 1)
+                self._check_stable(name, packed, True)
+                if (rsp_ready >> pipe) & 1:
+                    self.stalled.pop(name, None)
+                    out = RSP.unpack(packed)
+                    msg = RspMsg(RspOp(out.msg.opcode), out.msg.txn, out.msg.id, Status(out.msg.status), out.msg.data)
+                    if msg.opcode in (RspOp.GRANT_M_NO_DATA, RspOp.WRITE_BACK_GO):
+                        self._check_id(msg.opcode.name, msg.id)
+                    self.responses.append((cycle, out.dst, msg))
+                    self._to_port(out.dst, "rsp", msg)
+            else:
+                self._check_stable(name, None, False)
 
         # dat lanes
         dat_valid = self._read("bank_egr_dat_valid_o")

@@ -149,6 +149,7 @@ class LatencyProbe:
         dut = self.dut
         try:
             self.top = {name: _reader(getattr(dut, name)) for name in PROBE_SIGNALS["alq_top"]}
+            self.rsp_outputs = NUM_BANKS * NUM_PIPES
             self.banks = []
             for bank in range(NUM_BANKS):
                 unit = _scope(dut, "g_bank", bank).u_bank
@@ -356,19 +357,21 @@ class LatencyProbe:
                 occupancy[f"sub-bank queue (of 4) b{bank}s{index}"].add(bin(read()).count("1"))
 
         # bank rsp outputs and lane heads, taken by an egress
+        outputs = self.rsp_outputs
         valid = top["bank_egr_rsp_valid"]()
+        ready = top["egr_bank_rsp_ready"]() if valid else 0
         if valid:
-            ready = top["egr_bank_rsp_ready"]()
             messages = top["bank_egr_rsp"]()
-            for bank in range(NUM_BANKS):
-                if valid >> bank & 1:
-                    message = _slice(messages, bank, BANK_RSP_W)
+            for output in range(outputs):
+                if valid >> output & 1:
+                    message = _slice(messages, output, BANK_RSP_W)
                     record = self._find(_get(message, BANK_RSP, "dst"), _get(message, BANK_RSP, "txn"))
                     if record is not None:
                         record.times.setdefault("rsp_head", cycle)
-                        if ready >> bank & 1:
+                        if ready >> output & 1:
                             record.times["rsp_take"] = cycle
-                occupancy[f"bank rsp output blocked b{bank}"].add(int((valid >> bank & 1) and not (ready >> bank & 1)))
+        for output in range(outputs):
+            occupancy[f"bank rsp output blocked o{output}"].add(int((valid >> output & 1) and not (ready >> output & 1)))
         valid = top["bank_egr_dat_valid"]()
         if valid:
             ready = top["egr_bank_dat_ready"]()

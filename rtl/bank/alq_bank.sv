@@ -23,10 +23,10 @@ module alq_bank
     input srsp_msg_t [Ports-1:0] ing_bank_srsp_i,
     output logic [Ports-1:0] bank_ing_srsp_ready_o,
 
-    // toward the port egresses
-    output logic bank_egr_rsp_valid_o,
-    output bank_rsp_t bank_egr_rsp_o,
-    input logic egr_bank_rsp_ready_i,
+    // toward the port egresses, one rsp output per pipe
+    output logic [NumPipes-1:0] bank_egr_rsp_valid_o,
+    output bank_rsp_t [NumPipes-1:0] bank_egr_rsp_o,
+    input logic [NumPipes-1:0] egr_bank_rsp_ready_i,
     output logic [NumPipes-1:0] bank_egr_dat_valid_o,
     output bank_dat_t [NumPipes-1:0] bank_egr_dat_o,
     input logic [NumPipes-1:0] egr_bank_dat_ready_i,
@@ -66,7 +66,7 @@ module alq_bank
 );
 
   localparam int unsigned Sources = Ports + 2;
-  localparam int unsigned RspDepth = 8;
+  localparam int unsigned RspDepth = 16;
   localparam int unsigned RecentCycles = 4;
   localparam int unsigned FreeCountW = $clog2(Trackers + 1);
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
@@ -157,10 +157,6 @@ module alq_bank
   logic [NumPipes-1:0] rsp_queue_pop;
   logic [NumPipes-1:0] rsp_queue_ready;
   logic [NumPipes-1:0][RspCountW-1:0] rsp_queue_count;
-  logic [NumPipes-1:0] rsp_pick;
-  logic [NumPipes-1:0] rsp_grant;
-  logic [NumPipes-1:0] rsp_held_q;
-  logic rsp_hold_q;
 
   // events
   logic [NumPipes-1:0] pipe_lookup;
@@ -327,32 +323,10 @@ module alq_bank
     );
   end
 
-  // rsp output, one message a cycle, held until accepted
-  alq_arb_rr #(
-      .N(NumPipes)
-  ) u_rsp_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(rsp_queue_valid),
-      .grant_o  (rsp_grant),
-      .accept_i (egr_bank_rsp_ready_i && !rsp_hold_q)
-  );
-
-  assign rsp_pick = rsp_hold_q ? rsp_held_q : rsp_grant;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_hold_q <= 1'b0;
-      rsp_held_q <= '0;
-    end else begin
-      rsp_hold_q <= bank_egr_rsp_valid_o && !egr_bank_rsp_ready_i;
-      rsp_held_q <= rsp_pick;
-    end
-  end
-
-  assign bank_egr_rsp_valid_o = rsp_pick != '0;
-  assign bank_egr_rsp_o = rsp_pick[1] ? rsp_queue[1] : rsp_queue[0];
-  assign rsp_queue_pop = egr_bank_rsp_ready_i ? rsp_pick : '0;
+  // rsp outputs, each pipe's queue head offered until taken
+  assign bank_egr_rsp_valid_o = rsp_queue_valid;
+  assign bank_egr_rsp_o = rsp_queue;
+  assign rsp_queue_pop = egr_bank_rsp_ready_i & rsp_queue_valid;
 
   alq_tracker #(
       .Ports   (Ports),

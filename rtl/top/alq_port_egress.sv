@@ -1,7 +1,7 @@
 module alq_port_egress
   import alq_pkg::*;
 #(
-    parameter int unsigned DatDepth = 8,
+    parameter int unsigned DatDepth = 12,
     localparam int unsigned Lanes = NumBanks * NumPipes
 ) (
     input logic clk_i,
@@ -12,10 +12,10 @@ module alq_port_egress
     input  dat_msg_t [Lanes-1:0] bank_egr_dat_i,
     output logic     [Lanes-1:0] egr_bank_dat_ready_o,
 
-    // dataless responses
-    input  logic     [NumBanks-1:0] bank_egr_rsp_valid_i,
-    input  rsp_msg_t [NumBanks-1:0] bank_egr_rsp_i,
-    output logic     [NumBanks-1:0] egr_bank_rsp_ready_o,
+    // dataless responses, one output per bank and pipe as for the lanes
+    input  logic     [Lanes-1:0] bank_egr_rsp_valid_i,
+    input  rsp_msg_t [Lanes-1:0] bank_egr_rsp_i,
+    output logic     [Lanes-1:0] egr_bank_rsp_ready_o,
 
     // snoops
     input  logic     [NumBanks-1:0] bank_egr_snp_valid_i,
@@ -38,10 +38,19 @@ module alq_port_egress
   localparam int unsigned DatCountW = $clog2(DatDepth + 1);
   localparam int unsigned CreditCountW = $clog2(MaxL1Credits + 1);
 
-  // the pointers wrap on their own, so the depth must be a power of two
-  if ((DatDepth & (DatDepth - 1)) != 0 || DatDepth < 2) begin : g_depth_check
-    $error("DatDepth must be a power of two of at least 2");
+  if (DatDepth < 2) begin : g_depth_check
+    $error("DatDepth must be at least 2");
   end
+
+  // pointer one or two slots on, wrapping at any depth
+  function automatic logic [DatPtrW-1:0] dat_advance(logic [DatPtrW-1:0] pointer, logic [1:0] step);
+    logic [DatPtrW:0] sum;
+    sum = {1'b0, pointer} + (DatPtrW + 1)'(step);
+    if (sum >= (DatPtrW + 1)'(DatDepth)) begin
+      sum = sum - (DatPtrW + 1)'(DatDepth);
+    end
+    return sum[DatPtrW-1:0];
+  endfunction
 
   // dat buffer, two writes and one read a cycle
   dat_msg_t                               dat_slot_q           [DatDepth];
@@ -93,7 +102,7 @@ module alq_port_egress
       dat_slot_q[dat_write_ptr_q] <= dat_write_msg[0];
     end
     if (dat_write[1]) begin
-      dat_slot_q[dat_write_ptr_q+DatPtrW'(1)] <= dat_write_msg[1];
+      dat_slot_q[dat_advance(dat_write_ptr_q, 2'd1)] <= dat_write_msg[1];
     end
   end
 
@@ -101,7 +110,7 @@ module alq_port_egress
     if (!rst_ni) begin
       dat_write_ptr_q <= '0;
     end else if (dat_write[0]) begin
-      dat_write_ptr_q <= dat_write_ptr_q + DatPtrW'(dat_write[0]) + DatPtrW'(dat_write[1]);
+      dat_write_ptr_q <= dat_advance(dat_write_ptr_q, dat_write[1] ? 2'd2 : 2'd1);
     end
   end
 
@@ -109,7 +118,7 @@ module alq_port_egress
     if (!rst_ni) begin
       dat_read_ptr_q <= '0;
     end else if (dat_send) begin
-      dat_read_ptr_q <= dat_read_ptr_q + DatPtrW'(1);
+      dat_read_ptr_q <= dat_advance(dat_read_ptr_q, 2'd1);
     end
   end
 
@@ -144,7 +153,7 @@ module alq_port_egress
   logic                        rsp_room;
   logic                        rsp_credit_available;
   logic     [CreditCountW-1:0] rsp_credits;
-  logic     [    NumBanks-1:0] rsp_grant;
+  logic     [       Lanes-1:0] rsp_grant;
   rsp_msg_t                    rsp_pick;
 
   assign rsp_send = rsp_valid_q && rsp_credit_available;
@@ -153,7 +162,7 @@ module alq_port_egress
   assign egr_bank_rsp_ready_o = rsp_room ? rsp_grant : '0;
 
   alq_arb_rr #(
-      .N(NumBanks)
+      .N(Lanes)
   ) u_rsp_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -164,9 +173,9 @@ module alq_port_egress
 
   always_comb begin
     rsp_pick = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (rsp_grant[bank]) begin
-        rsp_pick = rsp_pick | bank_egr_rsp_i[bank];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (rsp_grant[lane]) begin
+        rsp_pick = rsp_pick | bank_egr_rsp_i[lane];
       end
     end
   end

@@ -292,9 +292,9 @@ module alq_top
   end
 
   // banks
-  logic         [    NumBanks-1:0]               bank_egr_rsp_valid;
-  bank_rsp_t    [    NumBanks-1:0]               bank_egr_rsp;
-  logic         [    NumBanks-1:0]               egr_bank_rsp_ready;
+  logic         [    NumBanks-1:0][NumPipes-1:0] bank_egr_rsp_valid;
+  bank_rsp_t    [    NumBanks-1:0][NumPipes-1:0] bank_egr_rsp;
+  logic         [    NumBanks-1:0][NumPipes-1:0] egr_bank_rsp_ready;
   logic         [    NumBanks-1:0][NumPipes-1:0] bank_egr_dat_valid;
   bank_dat_t    [    NumBanks-1:0][NumPipes-1:0] bank_egr_dat;
   logic         [    NumBanks-1:0][NumPipes-1:0] egr_bank_dat_ready;
@@ -409,25 +409,22 @@ module alq_top
   end
 
   // port egress
-  logic     [   Ports-1:0][   Lanes-1:0] egr_lane_ready;
-  logic     [   Ports-1:0][NumBanks-1:0] egr_rsp_ready;
-  logic     [   Ports-1:0][NumBanks-1:0] egr_snp_ready;
-  dat_msg_t [   Lanes-1:0]               lane_dat;
-  logic     [   Lanes-1:0]               lane_to_io;
-  rsp_msg_t [NumBanks-1:0]               bank_rsp_msg;
+  logic     [Ports-1:0][   Lanes-1:0] egr_lane_ready;
+  logic     [Ports-1:0][   Lanes-1:0] egr_rsp_ready;
+  logic     [Ports-1:0][NumBanks-1:0] egr_snp_ready;
+  dat_msg_t [Lanes-1:0]               lane_dat;
+  logic     [Lanes-1:0]               lane_to_io;
+  rsp_msg_t [Lanes-1:0]               lane_rsp_msg;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    assign lane_dat[lane]   = bank_egr_dat[lane/NumPipes][lane%NumPipes].msg;
-    assign lane_to_io[lane] = bank_egr_dat[lane/NumPipes][lane%NumPipes].to_io;
-  end
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_msg
-    assign bank_rsp_msg[bank] = bank_egr_rsp[bank].msg;
+    assign lane_dat[lane]     = bank_egr_dat[lane/NumPipes][lane%NumPipes].msg;
+    assign lane_to_io[lane]   = bank_egr_dat[lane/NumPipes][lane%NumPipes].to_io;
+    assign lane_rsp_msg[lane] = bank_egr_rsp[lane/NumPipes][lane%NumPipes].msg;
   end
 
   for (genvar port = 0; port < Ports; port++) begin : g_egress
     logic     [   Lanes-1:0] lane_valid;
-    logic     [NumBanks-1:0] rsp_valid;
+    logic     [   Lanes-1:0] rsp_valid;
     logic     [NumBanks-1:0] snp_valid;
     dat_msg_t                l1_dat;
     rsp_msg_t                l1_rsp;
@@ -438,10 +435,11 @@ module alq_top
       localparam int unsigned Pipe = lane % NumPipes;
       assign lane_valid[lane] = bank_egr_dat_valid[Bank][Pipe] && !lane_to_io[lane]
           && (bank_egr_dat[Bank][Pipe].dst == PortW'(port));
+      assign rsp_valid[lane] = bank_egr_rsp_valid[Bank][Pipe]
+          && (bank_egr_rsp[Bank][Pipe].dst == PortW'(port));
     end
 
     for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-      assign rsp_valid[bank] = bank_egr_rsp_valid[bank] && (bank_egr_rsp[bank].dst == PortW'(port));
       assign snp_valid[bank] = bank_egr_snp_valid[bank][port];
       assign egr_bank_snp_ready[bank][port] = egr_snp_ready[port][bank];
     end
@@ -453,7 +451,7 @@ module alq_top
         .bank_egr_dat_i      (lane_dat),
         .egr_bank_dat_ready_o(egr_lane_ready[port]),
         .bank_egr_rsp_valid_i(rsp_valid),
-        .bank_egr_rsp_i      (bank_rsp_msg),
+        .bank_egr_rsp_i      (lane_rsp_msg),
         .egr_bank_rsp_ready_o(egr_rsp_ready[port]),
         .bank_egr_snp_valid_i(snp_valid),
         .bank_egr_snp_i      (bank_egr_snp),
@@ -496,7 +494,7 @@ module alq_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    io_dat_valid;
   dat_msg_t                io_dat;
-  logic     [NumBanks-1:0] io_rsp_ready;
+  logic     [   Lanes-1:0] io_rsp_ready;
   logic     [NumBanks-1:0] io_snp_ready;
   logic                    io_rsp_valid;
   rsp_msg_t                io_rsp;
@@ -516,7 +514,7 @@ module alq_top
       .bank_egr_dat_i      (lane_dat),
       .egr_bank_dat_ready_o(io_lane_ready),
       .bank_egr_rsp_valid_i('0),
-      .bank_egr_rsp_i      (bank_rsp_msg),
+      .bank_egr_rsp_i      (lane_rsp_msg),
       .egr_bank_rsp_ready_o(io_rsp_ready),
       .bank_egr_snp_valid_i('0),
       .bank_egr_snp_i      (bank_egr_snp),

@@ -337,7 +337,7 @@ class BankBench:
         dut.ing_bank_req_i.value = 0
         dut.ing_bank_srsp_valid_i.value = 0
         dut.ing_bank_srsp_i.value = 0
-        dut.egr_bank_rsp_ready_i.value = 1
+        dut.egr_bank_rsp_ready_i.value = (1 << NUM_PIPES) - 1
         dut.egr_bank_dat_ready_i.value = 3
         dut.egr_bank_snp_ready_i.value = (1 << self.ports) - 1
         dut.mem_bank_rd_ready_i.value = 1
@@ -402,7 +402,7 @@ class BankBench:
 
         # egress and memory readiness
         dat_ready = sum(int(rng.random() >= self.backpressure) << pipe for pipe in range(NUM_PIPES))
-        rsp_ready = int(rng.random() >= self.backpressure)
+        rsp_ready = sum(int(rng.random() >= self.backpressure) << pipe for pipe in range(NUM_PIPES))
         snp_ready = sum(int(rng.random() >= self.backpressure) << port for port in range(self.ports))
         dut.egr_bank_dat_ready_i.value = dat_ready
         dut.egr_bank_rsp_ready_i.value = rsp_ready
@@ -445,12 +445,17 @@ class BankBench:
                 l1.srsp.popleft()
 
         # rsp, dat and snp toward the l1s
-        if int(dut.bank_egr_rsp_valid_o.value) and rsp_ready:
-            rsp = BANK_RSP.unpack(int(dut.bank_egr_rsp_o.value))
-            for line, (kind, txn) in self.l1s[rsp["dst"]].pending.items():
-                if txn == rsp["txn"]:
-                    self.log(line, f"rsp {rsp['opcode']} to port {rsp['dst']} id {rsp['id']}")
-            self.l1s[rsp["dst"]].on_rsp(rsp)
+        rsp_taken = int(dut.bank_egr_rsp_valid_o.value) & rsp_ready
+        if rsp_taken:
+            outputs = unpack_array(BANK_RSP, int(dut.bank_egr_rsp_o.value), NUM_PIPES)
+            for pipe in range(NUM_PIPES):
+                if not (rsp_taken >> pipe) & 1:
+                    continue
+                rsp = outputs[pipe]
+                for line, (kind, txn) in self.l1s[rsp["dst"]].pending.items():
+                    if txn == rsp["txn"]:
+                        self.log(line, f"rsp {rsp['opcode']} to port {rsp['dst']} id {rsp['id']}")
+                self.l1s[rsp["dst"]].on_rsp(rsp)
         dat_valid = int(dut.bank_egr_dat_valid_o.value)
         dats = unpack_array(BANK_DAT, int(dut.bank_egr_dat_o.value), NUM_PIPES)
         for pipe in range(NUM_PIPES):

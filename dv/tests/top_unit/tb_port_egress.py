@@ -11,7 +11,8 @@ from messages import DAT_MSG, MAX_L1_CREDITS, NUM_BANKS, NUM_PIPES, RSP_MSG, SNP
 LANES = NUM_BANKS * NUM_PIPES
 # under oldest-first order a waiting lane sees at most seven others served first
 LANE_WAIT_LIMIT = LANES
-BANK_WAIT_LIMIT = NUM_BANKS
+# rsp is taken round robin from the eight bank and pipe outputs, snp from the four banks
+WAIT_LIMIT = {"rsp": LANES, "snp": NUM_BANKS}
 
 
 class L1Credits:
@@ -59,7 +60,7 @@ class Harness:
         self.rng = rng
         self.cycle = 0
         self.lanes = [Source(rng, 0.5) for _ in range(LANES)]
-        self.rsp = [Source(rng, 0.5) for _ in range(NUM_BANKS)]
+        self.rsp = [Source(rng, 0.5) for _ in range(LANES)]
         self.snp = [Source(rng, 0.5) for _ in range(NUM_BANKS)]
         self.credits = {name: L1Credits(rng, credits[name]) for name in ("dat", "rsp", "snp")}
         self.dat_buffer = deque()
@@ -85,8 +86,7 @@ class Harness:
 
     def add_messages(self, count):
         for _ in range(count):
-            bank = self.rng.randrange(NUM_BANKS)
-            self.rsp[bank].pending.append(RSP_MSG.pack(
+            self.rsp[self.rng.randrange(LANES)].pending.append(RSP_MSG.pack(
                 opcode=self.rng.randrange(5), txn=self.rng.getrandbits(5),
                 id=self.rng.getrandbits(8), status=self.rng.randrange(4),
                 data=self.rng.getrandbits(64)))
@@ -211,7 +211,7 @@ class Harness:
                 source.waited = 0
             elif (valid_in >> index) & 1:
                 source.waited += expect
-                assert source.waited <= BANK_WAIT_LIMIT, f"{name} bank {index} starved"
+                assert source.waited <= WAIT_LIMIT[name], f"{name} source {index} starved"
         setattr(self, name + "_held", held)
 
 

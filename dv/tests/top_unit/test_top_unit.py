@@ -22,7 +22,7 @@ def test_port_ingress(port):
     )
 
 
-@pytest.mark.parametrize("depth", [8, 4, 2])
+@pytest.mark.parametrize("depth", [12, 8, 2])
 def test_port_egress(depth):
     run_sim(
         toplevel="alq_port_egress",

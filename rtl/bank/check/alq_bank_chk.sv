@@ -16,9 +16,9 @@ module alq_bank_chk
     input logic [NumPipes-1:0] rsp_queue_ready,
     input logic [Trackers-1:0] snoop_busy,
     input logic [Trackers-1:0] snoop_back_invalidate,
-    input logic bank_egr_rsp_valid_o,
-    input bank_rsp_t bank_egr_rsp_o,
-    input logic egr_bank_rsp_ready_i
+    input logic [NumPipes-1:0] bank_egr_rsp_valid_o,
+    input bank_rsp_t [NumPipes-1:0] bank_egr_rsp_o,
+    input logic [NumPipes-1:0] egr_bank_rsp_ready_i
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -59,12 +59,14 @@ module alq_bank_chk
   rsp_queue_never_overflows :
   assert property (@(posedge clk_i) disable iff (idle) (pipe_rsp_valid & ~rsp_queue_ready) == '0);
 
-  rsp_held_until_taken :
-  assert property (@(posedge clk_i) disable iff (idle)
-      bank_egr_rsp_valid_o && !egr_bank_rsp_ready_i |=> bank_egr_rsp_valid_o
-      && $stable(
-      bank_egr_rsp_o
-  ));
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_rsp_output
+    rsp_held_until_taken :
+    assert property (@(posedge clk_i) disable iff (idle)
+        bank_egr_rsp_valid_o[pipe] && !egr_bank_rsp_ready_i[pipe] |=> bank_egr_rsp_valid_o[pipe]
+        && $stable(
+        bank_egr_rsp_o[pipe]
+    ));
+  end
 
   nothing_issued_before_init :
   assert property (@(posedge clk_i) disable iff (idle)

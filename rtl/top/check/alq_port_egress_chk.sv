@@ -1,7 +1,7 @@
 module alq_port_egress_chk
   import alq_pkg::*;
 #(
-    parameter int unsigned DatDepth = 8,
+    parameter int unsigned DatDepth = 12,
     localparam int unsigned Lanes = NumBanks * NumPipes,
     localparam int unsigned DatCountW = $clog2(DatDepth + 1),
     localparam int unsigned CreditCountW = $clog2(MaxL1Credits + 1),
@@ -17,9 +17,9 @@ module alq_port_egress_chk
     input logic     [DatCountW-1:0] dat_count_q,
     input logic     [DatCountW-1:0] dat_space,
 
-    input logic     [NumBanks-1:0] bank_egr_rsp_valid_i,
-    input rsp_msg_t [NumBanks-1:0] bank_egr_rsp_i,
-    input logic     [NumBanks-1:0] egr_bank_rsp_ready_o,
+    input logic     [   Lanes-1:0] bank_egr_rsp_valid_i,
+    input rsp_msg_t [   Lanes-1:0] bank_egr_rsp_i,
+    input logic     [   Lanes-1:0] egr_bank_rsp_ready_o,
     input logic     [NumBanks-1:0] bank_egr_snp_valid_i,
     input snp_msg_t [NumBanks-1:0] bank_egr_snp_i,
     input logic     [NumBanks-1:0] egr_bank_snp_ready_o,
@@ -111,15 +111,15 @@ module alq_port_egress_chk
         |=> bank_egr_dat_valid_i[lane] && $stable(
         bank_egr_dat_i[lane]
     ));
+    a_rsp_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+        bank_egr_rsp_valid_i[lane] && !egr_bank_rsp_ready_o[lane]
+        |=> bank_egr_rsp_valid_i[lane] && $stable(
+        bank_egr_rsp_i[lane]
+    ));
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    a_rsp_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
-        bank_egr_rsp_valid_i[bank] && !egr_bank_rsp_ready_o[bank]
-        |=> bank_egr_rsp_valid_i[bank] && $stable(
-        bank_egr_rsp_i[bank]
-    ));
     a_snp_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
         bank_egr_snp_valid_i[bank] && !egr_bank_snp_ready_o[bank]

@@ -14,8 +14,8 @@ module alq_top_chk
     input logic [Ports-1:0] l2_l1_dat_valid_o,
     input logic [Ports-1:0] l2_l1_snp_valid_o,
 
-    input logic [NumBanks-1:0] bank_egr_rsp_valid,
-    input bank_rsp_t [NumBanks-1:0] bank_egr_rsp,
+    input logic [NumBanks-1:0][NumPipes-1:0] bank_egr_rsp_valid,
+    input bank_rsp_t [NumBanks-1:0][NumPipes-1:0] bank_egr_rsp,
     input logic [NumBanks-1:0][NumPipes-1:0] bank_egr_dat_valid,
     input bank_dat_t [NumBanks-1:0][NumPipes-1:0] bank_egr_dat,
     input logic [Lanes-1:0] io_lane_valid,
@@ -56,10 +56,10 @@ module alq_top_chk
 
   // bank messages name a port that exists
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    a_rsp_dst :
-    assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
-        bank_egr_rsp_valid[bank] |-> int'(bank_egr_rsp[bank].dst) < Ports);
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+      a_rsp_dst :
+      assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
+          bank_egr_rsp_valid[bank][pipe] |-> int'(bank_egr_rsp[bank][pipe].dst) < Ports);
       a_dat_dst :
       assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
           bank_egr_dat_valid[bank][pipe] && !bank_egr_dat[bank][pipe].to_io
