@@ -58,7 +58,7 @@ Units
      - Job
    * - Port ingress (``alq_port_ingress``)
      - 8
-     - req and srsp credits, eight request entries, one queue per bank and
+     - req and srsp credits, sixteen request entries, one queue per bank and
        pipe, routing of srsp flits to the bank named in their id
    * - Bank arbiter (``alq_bank_arb``)
      - 8, one per pipe
@@ -134,7 +134,7 @@ In the issue cycle the pipe takes a tracker re-entry if one is offered and
 otherwise the arbiter's choice. It issues nothing while the state walk runs,
 in the cycle after a miss at P3 (that cycle writes the tag array), or
 while the pipe's rsp queue and the operations in the pipe together fill the
-eight rsp entries, because every operation in flight may add one rsp message.
+sixteen rsp entries, because every operation in flight may add one rsp message.
 The arbiter offers a new request only while the requests in the pipe and the
 occupied replay slots number fewer than eight, so any request in flight can
 be replayed.
@@ -507,8 +507,8 @@ Buffers
      - 2 requests, 4 beats
      - memory writes toward the memory interface
    * - rsp queue
-     - 8
-     - one per pipe, merged one message a cycle toward the egresses
+     - 16
+     - one per pipe, each with its own output toward the egresses
 
 Each pipe has one response lane, and a line takes the ECC stage for two
 cycles, so a pipe can send a line every other cycle.
@@ -558,11 +558,14 @@ Ports
 Ingress
 ~~~~~~~
 
-Each port ingress holds eight request entries, matching the eight req credits
-that the L2 grants. An accepted request is stored in the lowest free entry,
+Each port ingress holds sixteen request entries, matching the sixteen req
+credits that the L2 grants. An accepted request is stored in the lowest free entry,
 and the entry index is pushed into one of eight queues, chosen by the bank
 hash and the line's pipe. The head of each queue is presented to its bank's
-arbiter, and a credit is returned when the bank takes the request. A request
+arbiter, and a credit is returned when the bank takes the request. The entries
+are shared by the eight queues, and there are twice as many as one queue needs
+at full rate, so that an L1 whose requests wait for a busy pipe still holds
+credits for the idle ones. A request
 with an unknown opcode is dropped, returns its credit and is reported as a
 protocol error. A request that arrives with no entry free has no credit
 behind it, and it is dropped and reported as well. The initial credits leave
@@ -579,10 +582,14 @@ Egress
 
 Each egress sees the eight response lanes (four banks by two pipes) and takes
 the beats addressed to its port. Every cycle it writes up to two beats from
-different lanes, least recently served lane first, into a four-entry dat
-buffer, and sends one beat a cycle while it holds an L1 credit. rsp and snp
-each pass through a one-entry register, filled round robin from the four
-banks, and leave while an L1 credit is held. A ninth egress takes lanes whose
+different lanes, least recently served lane first, into an eight-entry dat
+buffer, and sends one beat a cycle while it holds an L1 credit. A lane whose
+head is bound for a port with a full dat buffer holds back the beats behind
+it for every other port, so the buffer is sized to keep that rare at the
+port's use case 1 load of 0.8 beats a cycle. rsp passes through a one-entry
+register, filled round robin from the eight rsp outputs (four banks by two
+pipes), and snp through another, filled round robin from the four banks. Both
+leave while an L1 credit is held. A ninth egress takes lanes whose
 beats are marked for the I/O port and holds them, because no I/O port is
 connected to it.
 
@@ -772,10 +779,218 @@ to the first beat on its response lane.
      -
      - about 64 with every victim dirty
 
-Each port's dat channel carries about 0.67 beats a cycle in use case 1, its
-rsp channel about 0.33 messages and its req channel about 0.67. The egress
+Each port's dat channel carries about 0.8 beats a cycle in use case 1, its
+rsp channel about 0.4 messages and its req channel about 0.8. The egress
 must not block at the head of a lane, which is why each port's dat buffer
 takes two beats a cycle from different lanes.
+
+Performance
+-----------
+
+In use case 1 nearly every L1 access misses the small L1 models, so each line
+delivered costs a read and an Evict or WriteBack, and the L1 holds at most 20
+reads and 12 Evicts or WriteBacks open. Throughput is therefore set by how
+long each of them lives, and the block must keep both lives short while its
+lookup pipes run above 90% of their issue slots.
+
+``make profile`` runs ``use_case1_bandwidth`` (group ``use_case1_profile`` of
+the top-level tests) on a second build of the block that exposes the internal
+queues to the testbench. The latency probe of the testbench splits the life
+of every request of the 20,000-cycle window at the points below and samples
+every queue each cycle. Port-side times come from the L1 models, the rest
+from internal signals. The build and the figures are for measurement only,
+and the same test on the normal build gives the same traffic.
+
+.. list-table:: Points of a request's life
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Segment
+     - From, to
+   * - req credit at the L1
+     - request made by the L1, sent on req
+   * - ingress queue and bank arbiter
+     - sent, first issue into a pipe
+   * - replays and pipe
+     - first issue, P3 that decides it (four cycles plus any replay)
+   * - sub-bank queue and array read
+     - command into the sub-bank queue, beat 0 written into the lane
+   * - response lane
+     - beat 0 written into the lane, taken by the egress
+   * - egress buffer
+     - taken by the egress, received by the L1
+   * - bank rsp queue, output
+     - rsp pushed at P3, offered at the queue head, taken by the egress
+   * - egress rsp register
+     - taken by the egress, received by the L1
+   * - grant to acknowledgment
+     - beat 0 received, ``SrspCompAck`` sent
+   * - acknowledgment to tracker
+     - ``SrspCompAck`` sent, taken by the tracker
+
+The design before the changes of this section (eight req credits, a
+four-beat dat buffer, one rsp output per bank) and the design as built were
+measured with the same seeds. Means are in cycles over every request of the
+window (about 50,000 reads and 60,000 Evicts and WriteBacks).
+
+.. list-table:: Read (ReadShared), mean cycles
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Segment
+     - Before
+     - As built
+   * - req credit at the L1
+     - 15.0
+     - 6.4
+   * - ingress queue and bank arbiter
+     - 8.1
+     - 13.4
+   * - replays and pipe
+     - 4.7
+     - 4.3
+   * - tracker (snoop or chain)
+     - 0.8
+     - 0.8
+   * - sub-bank queue and array read
+     - 13.1
+     - 10.2
+   * - response lane
+     - 2.2
+     - 1.4
+   * - egress buffer
+     - 2.0
+     - 3.2
+   * - first beat at the L1, total
+     - 45.9
+     - 39.6
+   * - grant to acknowledgment
+     - 3.5
+     - 3.7
+   * - acknowledgment to tracker
+     - 2.3
+     - 2.5
+   * - ReplaySubbankFull per read
+     - 0.14
+     - 0.06
+
+.. list-table:: Evict, mean cycles (WriteBack within 0.3)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Segment
+     - Before
+     - As built
+   * - req credit at the L1
+     - 14.0
+     - 5.4
+   * - ingress queue and bank arbiter
+     - 8.3
+     - 13.6
+   * - pipe
+     - 4.0
+     - 4.0
+   * - bank rsp queue
+     - 2.6
+     - 1.2
+   * - bank rsp output
+     - 0.1
+     - 0.2
+   * - egress rsp register
+     - 1.0
+     - 1.0
+   * - response at the L1, total
+     - 30.0
+     - 25.5
+
+No other replay cause reached 0.01 per request.
+
+.. list-table:: Occupancy, mean and peak
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Queue
+     - Before
+     - As built
+   * - requests open (all ports)
+     - 218.5, 253
+     - 218.4, 250
+   * - requests waiting for a req credit (all ports)
+     - 76.2, 120
+     - 32.4, 80
+   * - ingress entries per port
+     - 5.7, 8 (of 8)
+     - 10.9, 16 (of 16)
+   * - longest bank and pipe queue of a port
+     - 3.0, 8
+     - 4.8, 15
+   * - replay slots per pipe (of 8)
+     - 0.06, 3
+     - 0.03, 2
+   * - trackers per bank (of 48)
+     - 21.1, 42
+     - 22.5, 41
+   * - sub-bank queue (of 4)
+     - 0.99, 4
+     - 0.83, 4
+   * - response lane (of 6)
+     - 1.70, 6
+     - 1.22, 5
+   * - rsp queue per pipe
+     - 0.94, 7 (of 8)
+     - 0.87, 12 (of 16)
+   * - egress dat buffer
+     - 1.61, 4 (of 4)
+     - 2.98, 12 (of 12)
+   * - egress rsp register
+     - 0.35, 1
+     - 0.40, 1
+   * - lane head offered and not taken, fraction of cycles
+     - 0.21
+     - 0.09
+   * - bank rsp output offered and not taken, fraction of cycles
+     - 0.10
+     - 0.09
+
+.. list-table:: Pipe issue slots, fraction of cycles
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Slot
+     - Before
+     - As built
+   * - new request or replay
+     - 0.74
+     - 0.83
+   * - tracker re-entry
+     - 0.10
+     - 0.10
+   * - nothing offered
+     - 0.15
+     - 0.07
+   * - held by the rsp count
+     - 0.01
+     - 0.00
+
+Before the changes the pipes stood idle in 15% of their slots while 76
+requests waited at the L1s for credits. Eight credits were shared by the
+eight queues of a port, and each was held about 11 cycles, so an L1 whose
+credits sat in the queues of busy pipes could not reach an idle one. Sixteen
+credits halve the idle slots, and the waiting moves from the L1 into the
+ingress queues, where the arbiter can see it. The single rsp output of a bank
+carried about 0.7 messages a cycle for both pipes, and its queue added 2.6
+cycles to every Evict and WriteBack. With one output per pipe that falls to
+1.2 cycles, and the sixteen-entry rsp queues no longer hold the pipe. A
+four-beat dat buffer filled often enough at 0.8 beats a cycle to block a lane
+head in a fifth of all cycles, and the blocked lane backed up its sub-bank
+queues into ReplaySubbankFull. Twelve beats cut both by more than half.
+
+The lookup pipes are now the limit. They are busy in 93% of their slots, the
+remaining idle slots fall on pipes whose requests wait in other queues, and
+every request spends 19 to 20 cycles between the L1 and its first issue. The
+figure is 3.242 line transfers a cycle against the requirement of 3.2, so the
+margin is small. The uncontended hit still returns its first beat 11 cycles
+after acceptance.
 
 Not built yet
 -------------

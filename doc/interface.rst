@@ -374,7 +374,7 @@ at zero, and may send only while it holds a credit. Each transfer costs one
 credit. The receiver returns a credit by a one-cycle pulse on the channel's
 credit signal, at most one per cycle.
 
-The L2 grants each L1 8 req credits and 8 srsp credits (``L2ReqCredits``,
+The L2 grants each L1 16 req credits and 8 srsp credits (``L2ReqCredits``,
 ``L2SrspCredits``). It returns them one per cycle once its reset and
 initialisation have finished. An L1 may grant the L2 between 1 and 15 credits
 on each of rsp, dat and snp (``MaxL1Credits``). It must return those initial

@@ -131,8 +131,9 @@ class LatencyProbe:
     internal signals when the build exposes them (see PROBE_SIGNALS).
     """
 
-    def __init__(self, env, internal=True):
+    def __init__(self, env, internal=True, required=False):
         self.env = env
+        self.required = required
         self.dut = env.dut
         self.open = {}
         self.done = []
@@ -173,6 +174,8 @@ class LatencyProbe:
                 for port in range(NUM_PORTS)
             ]
         except (AttributeError, KeyError, TypeError) as missing:
+            if self.required:
+                raise RuntimeError(f"latency probe: internal signal not visible ({missing})") from None
             self.dut._log.info(f"latency probe: internal signals not visible ({missing}), port times only")
             return False
         return True
@@ -349,7 +352,7 @@ class LatencyProbe:
             # occupancy
             counts = readers["rsp_queue_count"]()
             for pipe in range(NUM_PIPES):
-                occupancy[f"bank rsp queue (of 8) b{bank}p{pipe}"].add(_slice(counts, pipe, 4))
+                occupancy[f"bank rsp queue (of 16) b{bank}p{pipe}"].add(_slice(counts, pipe, 4))
                 occupancy[f"replay slots (of 8) b{bank}p{pipe}"].add(bin(readers["replay_slots"][pipe]()).count("1"))
                 occupancy[f"response lane (of 6) b{bank}p{pipe}"].add(readers["lane_count"][pipe]())
             occupancy[f"trackers in use (of 48) b{bank}"].add(48 - readers["trk_free_count"]())

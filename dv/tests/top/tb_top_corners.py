@@ -4,6 +4,9 @@ from tb.l1_model import L1Config, Load, Store
 from tb.protocol import LINE_BYTES, SnpOp, line_of
 from top_common import WAYS, confine, fill_set, finish, snooped, start_env
 
+# request offsets in cycles, tried in this order by the crossing tests
+SWEEP = [-3, -2, -1, 0, 1, 2, 3] + list(range(-12, -3)) + list(range(4, 24))
+
 @cocotb.test()
 async def upgrade_loses_race(dut):
     env = await start_env(dut)
@@ -50,7 +53,9 @@ async def snoop_meets_writeback(dut):
 async def forward_meets_evict(dut):
     env = await start_env(dut)
     crossings = 0
-    for trial, offset in enumerate(range(-3, 4)):
+    trials = 0
+    # the offsets are swept until a SnpFwd has found its holder already evicted
+    for trial, offset in enumerate(SWEEP):
         addr = 0x70_0000 + trial * LINE_BYTES
         line = line_of(addr)
         await env.execute(0, Load(addr))
@@ -65,8 +70,12 @@ async def forward_meets_evict(dut):
             await env.cycles(offset)
             env.l1s[1].submit(Store(addr, 0x500 + trial))
         await env.wait_idle()
+        trials += 1
         crossings += sum(1 for entry in snooped(env.l1s[0], line, SnpOp.FWD, start) if entry[3] == "I")
-    dut._log.info(f"SnpFwd found the holder already evicted {crossings} times")
+        if crossings >= 2:
+            break
+    dut._log.info(f"SnpFwd found the holder already evicted {crossings} times in {trials} trials")
+    assert crossings > 0, f"no SnpFwd met an Evict in flight in {trials} trials"
     await finish(env)
 
 
@@ -100,15 +109,27 @@ async def back_invalidation_while_request_waits(dut):
 async def writeback_crossing(dut):
     tiny = L1Config(sets=1, ways=1, misses=1, writebacks=1)
     env = await start_env(dut, l1_config=[tiny, tiny] + [L1Config()] * 6)
-    for trial, offset in enumerate([0, 0, 1, 2, 3, 5]):
+    crossings = 0
+    trials = 0
+    # each store evicts the line that the other port is about to ask for; the offsets are
+    # swept until a snoop has reached a port whose WriteBack of that line is in flight
+    for trial, offset in enumerate([0, 0, 1, 2, 3, 5] + [offset for offset in SWEEP if offset >= 0]):
         first = 0x90_0000 + trial * 2 * LINE_BYTES
         second = first + LINE_BYTES
         await env.execute(0, Store(first, 0x800 + trial))
         await env.execute(1, Store(second, 0x900 + trial))
+        start = env.cycle
         env.l1s[0].submit(Store(second + 8, 0xA00 + trial))
         await env.cycles(offset)
         env.l1s[1].submit(Store(first + 8, 0xB00 + trial))
         await env.wait_idle()
+        trials += 1
+        crossings += sum(1 for entry in snooped(env.l1s[0], line_of(first), since=start) if entry[4])
+        crossings += sum(1 for entry in snooped(env.l1s[1], line_of(second), since=start) if entry[4])
+        if crossings >= 2:
+            break
+    dut._log.info(f"a snoop met a WriteBack in flight {crossings} times in {trials} trials")
+    assert crossings > 0, f"no snoop met a WriteBack in flight in {trials} trials"
     await finish(env)
 
 

@@ -1,3 +1,4 @@
+import os
 import random
 
 import cocotb
@@ -45,7 +46,8 @@ async def use_case1_bandwidth(dut):
     env = await start_env(dut, l1_config=SMALL_L1, memory_config=RAM, seed=21)
     await warm_footprint(env)
     reads_after_warm = sum(model.read_bursts for model in env.axi)
-    probe = LatencyProbe(env)
+    # the profile build must expose every internal point of the breakdown
+    probe = LatencyProbe(env, required=bool(os.environ.get("ALQ_PROFILE")))
 
     for port, l1 in enumerate(env.l1s):
         l1.run(sharing_program(port, 21))

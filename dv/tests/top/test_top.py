@@ -82,7 +82,6 @@ if PROFILE:
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
-    "use_case1_bandwidth": "the block delivers 2.79 line transfers per cycle against a target of 3.2",
     "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
 }
 

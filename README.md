@@ -84,7 +84,7 @@ requirements.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 2.79 (missed) | `make test` (`dv/tests/top`, `use_case1_bandwidth`) |
+| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.242 | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
 | Use case 2, memory read data in lines per cycle | at least 0.85 | 0.840 (missed) | `make test` (`use_case2_streaming`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
@@ -97,7 +97,6 @@ requirements.
 
 | Issue | Reason |
 |---|---|
-| Use case 1 delivers 2.79 line transfers per cycle against 3.2 | Measured twice (2.79, then 2.792 after the tracker change). A single bank sustains 0.87 grants per cycle under the same mix, so the limit lies outside the bank and has not been found. The test is an expected failure. |
 | Use case 2 reaches 0.840 memory lines per cycle against 0.85 | Measured twice (0.831, then 0.840). Each bank's 48 trackers are nearly all busy for the round trip of a miss. The test is an expected failure. |
 | The I/O-coherent port is not built | The I/O slave answers every transaction with DECERR. The rules it must follow are in the interface specification. |
 | The atomic unit is not built | An Atomic request is answered with `StatusUnsupported` and has no effect. |
