@@ -1072,7 +1072,8 @@ remaining idle slots fall on pipes whose requests wait in other queues, and
 every request spends 19 to 20 cycles between the L1 and its first issue. The
 figure is 3.242 line transfers a cycle against the requirement of 3.2, so the
 margin is small. The uncontended hit still returns its first beat 11 cycles
-after acceptance.
+after acceptance. Use case 2, which is bound by the trackers, reads 0.839
+lines a cycle from memory with these changes against 0.840 before.
 
 Not built yet
 -------------

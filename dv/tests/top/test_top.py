@@ -81,7 +81,7 @@ if PROFILE:
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
-    "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
+    "use_case2_streaming": "memory reads reach 0.839 lines per cycle against a target of 0.85",
 }
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex

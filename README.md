@@ -86,7 +86,7 @@ requirements.
 |---|---|---|---|
 | Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.242 | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle | at least 0.85 | 0.840 (missed) | `make test` (`use_case2_streaming`) |
+| Use case 2, memory read data in lines per cycle | at least 0.85 | 0.839 (missed) | `make test` (`use_case2_streaming`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | Worst setup slack after synthesis at 480 MHz, slow corner: ctrl, ingress, egress, I/O slave, memory interface | 0 ps or more | +846, +834, +532, +976, +872 ps | `make synth` |
 | Worst setup slack after synthesis, bank at 64 sets, 4 ways, 8 trackers | 0 ps or more | +22 ps | `make synth` |
@@ -97,7 +97,7 @@ requirements.
 
 | Issue | Reason |
 |---|---|
-| Use case 2 reaches 0.840 memory lines per cycle against 0.85 | Measured twice (0.831, then 0.840). Each bank's 48 trackers are nearly all busy for the round trip of a miss. The test is an expected failure. |
+| Use case 2 reaches 0.839 memory lines per cycle against 0.85 | Measured three times (0.831, 0.840, then 0.839 with sixteen req credits and one rsp output per pipe). Each bank's 48 trackers are nearly all busy for the round trip of a miss. The test is an expected failure. |
 | The I/O-coherent port is not built | The I/O slave answers every transaction with DECERR. The rules it must follow are in the interface specification. |
 | The atomic unit is not built | An Atomic request is answered with `StatusUnsupported` and has no effect. |
 | The prefetcher and the maintenance operations are not built | Use case 2 is measured without prefetch, and there are no clean, invalidate or flush operations yet. |
