@@ -16,3 +16,4 @@ rtl/top/check/alq_io_port_chk.sv
 rtl/top/check/alq_mem_if_chk.sv
 rtl/top/check/alq_ctrl_chk.sv
 rtl/top/check/alq_top_chk.sv
+rtl/top/check/alq_io_axi_chk.sv

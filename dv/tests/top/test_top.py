@@ -84,6 +84,27 @@ EXPECTED_FAILURES = {
     "use_case2_streaming": "memory reads reach 0.839 lines per cycle against a target of 0.85",
 }
 
+# I/O-coherent port and use case 4
+GROUPS["dma"] = {
+    "modules": ["tb_top_use_case4", "tb_top_dma"],
+    "seed": 17,
+}
+CASES["dma"] = [
+    "use_case4_flag_after_buffer",
+    "use_case4_read_modified_lines",
+    "io_partial_write_to_modified_line",
+    "io_partial_write_poison",
+    "dma_random_bursts",
+    "dma_random_hot_lines",
+    "io_write_one_way_read_error",
+    "io_write_passes_way_wait",
+    "io_write_over_victim",
+    "io_write_then_miss",
+    "io_read_poison_and_errors",
+    "io_throughput",
+    "io_reset_under_traffic",
+]
+
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
 BUILD_DIRS = {"ports": TOP / "alq_top", "profile": TOP / "alq_top_profile"}
