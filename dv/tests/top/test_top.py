@@ -76,8 +76,6 @@ CASES = {
         "reset_in_traffic",
     ],
 }
-if PROFILE:
-    CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
@@ -104,6 +102,9 @@ CASES["dma"] = [
     "io_throughput",
     "io_reset_under_traffic",
 ]
+
+if PROFILE:
+    CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
