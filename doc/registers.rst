@@ -341,7 +341,7 @@ Event counters
 ~~~~~~~~~~~~~~
 
 The counters are 32 bits wide, wrap at 2^32 and are cleared by any write. A
-bank's lookup, hit and miss counts can grow by two in one cycle, one for each
-lookup pipe. An event reaches its counter two cycles after its pulse at the
+bank's lookup, hit, miss and replay counts can grow by two in one cycle, one
+for each lookup pipe. An event reaches its counter two cycles after its pulse at the
 control unit, and an event that reaches a counter in the cycle of a clearing
 write is lost.

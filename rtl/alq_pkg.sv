@@ -291,16 +291,16 @@ package alq_pkg;
   localparam int unsigned NumReplayCauses = 6;
 
   typedef struct packed {
-    logic [NumPipes-1:0]        lookup;
-    logic [NumPipes-1:0]        hit;
-    logic [NumPipes-1:0]        miss;
-    logic [NumReplayCauses-1:0] replay;
-    logic                       snoop;
-    logic                       back_invalidate;
-    logic                       writeback;
-    logic                       victim_hit;
-    logic [NumPipes-1:0]        ecc_corrected;
-    logic [NumPipes-1:0]        ecc_uncorrected;
+    logic [NumPipes-1:0]                      lookup;
+    logic [NumPipes-1:0]                      hit;
+    logic [NumPipes-1:0]                      miss;
+    logic [NumPipes-1:0][NumReplayCauses-1:0] replay;
+    logic                                     snoop;
+    logic                                     back_invalidate;
+    logic                                     writeback;
+    logic                                     victim_hit;
+    logic [NumPipes-1:0]                      ecc_corrected;
+    logic [NumPipes-1:0]                      ecc_uncorrected;
   } bank_events_t;
 
   typedef enum logic [2:0] {

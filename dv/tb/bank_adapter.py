@@ -558,8 +558,10 @@ class BankAdapter:
             fields = EVENTS.unpack(events)
             for name, value in vars(fields).items():
                 if value:
-                    for index in range(8):
-                        if (value >> index) & 1:
+                    for bit in range(value.bit_length()):
+                        if (value >> bit) & 1:
+                            # replay bits are per pipe, pipe 0 lowest, and count by cause
+                            index = bit % PKG.NumReplayCauses if name == "replay" else bit
                             key = (name, index)
                             self.event_totals[key] = self.event_totals.get(key, 0) + 1
                             for listener in self.event_listeners:

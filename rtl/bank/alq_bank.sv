@@ -499,7 +499,7 @@ module alq_bank
     events.miss = pipe_miss;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       if (pipe_arb_replay_valid[pipe]) begin
-        events.replay[pipe_arb_replay[pipe].cause] = 1'b1;
+        events.replay[pipe][pipe_arb_replay[pipe].cause] = 1'b1;
       end
     end
     events.snoop = snp_sent;

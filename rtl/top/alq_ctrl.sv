@@ -487,7 +487,8 @@ module alq_ctrl
       bank_inc[bank][2] = 2'(bank_ctrl_events_i[bank].miss[0]) +
           2'(bank_ctrl_events_i[bank].miss[1]);
       for (int cause = 0; cause < NumReplayCauses; cause++) begin
-        bank_inc[bank][3+cause] = 2'(bank_ctrl_events_i[bank].replay[cause]);
+        bank_inc[bank][3+cause] = 2'(bank_ctrl_events_i[bank].replay[0][cause]) +
+            2'(bank_ctrl_events_i[bank].replay[1][cause]);
       end
       bank_inc[bank][9]  = 2'(bank_ctrl_events_i[bank].snoop);
       bank_inc[bank][10] = 2'(bank_ctrl_events_i[bank].back_invalidate);

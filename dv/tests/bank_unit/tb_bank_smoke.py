@@ -44,7 +44,8 @@ class Struct:
 
 BANK_REQ = Struct(
     ("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4),
-    ("amo_size64", 1), ("operand", 64), ("compare", 64), ("age", 16),
+    ("amo_size64", 1), ("operand", 64), ("compare", 64), ("mask_index", 3), ("io_full", 1),
+    ("age", 16),
 )
 SRSP = Struct(
     ("opcode", 2), ("id", 8), ("beat", 1), ("dirty", 1), ("keep_shared", 1), ("poison", 4),
@@ -62,7 +63,7 @@ MEM_WR = Struct(("line", 42), ("tag", 6))
 MEM_WDAT = Struct(("beat", 1), ("poison", 4), ("data", 256))
 MEM_DONE = Struct(("tag", 6), ("error", 1))
 EVENTS = Struct(
-    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 6), ("snoop", 1), ("back_invalidate", 1),
+    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 12), ("snoop", 1), ("back_invalidate", 1),
     ("writeback", 1), ("victim_hit", 1), ("ecc_corrected", 2), ("ecc_uncorrected", 2),
 )
 REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain")
@@ -497,7 +498,8 @@ class BankBench:
         for name in ("snoop", "back_invalidate", "writeback", "victim_hit"):
             self.counts[name] += events[name]
         for index, cause in enumerate(REPLAY_CAUSES):
-            self.counts[cause] += (events["replay"] >> index) & 1
+            for pipe in range(2):
+                self.counts[cause] += (events["replay"] >> (6 * pipe + index)) & 1
         if int(dut.bank_ctrl_err_valid_o.value):
             report = ERR.unpack(int(dut.bank_ctrl_err_o.value))
             self.errors.append(report)

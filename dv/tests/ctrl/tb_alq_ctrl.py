@@ -19,7 +19,7 @@ EVENT_FIELDS = [
     ("lookup", 2),
     ("hit", 2),
     ("miss", 2),
-    ("replay", 6),
+    ("replay", 12),
     ("snoop", 1),
     ("back_invalidate", 1),
     ("writeback", 1),
@@ -97,7 +97,8 @@ class CtrlModel:
         for field, name in PIPE_EVENTS:
             self.add(regs.at(f"BANK_{name}", bank), popcount(events[field]))
         for cause, name in enumerate(REPLAY_NAMES):
-            self.add(regs.at(f"BANK_{name}", bank), (events["replay"] >> cause) & 1)
+            per_pipe = [(events["replay"] >> (len(REPLAY_NAMES) * pipe + cause)) & 1 for pipe in range(2)]
+            self.add(regs.at(f"BANK_{name}", bank), sum(per_pipe))
         for field, name in SINGLE_EVENTS:
             self.add(regs.at(f"BANK_{name}", bank), events[field])
         self.add(regs.CNT_ECC_CORRECTED, popcount(events["ecc_corrected"]))
