@@ -76,22 +76,65 @@ module alq_bank_arb
     end
   end
 
-  // oldest first, ages compared modulo 2^16, lower index on a tie, one subtract per pair
+  // age matrix over the candidates. A row is set from the ages in the cycle a
+  // head first shows or a replay enters its slot, so the grant compares no
+  // ages. A head in its first cycle is younger than every other candidate.
+  logic [Sources-1:0] head_known_q;
+  logic [Sources-1:0] head_fresh;
+  logic [Candidates-1:0] age_set;
+  logic [Candidates-1:0] age_pending;
+  age_t [Candidates-1:0] age_next;
+  logic [Candidates-1:0][Candidates-1:0] age_older;
+  logic [0:0][Candidates-1:0] age_grant;
+
+  assign head_fresh = ing_bank_req_valid_i & ~head_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_known_q <= '0;
+    end else begin
+      head_known_q <= ing_bank_req_valid_i & ~bank_ing_req_pop_o;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned source = 0; source < Sources; source++) begin
+      age_next[source] = age[source];
+    end
+    for (int unsigned slot = 0; slot < ReplayDepth; slot++) begin
+      age_next[Sources+slot] = replay_insert[slot] ? pipe_arb_replay_i.req.age : age[Sources+slot];
+    end
+    age_set = {replay_insert, head_fresh};
+    age_pending = {{ReplayDepth{1'b0}}, head_fresh};
+  end
+
+  // ages compared modulo 2^16, lower index on a tie, one subtract per pair
   always_comb begin
     logic [AgeW-1:0] difference;
-    grant = request;
+    age_older = '0;
     for (int unsigned first = 0; first < Candidates; first++) begin
       for (int unsigned second = first + 1; second < Candidates; second++) begin
-        difference = age[second] - age[first];
-        if (request[second] && difference[AgeW-1]) begin
-          grant[first] = 1'b0;
-        end
-        if (request[first] && !difference[AgeW-1]) begin
-          grant[second] = 1'b0;
-        end
+        difference = age_next[second] - age_next[first];
+        age_older[first][second] = !difference[AgeW-1];
+        age_older[second][first] = difference[AgeW-1];
       end
     end
   end
+
+  alq_arb_age #(
+      .N     (Candidates),
+      .GRANTS(1)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .age_set_i    (age_set),
+      .age_older_i  (age_older),
+      .age_pending_i(age_pending),
+      .request_i    (request),
+      .grant_o      (age_grant)
+  );
+
+  assign grant = age_grant[0];
 
   always_comb begin
     arb_pipe_req_o = '0;
