@@ -34,6 +34,8 @@ module alq_subbank
 
   localparam int unsigned Depth = SubbankQueueDepth;
   localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned ScrubDepth = 4;
+  localparam int unsigned ScrubPtrW = $clog2(ScrubDepth);
   localparam int unsigned WayIdxW = $clog2(Ways);
   localparam int unsigned SetsPerSubbank = (Sets > NumSubbanks) ? Sets / NumSubbanks : 1;
   localparam int unsigned Rows = SetsPerSubbank * Ways * BeatsPerLine;
@@ -68,10 +70,16 @@ module alq_subbank
   darr_cmd_t head;
   row_kind_e head_kind;
 
-  logic scrub_pending_q;
-  logic [SetW-1:0] scrub_set_q;
-  logic [WayW-1:0] scrub_way_q;
+  logic [ScrubDepth-1:0] scrub_pending_q;
+  logic [ScrubDepth-1:0][SetW-1:0] scrub_set_q;
+  logic [ScrubDepth-1:0][WayW-1:0] scrub_way_q;
+  logic [ScrubPtrW-1:0] scrub_head_q;
+  logic [ScrubPtrW-1:0] scrub_tail_q;
+  logic scrub_next;
+  logic scrub_push;
+  logic scrub_pop;
   logic queued_write_hit;
+  logic queued_scrub_hit;
 
   logic active_q;
   logic [2:0] phase_q;
@@ -87,7 +95,7 @@ module alq_subbank
 
   // command queue
   assign push = cmd_valid_i;
-  assign pop  = start_i && !scrub_pending_q;
+  assign pop  = start_i && !scrub_next;
   assign head = queue_q[head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -133,7 +141,10 @@ module alq_subbank
     endcase
   end
 
-  // pending write-back, dropped when a write of the line is queued or already running
+  // pending write-backs, one per line. A request is dropped when a write of the
+  // line is queued or already running, or its line already waits. Once one
+  // waits no command starts, so only the reads already started can add to it
+  // (three at most, a read every other cycle over the four-cycle ecc latency).
   always_comb begin
     queued_write_hit = active_q && (kind_q == KindWriteSlot) && (set_q == scrub_set_i)
         && (way_q == scrub_way_i);
@@ -143,32 +154,52 @@ module alq_subbank
         queued_write_hit = 1'b1;
       end
     end
+    queued_scrub_hit = 1'b0;
+    for (int unsigned slot = 0; slot < ScrubDepth; slot++) begin
+      if (scrub_pending_q[slot] && (scrub_set_q[slot] == scrub_set_i)
+          && (scrub_way_q[slot] == scrub_way_i)) begin
+        queued_scrub_hit = 1'b1;
+      end
+    end
   end
+
+  assign scrub_next = scrub_pending_q[scrub_head_q];
+  assign scrub_push = scrub_valid_i && !queued_write_hit && !queued_scrub_hit;
+  assign scrub_pop  = start_i && scrub_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_pending_q <= 1'b0;
-    end else if (start_i || scrub_valid_i) begin
-      scrub_pending_q <= scrub_pending_q ? !start_i : (scrub_valid_i && !queued_write_hit);
+      scrub_pending_q <= '0;
+      scrub_head_q <= '0;
+      scrub_tail_q <= '0;
+    end else if (scrub_push || scrub_pop) begin
+      if (scrub_push) begin
+        scrub_pending_q[scrub_tail_q] <= 1'b1;
+        scrub_tail_q <= scrub_tail_q + 1'b1;
+      end
+      if (scrub_pop) begin
+        scrub_pending_q[scrub_head_q] <= 1'b0;
+        scrub_head_q <= scrub_head_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (scrub_valid_i && !scrub_pending_q) begin
-      scrub_set_q <= scrub_set_i;
-      scrub_way_q <= scrub_way_i;
+    if (scrub_push) begin
+      scrub_set_q[scrub_tail_q] <= scrub_set_i;
+      scrub_way_q[scrub_tail_q] <= scrub_way_i;
     end
   end
 
   // issue
-  assign issue_valid_o = !active_q && (scrub_pending_q || queue_valid_q[head_q]);
-  assign issue_kind_o  = scrub_pending_q ? KindScrub : head_kind;
+  assign issue_valid_o = !active_q && (scrub_next || queue_valid_q[head_q]);
+  assign issue_kind_o  = scrub_next ? KindScrub : head_kind;
 
   always_comb begin
     issue_cmd_o = head;
-    if (scrub_pending_q) begin
-      issue_cmd_o.set = scrub_set_q;
-      issue_cmd_o.way = scrub_way_q;
+    if (scrub_next) begin
+      issue_cmd_o.set = scrub_set_q[scrub_head_q];
+      issue_cmd_o.way = scrub_way_q[scrub_head_q];
     end
   end
 

@@ -893,6 +893,71 @@ async def write_behind_error(dut):
     assert bench.corrected == [0, 2]
 
 
+def flip_array_bit(bench, pipe, set_index, way, beat_index, word):
+    """Flip data bit 0 of one word of a stored row, in the array and in the model."""
+    subbank = bench.dut.g_pipe[pipe].u_pipe.g_subbank[(set_index % SUBBANKS) // PIPES].u_subbank
+    way_bits = max(1, (bench.ways - 1).bit_length())
+    row = ((set_index // SUBBANKS) << (way_bits + 1)) | ((way & (bench.ways - 1)) << 1) | beat_index
+    cell = subbank.u_sram.mem_q[row]
+    cell.value = int(cell.value) ^ (1 << (64 * word))
+    bench.model.rows[(set_index, way)][beat_index][0][word] ^= 1
+
+
+async def read_lines(bench, pipe, lines, subbank=None):
+    """Read lines back to back; the most write-backs seen waiting at once in the sub-bank."""
+    reads = []
+    for set_index, way in lines:
+        bench.read_grant(pipe, set_index, way, reads)
+    most = 0
+    for _ in range(400):
+        await bench.step()
+        if subbank is not None:
+            most = max(most, bin(int(subbank.scrub_pending_q.value)).count("1"))
+        if bench.idle():
+            break
+    await settle(bench)
+    return reads, most
+
+
+@cocotb.test()
+async def write_back_queue(dut):
+    """Single-bit errors in three lines of one sub-bank read back to back, then in both rows of
+    one line: every corrected row is written back, so a later read finds no error."""
+    bench = Bench(dut, lane_ready=1.0, mem_ready=1.0, mem_error_rate=0.0)
+    await bench.start()
+    pipe = 1
+    lines = [(3, 0), (3, 1), (11, 0)]
+    subbank = dut.g_pipe[pipe].u_pipe.g_subbank[(3 % SUBBANKS) // PIPES].u_subbank
+
+    # errors back to back, the second and third while the first write-back waits
+    for word, (set_index, way) in enumerate(lines):
+        await arm_injection(bench, word, False)
+        await fill_line(bench, pipe, set_index, way)
+    reads, most = await read_lines(bench, pipe, lines, subbank)
+    for word, (read, _) in enumerate(reads):
+        assert read.singles[0][word], "model did not see the injected error"
+    assert bench.corrected == [0, 3]
+    dut._log.info(f"{most} write-backs waiting at once")
+    assert most >= 2, "no error arrived while a write-back waited"
+    for set_index, way in lines:
+        bench.model.scrub(set_index, way)
+    await read_lines(bench, pipe, lines)
+    assert bench.corrected == [0, 3], "a corrected line was not written back"
+
+    # both rows of one line
+    set_index, way = 5, 1
+    await arm_injection(bench, 2, False)
+    await fill_line(bench, pipe, set_index, way)
+    await settle(bench, 6)
+    flip_array_bit(bench, pipe, set_index, way, 1, 3)
+    reads, _ = await read_lines(bench, pipe, [(set_index, way)])
+    assert reads[0][0].singles[0][2] and reads[0][0].singles[1][3]
+    assert bench.corrected == [0, 5]
+    bench.model.scrub(set_index, way)
+    await read_lines(bench, pipe, [(set_index, way)])
+    assert bench.corrected == [0, 5], "a corrected row was not written back"
+
+
 @cocotb.test()
 async def copy_holds_victim(dut):
     """A refilled victim stays allocated until its copy has been read, even once written."""

@@ -25,7 +25,7 @@ FULL = {}
 @pytest.mark.parametrize(
     "name, parameters, tests, seed",
     [
-        ("small", SMALL, "random_mix|reset_in_traffic|ecc_errors|write_behind_error"
+        ("small", SMALL, "random_mix|reset_in_traffic|ecc_errors|write_behind_error|write_back_queue"
          "|snoop_before_array|copy_holds_victim", 11),
         ("tiny", TINY, "random_mix|reset_in_traffic", 12),
         ("full", FULL, "random_mix|hit_latency|lane_throughput|victim_drain_rate|ecc_errors", 13),

@@ -1,8 +1,10 @@
 module alq_subbank_chk
   import alq_pkg::*;
 #(
-    parameter  int unsigned Depth = SubbankQueueDepth,
-    localparam int unsigned PtrW  = $clog2(Depth)
+    parameter  int unsigned Depth      = SubbankQueueDepth,
+    parameter  int unsigned ScrubDepth = 4,
+    localparam int unsigned PtrW       = $clog2(Depth),
+    localparam int unsigned ScrubPtrW  = $clog2(ScrubDepth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,7 +17,10 @@ module alq_subbank_chk
     input logic active_q,
     input logic sram_req,
     input logic sram_write,
-    input logic credit_o
+    input logic credit_o,
+    input logic scrub_push,
+    input logic [ScrubDepth-1:0] scrub_pending_q,
+    input logic [ScrubPtrW-1:0] scrub_tail_q
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -36,6 +41,11 @@ module alq_subbank_chk
   queue_never_overflows :
   assert property (@(posedge clk_i) disable iff (!checking) push |-> !queue_valid_q[tail_q]);
 
+  // a lost write-back would leave a latent error behind
+  scrub_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!checking)
+      scrub_push |-> !scrub_pending_q[scrub_tail_q]);
+
   start_only_when_offered :
   assert property (@(posedge clk_i) disable iff (!checking) start_i |-> issue_valid_o);
 
@@ -53,7 +63,10 @@ module alq_subbank_chk
 
 endmodule
 
-bind alq_subbank alq_subbank_chk u_alq_subbank_chk (
+bind alq_subbank alq_subbank_chk #(
+    .Depth     (Depth),
+    .ScrubDepth(ScrubDepth)
+) u_alq_subbank_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .push(push),
@@ -65,5 +78,8 @@ bind alq_subbank alq_subbank_chk u_alq_subbank_chk (
     .active_q(active_q),
     .sram_req(sram_req),
     .sram_write(sram_write),
-    .credit_o(credit_o)
+    .credit_o(credit_o),
+    .scrub_push(scrub_push),
+    .scrub_pending_q(scrub_pending_q),
+    .scrub_tail_q(scrub_tail_q)
 );
