@@ -38,6 +38,7 @@ if {$stage == "synth"} {
 # cell count
 set block [ord::get_db_block]
 set cells 0
+set flops 0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -45,9 +46,13 @@ foreach inst [$block getInsts] {
     incr macros
   } elseif {![$master isFiller] && ![$master isEndCap] && [$master getType] != "CORE_WELLTAP"} {
     incr cells
+    if {[regexp {^(ASYNC_)?DFF|^DHL|^DLL|^SDF} [$master getName]]} {
+      incr flops
+    }
   }
 }
 record cells $cells
+record flops $flops
 record macros $macros
 
 # routing and drc
