@@ -130,6 +130,13 @@ ages being compared modulo 2^16, and the lower index wins a tie, so queue
 heads go ahead of replay slots of the same age. A replay slot is a candidate
 only once it is eligible (see Replay below).
 
+The order is held in an age matrix, so the grant compares no ages. A
+candidate's row is written from the ages in the first cycle a queue head is
+seen and in the cycle a replay enters its slot. In its first cycle a head
+counts as younger than every other candidate. A head from an empty queue is
+the youngest anyway, but the next head of a queue that was just issued can
+be passed once by a younger candidate.
+
 In the issue cycle the pipe takes a tracker re-entry if one is offered and
 otherwise the arbiter's choice. It issues nothing while the state walk runs,
 in the cycle after a miss at P3 (that cycle writes the tag array), or
@@ -412,8 +419,11 @@ A read driven at the start of a command returns three cycles later. The ECC
 stage decodes the row in that cycle and corrects single-bit errors, and the
 beat is written into the lane buffer or the fill buffer. A beat with an
 uncorrectable word carries poison for that word. A single-bit error queues a
-re-read and rewrite of the line in its sub-bank ahead of the queue, which is
-dropped when a write of the same line is queued or running. Rows written from
+re-read and rewrite of the line in the four-entry write-back queue of its
+sub-bank, which runs ahead of the command queue. The request is dropped when
+a write of the same line is queued or running or the line already waits.
+While a write-back waits no command starts, so only reads already started can
+add to the queue, three at most. Rows written from
 a slot get fresh check bits, and a poisoned word is written with its check
 bits XORed with ``PoisonCheckFlip``. The decoder reports that syndrome as
 poison rather than as an ECC error, so a double-bit error with the same
