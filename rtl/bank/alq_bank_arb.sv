@@ -6,7 +6,8 @@ module alq_bank_arb
     parameter int unsigned ReplayDepth = 8,
     localparam int unsigned Sources = Ports + 2,
     localparam int unsigned Candidates = Sources + ReplayDepth,
-    localparam int unsigned ReplayCountW = $clog2(ReplayDepth + 1)
+    localparam int unsigned ReplayCountW = $clog2(ReplayDepth + 1),
+    localparam int unsigned PipeCounts = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,10 +31,13 @@ module alq_bank_arb
 
   logic [ReplayDepth-1:0] replay_valid_q;
   logic [ReplayDepth-1:0] replay_seen_q;
+  wait_vec_t wait_events_q;
+  wait_vec_t wait_recent_q;
   replay_t [ReplayDepth-1:0] replay_q;
   logic [ReplayDepth-1:0] replay_free;
   logic [ReplayDepth-1:0] replay_insert;
   logic [ReplayCountW-1:0] replay_count;
+  logic [PipeCounts-1:0] room_for_count;
   logic room;
   logic [Candidates-1:0] request;
   age_t [Candidates-1:0] age;
@@ -57,8 +61,16 @@ module alq_bank_arb
 
   assign replay_insert = pipe_arb_replay_valid_i ? replay_free : '0;
 
-  // a new request is issued only while every request in flight could still be replayed
-  assign room = (32'(replay_count) + 32'(pipe_request_count_i)) < ReplayDepth;
+  // a new request is issued only while every request in flight could still be replayed.
+  // the test is decoded from the slots for every count the pipe can report, so the
+  // late count only selects it.
+  always_comb begin
+    for (int unsigned count = 0; count < PipeCounts; count++) begin
+      room_for_count[count] = (32'(replay_count) + count) < ReplayDepth;
+    end
+  end
+
+  assign room = room_for_count[pipe_request_count_i];
 
   // candidates
   always_comb begin
@@ -76,65 +88,22 @@ module alq_bank_arb
     end
   end
 
-  // age matrix over the candidates. A row is set from the ages in the cycle a
-  // head first shows or a replay enters its slot, so the grant compares no
-  // ages. A head in its first cycle is younger than every other candidate.
-  logic [Sources-1:0] head_known_q;
-  logic [Sources-1:0] head_fresh;
-  logic [Candidates-1:0] age_set;
-  logic [Candidates-1:0] age_pending;
-  age_t [Candidates-1:0] age_next;
-  logic [Candidates-1:0][Candidates-1:0] age_older;
-  logic [0:0][Candidates-1:0] age_grant;
-
-  assign head_fresh = ing_bank_req_valid_i & ~head_known_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_known_q <= '0;
-    end else begin
-      head_known_q <= ing_bank_req_valid_i & ~bank_ing_req_pop_o;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned source = 0; source < Sources; source++) begin
-      age_next[source] = age[source];
-    end
-    for (int unsigned slot = 0; slot < ReplayDepth; slot++) begin
-      age_next[Sources+slot] = replay_insert[slot] ? pipe_arb_replay_i.req.age : age[Sources+slot];
-    end
-    age_set = {replay_insert, head_fresh};
-    age_pending = {{ReplayDepth{1'b0}}, head_fresh};
-  end
-
-  // ages compared modulo 2^16, lower index on a tie, one subtract per pair
+  // oldest first, ages compared modulo 2^16, lower index on a tie, one subtract per pair
   always_comb begin
     logic [AgeW-1:0] difference;
-    age_older = '0;
+    grant = request;
     for (int unsigned first = 0; first < Candidates; first++) begin
       for (int unsigned second = first + 1; second < Candidates; second++) begin
-        difference = age_next[second] - age_next[first];
-        age_older[first][second] = !difference[AgeW-1];
-        age_older[second][first] = difference[AgeW-1];
+        difference = age[second] - age[first];
+        if (request[second] && difference[AgeW-1]) begin
+          grant[first] = 1'b0;
+        end
+        if (request[first] && !difference[AgeW-1]) begin
+          grant[second] = 1'b0;
+        end
       end
     end
   end
-
-  alq_arb_age #(
-      .N     (Candidates),
-      .GRANTS(1)
-  ) u_age (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .age_set_i    (age_set),
-      .age_older_i  (age_older),
-      .age_pending_i(age_pending),
-      .request_i    (request),
-      .grant_o      (age_grant)
-  );
-
-  assign grant = age_grant[0];
 
   always_comb begin
     arb_pipe_req_o = '0;
@@ -148,6 +117,20 @@ module alq_bank_arb
   assign arb_pipe_valid_o   = request != '0;
   assign bank_ing_req_pop_o = pipe_arb_take_i ? grant[Sources-1:0] : '0;
 
+  // The wake events arrive late in the cycle, so they are registered first. A
+  // slot then sees an event a cycle later, and a new slot takes the events up
+  // to the cycle before plus the one registered now, which covers the same
+  // window one cycle earlier.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_events_q <= '0;
+      wait_recent_q <= '0;
+    end else begin
+      wait_events_q <= wait_events_i;
+      wait_recent_q <= wait_recent_i;
+    end
+  end
+
   // replay slots
   for (genvar slot = 0; slot < ReplayDepth; slot++) begin : g_slot
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,12 +139,12 @@ module alq_bank_arb
         replay_seen_q[slot]  <= 1'b0;
       end else if (replay_insert[slot]) begin
         replay_valid_q[slot] <= 1'b1;
-        replay_seen_q[slot]  <= wait_recent_i[pipe_arb_replay_i.wait_on];
+        replay_seen_q[slot]  <= wait_recent_q[pipe_arb_replay_i.wait_on];
       end else begin
         if (pipe_arb_take_i && grant[Sources+slot]) begin
           replay_valid_q[slot] <= 1'b0;
         end
-        if (wait_events_i[replay_q[slot].wait_on]) begin
+        if (wait_events_q[replay_q[slot].wait_on]) begin
           replay_seen_q[slot] <= 1'b1;
         end
       end

@@ -5,14 +5,7 @@ module alq_arb_age #(
     input logic clk_i,
     input logic rst_ni,
 
-    // row update: a set requester becomes younger than every other unless
-    // age_older_i gives its place (bit j of row i while i is older than j)
     input logic [N-1:0] age_set_i,
-    input logic [N-1:0][N-1:0] age_older_i = '0,
-
-    // requesters whose row is set at the end of this cycle
-    input logic [N-1:0] age_pending_i = '0,
-
     input logic [N-1:0] request_i,
 
     output logic [GRANTS-1:0][N-1:0] grant_o
@@ -30,33 +23,26 @@ module alq_arb_age #(
   logic [N-1:0][N-1:0] older;
   logic [N-1:0][N-1:0] blocked_by;
 
-  // age update, the lower index first when both are set without a place
+  // age update, lower index first on a tie
   for (genvar i = 0; i < N; i++) begin : g_row
     for (genvar j = i + 1; j < N; j++) begin : g_col
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           older_q[pair(i, j)] <= 1'b1;
         end else if (age_set_i[i] || age_set_i[j]) begin
-          older_q[pair(i, j)] <= (age_set_i[i] && !age_set_i[j]) ? age_older_i[i][j] :
-              !age_older_i[j][i];
+          older_q[pair(i, j)] <= age_set_i[j];
         end
       end
     end
   end
 
-  // full matrix, older[i][j] while i is older than j; a pending requester is
-  // younger than every other this cycle, pending ones in index order
+  // full matrix, older[i][j] while i is older than j
   always_comb begin
     older = '0;
     for (int unsigned i = 0; i < N; i++) begin
       for (int unsigned j = i + 1; j < N; j++) begin
-        if (age_pending_i[i] || age_pending_i[j]) begin
-          older[i][j] = !age_pending_i[i] || age_pending_i[j];
-          older[j][i] = age_pending_i[i] && !age_pending_i[j];
-        end else begin
-          older[i][j] = older_q[pair(i, j)];
-          older[j][i] = !older_q[pair(i, j)];
-        end
+        older[i][j] = older_q[pair(i, j)];
+        older[j][i] = !older_q[pair(i, j)];
       end
     end
   end

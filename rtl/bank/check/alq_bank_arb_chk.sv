@@ -1,6 +1,4 @@
-module alq_bank_arb_chk
-  import alq_pkg::*;
-#(
+module alq_bank_arb_chk #(
     parameter int unsigned Sources = 10,
     parameter int unsigned ReplayDepth = 8,
     localparam int unsigned Candidates = Sources + ReplayDepth
@@ -8,7 +6,6 @@ module alq_bank_arb_chk
     input logic clk_i,
     input logic rst_ni,
     input logic [Sources-1:0] ing_bank_req_valid_i,
-    input bank_req_t [Sources-1:0] ing_bank_req_i,
     input logic [Sources-1:0] bank_ing_req_pop_o,
     input logic pipe_arb_replay_valid_i,
     input logic [ReplayDepth-1:0] replay_free,
@@ -39,16 +36,6 @@ module alq_bank_arb_chk
   assert property (@(posedge clk_i) disable iff (idle)
       (bank_ing_req_pop_o & ~ing_bank_req_valid_i) == '0);
 
-  // the age matrix keeps a head's row only while the head stays
-  for (genvar source = 0; source < Sources; source++) begin : g_head
-    head_stays_until_popped :
-    assert property (@(posedge clk_i) disable iff (idle)
-        ing_bank_req_valid_i[source] && !bank_ing_req_pop_o[source]
-        |=> ing_bank_req_valid_i[source] && $stable(
-        ing_bank_req_i[source].age
-    ));
-  end
-
   one_grant :
   assert property (@(posedge clk_i) disable iff (idle) $onehot0(grant));
 
@@ -67,7 +54,6 @@ bind alq_bank_arb alq_bank_arb_chk #(
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
     .ing_bank_req_valid_i   (ing_bank_req_valid_i),
-    .ing_bank_req_i         (ing_bank_req_i),
     .bank_ing_req_pop_o     (bank_ing_req_pop_o),
     .pipe_arb_replay_valid_i(pipe_arb_replay_valid_i),
     .replay_free            (replay_free),
