@@ -131,13 +131,6 @@ ages being compared modulo 2^16, and the lower index wins a tie, so queue
 heads go ahead of replay slots of the same age. A replay slot is a candidate
 only once it is eligible (see Replay below).
 
-The order is held in an age matrix, so the grant compares no ages. A
-candidate's row is written from the ages in the first cycle a queue head is
-seen and in the cycle a replay enters its slot. In its first cycle a head
-counts as younger than every other candidate. A head from an empty queue is
-the youngest anyway, but the next head of a queue that was just issued can
-be passed once by a younger candidate.
-
 In the issue cycle the pipe takes a tracker re-entry if one is offered and
 otherwise the arbiter's choice. It issues nothing while the state walk runs,
 in the cycle after a miss at P3 (that cycle writes the tag array), or
@@ -868,6 +861,88 @@ Each port's dat channel carries about 0.67 beats a cycle in use case 1, its
 rsp channel about 0.33 messages and its req channel about 0.67. The egress
 must not block at the head of a lane, which is why each port's dat buffer
 takes two beats a cycle from different lanes.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each unit at full size with the OpenROAD flow on
+ASAP7 and times it at the slow corner (WC) before placement, with a quarter
+of the 2,083 ps cycle taken by the neighbouring unit on every port. The
+figures below are from that target. Cells exclude the macros.
+
+.. list-table:: ``make synth``, full size, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst setup slack (ps)
+   * - port ingress
+     - 8
+     - 40,314
+     - 4,170
+     - 0
+     - +834
+   * - port egress
+     - 8
+     - 10,934
+     - 1,303
+     - 0
+     - +532
+   * - memory interface
+     - 2
+     - 49,195
+     - 7,002
+     - 1
+     - +847
+   * - control
+     - 1
+     - 18,460
+     - 3,017
+     - 0
+     - +802
+   * - bank
+     - 4
+     - 296,619
+     - 40,737
+     - 95
+     - −465
+
+The bank misses the clock. Its worst path runs from a tracker entry's phase
+through the tracker's free-entry and wake logic into its own wait state, and
+the same logic feeds the replay wake events of the bank arbiters.
+
+At these sizes the whole block would hold about 1.7 million cells, which
+is why ``make synth`` runs the units one by one. The four banks account for
+about 69% of them, the eight port ingresses for 19%, the two memory
+interfaces for 6%, the eight port egresses for 5% and the control unit for
+1%. Every array above 4,096 bits is in macros. The largest flip-flop array
+is the tracker's pair of 42-bit line addresses per entry (4,032 bits), which
+the same-line compare reads in parallel.
+
+A bank holds about 40,700 flip-flops. About 40% are in the data path (the
+registered inputs and outputs of the eight sub-bank wrappers alone take
+4,608), 24% in the two lookup pipes, 17% in the tracker, 11% in the snoop
+engine and 9% in the two bank arbiters. Each arbiter synthesizes alone to
+about 17,300 cells (``make synth SYNTH_BUILDS=alq_bank_arb:alq_bank_arb:``),
+most of them in the 153 age compares, the eight replay slots and the 18-way
+choice of a 214-bit request. The atomic operand and compare value are 128 of
+those 214 bits, and they ride in every ingress entry, every queue head, every
+replay slot and every pipe stage, although only atomics use them. In the
+ingress the eight 214-bit queue-head selects and the 1,712 entry bits are
+most of its 40,314 cells.
+
+The following reductions are proposed. The operand and compare value can be
+held once per port in a small store beside the ingress and read by the
+atomic unit when an atomic executes, which removes about 60% of the
+request-wide selects and storage in the ingress, the arbiters and the pipes.
+The bank arbiter's compares can become an age matrix once the ingress offers
+the age of the entry behind each queue head, because the row of the next
+head must be known in the cycle it shows to keep the order exact. The snoop
+engine keeps its own copy of the line address of each tracker entry (2,016
+bits a bank), which it could read from the tracker instead.
 
 Not built yet
 -------------
