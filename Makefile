@@ -51,6 +51,7 @@ LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 	alq_sram_sp:$(SRAM_SYN):DEPTH=100,WIDTH=8 \
 	alq_rf_1r1w:$(RF_SYN):DEPTH=256,WIDTH=239,WRITE_MASK=1 \
 	alq_rf_1r1w:$(RF_SYN):DEPTH=48,WIDTH=20 \
+	alq_atomic:rtl/alq_pkg.sv+rtl/common.f+rtl/bank/alq_data_pkg.sv+rtl/bank/alq_atomic.sv: \
 	alq_bank:rtl/alq.f: \
 	alq_bank:rtl/alq.f:Ports=2,Sets=4,Ways=2,Trackers=4,Victims=2 \
 	alq_top:rtl/alq.f:

@@ -337,8 +337,18 @@ package alq_pkg;
     DaReadVictim = 3'd1,
     DaReadSlot   = 3'd2,
     DaWriteSlot  = 3'd3,
-    DaSlotGrant  = 3'd4
+    DaSlotGrant  = 3'd4,
+    DaAtomic     = 3'd7
   } darr_op_e;
+
+  // atomic operation carried by a data-array command
+  typedef struct packed {
+    amo_op_e             op;
+    logic                size64;
+    logic [LineOffW-1:0] offset;
+    logic [WordW-1:0]    operand;
+    logic [WordW-1:0]    compare;
+  } amo_args_t;
 
   typedef struct packed {
     logic [PortW-1:0] dst;
@@ -357,6 +367,7 @@ package alq_pkg;
     line_addr_t        line;
     logic              grant_valid;
     grant_hdr_t        grant;
+    amo_args_t         amo;
   } darr_cmd_t;
 
   // victim buffer: allocation at a miss's P3 and refill of a later miss

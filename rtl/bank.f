@@ -11,6 +11,7 @@ rtl/bank/alq_bank_srsp.sv
 rtl/bank/alq_subbank.sv
 rtl/bank/alq_slot_store.sv
 rtl/bank/alq_victim_buffer.sv
+rtl/bank/alq_atomic.sv
 rtl/bank/alq_data_pipe.sv
 rtl/bank/alq_bank_data.sv
 rtl/bank/alq_bank.sv
@@ -24,3 +25,4 @@ rtl/bank/check/alq_slot_store_chk.sv
 rtl/bank/check/alq_victim_buffer_chk.sv
 rtl/bank/check/alq_data_pipe_chk.sv
 rtl/bank/check/alq_data_path_chk.sv
+rtl/bank/check/alq_atomic_chk.sv

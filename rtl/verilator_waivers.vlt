@@ -14,3 +14,6 @@ lint_off -rule DECLFILENAME -file "*dv/tests/common/asap7_macro_models.sv"
 
 // the synchronizer's last flop is the block's internal asynchronous reset, which is its purpose
 lint_off -rule SYNCASYNCNET -file "*rtl/common/alq_reset_sync.sv" -match "*sync_q*"
+
+// the data path package serves the whole data path, and a unit linted alone uses only part of it
+lint_off -rule UNUSEDPARAM -file "*rtl/bank/alq_data_pkg.sv"

@@ -162,6 +162,13 @@ module alq_bank
   logic [NumPipes-1:0] rsp_held_q;
   logic rsp_hold_q;
 
+  // atomic results
+  logic [NumPipes-1:0] data_atomic_rsp_valid;
+  bank_rsp_t [NumPipes-1:0] data_atomic_rsp;
+  logic [NumPipes-1:0] atomic_rsp_take;
+  logic [NumPipes-1:0] rsp_push_valid;
+  bank_rsp_t [NumPipes-1:0] rsp_push;
+
   // events
   logic [NumPipes-1:0] pipe_lookup;
   logic [NumPipes-1:0] pipe_hit;
@@ -223,9 +230,15 @@ module alq_bank
       assign bank_ing_req_pop_o[source][pipe] = arb_pop[pipe][source];
     end
 
-    // every operation in flight may still add one rsp message
-    assign issue_allow[pipe] = init_done_q
+    // every operation in flight may still add one rsp message, and so may a waiting atomic result
+    assign issue_allow[pipe] = init_done_q && (32'(rsp_queue_count[pipe])
+        + 32'(pipe_op_count[pipe]) + 32'(data_atomic_rsp_valid[pipe])) < RspDepth;
+
+    // an atomic result takes a cycle in which P3 pushes nothing
+    assign atomic_rsp_take[pipe] = data_atomic_rsp_valid[pipe] && !pipe_rsp_valid[pipe]
         && (32'(rsp_queue_count[pipe]) + 32'(pipe_op_count[pipe])) < RspDepth;
+    assign rsp_push_valid[pipe] = pipe_rsp_valid[pipe] || atomic_rsp_take[pipe];
+    assign rsp_push[pipe] = pipe_rsp_valid[pipe] ? pipe_rsp[pipe] : data_atomic_rsp[pipe];
 
     alq_bank_arb #(
         .Ports(Ports)
@@ -317,9 +330,9 @@ module alq_bank
     ) u_rsp_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(pipe_rsp_valid[pipe]),
+        .push_valid_i(rsp_push_valid[pipe]),
         .push_ready_o(rsp_queue_ready[pipe]),
-        .push_data_i (pipe_rsp[pipe]),
+        .push_data_i (rsp_push[pipe]),
         .pop_valid_o (rsp_queue_valid[pipe]),
         .pop_ready_i (rsp_queue_pop[pipe]),
         .pop_data_o  (rsp_queue[pipe]),
@@ -488,7 +501,10 @@ module alq_bank
       .data_ctrl_ecc_corrected_o  (data_ctrl_ecc_corrected),
       .data_ctrl_ecc_uncorrected_o(data_ctrl_ecc_uncorrected),
       .data_ctrl_err_valid_o      (data_ctrl_err_valid),
-      .data_ctrl_err_o            (data_ctrl_err)
+      .data_ctrl_err_o            (data_ctrl_err),
+      .data_pipe_amo_rsp_valid_o  (data_atomic_rsp_valid),
+      .data_pipe_amo_rsp_o        (data_atomic_rsp),
+      .pipe_data_amo_rsp_ready_i  (atomic_rsp_take)
   );
 
   // event pulses

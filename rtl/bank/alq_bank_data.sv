@@ -61,7 +61,12 @@ module alq_bank_data
     output logic [NumPipes-1:0] data_ctrl_ecc_corrected_o,
     output logic [NumPipes-1:0] data_ctrl_ecc_uncorrected_o,
     output logic data_ctrl_err_valid_o,
-    output err_report_t data_ctrl_err_o
+    output err_report_t data_ctrl_err_o,
+
+    // atomic results, one queue per pipe
+    output logic [NumPipes-1:0] data_pipe_amo_rsp_valid_o,
+    output bank_rsp_t [NumPipes-1:0] data_pipe_amo_rsp_o,
+    input logic [NumPipes-1:0] pipe_data_amo_rsp_ready_i
 );
 
   import alq_data_pkg::*;
@@ -212,7 +217,10 @@ module alq_bank_data
         .ecc_corrected_o(data_ctrl_ecc_corrected_o[pipe]),
         .ecc_uncorrected_o(data_ctrl_ecc_uncorrected_o[pipe]),
         .err_valid_o(pipe_err_valid[pipe]),
-        .err_o(pipe_err[pipe])
+        .err_o(pipe_err[pipe]),
+        .atomic_rsp_valid_o(data_pipe_amo_rsp_valid_o[pipe]),
+        .atomic_rsp_o(data_pipe_amo_rsp_o[pipe]),
+        .atomic_rsp_ready_i(pipe_data_amo_rsp_ready_i[pipe])
     );
 
     for (genvar index = 0; index < SubbanksPerPipe; index++) begin : g_credit

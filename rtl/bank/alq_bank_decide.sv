@@ -39,6 +39,7 @@ module alq_bank_decide
     input logic [3:0] vb_free_victim_i,
     input logic credit_ok_i,
     input logic [DrainCountW-1:0] queue_used_i,
+    input amo_args_t amo_i,
 
     // directory row update
     output logic row_write_o,
@@ -90,6 +91,7 @@ module alq_bank_decide
   logic victim_has_holders;
   port_vec_t resume_drop;
   grant_hdr_t grant;
+  logic amo_ok;
 
   // requester
   assign from_port = (op_i.req.src < SrcW'(Ports));
@@ -115,6 +117,10 @@ module alq_bank_decide
   assign victim_needs_buffer = victim_dir_i.valid
       && (victim_dir_i.dirty || victim_dir_i.owner_valid);
   assign resume_drop = op_i.snoop_targets & ~op_i.snoop_keep;
+
+  // an atomic names a known operation on a naturally aligned word
+  assign amo_ok = (op_i.req.amo_op <= AmoCas)
+      && (op_i.req.amo_size64 ? (op_i.req.offset[2:0] == '0) : (op_i.req.offset[1:0] == '0));
 
   always_comb begin
     grant = '0;
@@ -150,6 +156,7 @@ module alq_bank_decide
     data_o.entry = entry;
     data_o.line = op_i.req.line;
     data_o.grant = grant;
+    data_o.amo = amo_i;
     vb_alloc_valid_o = 1'b0;
     vb_alloc_o = '0;
     vb_refill_valid_o = 1'b0;
@@ -175,8 +182,9 @@ module alq_bank_decide
 
     unique case (op_i.kind)
       KindRequest, KindWake: begin
-        if (op_i.kind == KindRequest && op_i.req.opcode == OpAtomic) begin
-          // no atomic unit yet, answered without effect
+        if (op_i.kind == KindRequest && op_i.req.opcode == OpAtomic && !amo_ok) begin
+          // misaligned or unknown, answered without effect
+          protocol_error_o = 1'b1;
           rsp_valid_o = 1'b1;
           rsp_o.msg.opcode = RspAtomicResult;
           rsp_o.msg.id = '0;
@@ -235,7 +243,8 @@ module alq_bank_decide
             end
           end
         end else if (op_i.kind == KindRequest && !(opcode inside {OpReadShared, OpReadUnique,
-                                                                  OpUpgrade, OpPrefetch})) begin
+                                                                  OpUpgrade, OpPrefetch,
+                                                                  OpAtomic})) begin
           // i/o and maintenance operations have no path through this bank yet
           protocol_error_o = 1'b1;
         end else if (op_i.kind == KindRequest && is_prefetch && (hit_i || tail_valid_i
@@ -245,7 +254,8 @@ module alq_bank_decide
           retry = 1'b1;
           retry_cause = ReplayWaysBusy;
           retry_wait = WaitUnlock;
-        end else if (op_i.kind == KindRequest && tail_valid_i && tail_prefetch_i && from_port) begin
+        end else if (op_i.kind == KindRequest && tail_valid_i && tail_prefetch_i && from_port
+                     && opcode != OpAtomic) begin
           // a demand takes over a prefetch whose data has not arrived yet
           trk_cmd_o.valid = 1'b1;
           trk_cmd_o.entry = tail_entry_i;
@@ -272,6 +282,43 @@ module alq_bank_decide
           retry = 1'b1;
           retry_cause = ReplayNoTracker;
           retry_wait = WaitTracker;
+        end else if (opcode == OpAtomic && hit_i) begin
+          // atomic hit at the head of the line
+          lookup_o = 1'b1;
+          hit_o = 1'b1;
+          plru_touch_o = 1'b1;
+          row_write_o = 1'b1;
+          row_way_o = hit_way_i;
+          row_dir_o = hit_dir_i;
+          if (hit_dir_i.sharers != '0) begin
+            // every holder is invalidated first, the requester included
+            snp_valid_o = 1'b1;
+            snp_o.opcode = SnpInv;
+            snp_o.targets = hit_dir_i.sharers;
+            slot_clear_valid_o = (op_i.kind == KindRequest);
+            trk_cmd_o.valid = 1'b1;
+            trk_cmd_o.alloc = (op_i.kind == KindRequest);
+            trk_cmd_o.phase = PhaseSnoop;
+            trk_cmd_o.way_valid = 1'b1;
+            trk_cmd_o.way = hit_way_i;
+          end else if (!credit_ok_i) begin
+            retry = 1'b1;
+            retry_cause = ReplaySubbankFull;
+            retry_wait = WaitCredit;
+          end else begin
+            // The line is released at once, because its later operations queue behind the
+            // atomic in the same sub-bank. A request at the head takes no entry.
+            row_dir_o.dirty = 1'b1;
+            data_valid_o = 1'b1;
+            data_o.opcode = DaAtomic;
+            data_o.way = hit_way_i;
+            if (op_i.kind == KindWake) begin
+              trk_cmd_o.valid = 1'b1;
+              trk_cmd_o.phase = PhaseDrain;
+              trk_cmd_o.release_line = 1'b1;
+              trk_cmd_o.drain_count = queue_used_i + 1'b1;
+            end
+          end
         end else if (hit_i) begin
           // hit at the head of the line
           if ((opcode == OpReadShared && owner_other) || (opcode != OpReadShared && others != '0))
@@ -400,7 +447,34 @@ module alq_bank_decide
       end
 
       KindResume: begin
-        if (opcode != OpUpgrade && !credit_ok_i) begin
+        if (opcode == OpAtomic) begin
+          if (!credit_ok_i) begin
+            retry = 1'b1;
+            retry_cause = ReplaySubbankFull;
+            retry_wait = WaitCredit;
+          end else begin
+            row_write_o = 1'b1;
+            row_dir_o.dirty = 1'b1;
+            row_dir_o.sharers = '0;
+            row_dir_o.owner_valid = 1'b0;
+            data_valid_o = 1'b1;
+            data_o.way = op_i.way;
+            trk_cmd_o.valid = 1'b1;
+            if (op_i.snoop_dirty) begin
+              // the owner's data is installed first and the atomic follows from the array
+              data_o.opcode = DaWriteSlot;
+              trk_cmd_o.phase = PhaseFill;
+              trk_cmd_o.repost = 1'b1;
+              trk_cmd_o.repost_kind = KindAtomic;
+              trk_cmd_o.repost_wait = WaitNone;
+            end else begin
+              data_o.opcode = DaAtomic;
+              trk_cmd_o.phase = PhaseDrain;
+              trk_cmd_o.release_line = 1'b1;
+              trk_cmd_o.drain_count = queue_used_i + 1'b1;
+            end
+          end
+        end else if (opcode != OpUpgrade && !credit_ok_i) begin
           retry = 1'b1;
           retry_cause = ReplaySubbankFull;
           retry_wait = WaitCredit;
@@ -430,7 +504,29 @@ module alq_bank_decide
       end
 
       KindFill: begin
-        if (!credit_ok_i) begin
+        if (opcode == OpAtomic && op_i.fill_error) begin
+          rsp_valid_o = 1'b1;
+          rsp_o.msg.opcode = RspAtomicResult;
+          rsp_o.msg.id = '0;
+          rsp_o.msg.status = StatusBusError;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseDrain;
+          trk_cmd_o.release_line = 1'b1;
+        end else if (opcode == OpAtomic && credit_ok_i) begin
+          // the fill is installed dirty and the atomic follows from the array
+          row_write_o = 1'b1;
+          row_dir_o = '0;
+          row_dir_o.valid = 1'b1;
+          row_dir_o.dirty = 1'b1;
+          data_valid_o = 1'b1;
+          data_o.opcode = DaWriteSlot;
+          data_o.way = op_i.way;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseFill;
+          trk_cmd_o.repost = 1'b1;
+          trk_cmd_o.repost_kind = KindAtomic;
+          trk_cmd_o.repost_wait = WaitNone;
+        end else if (!credit_ok_i) begin
           retry = 1'b1;
           retry_cause = ReplaySubbankFull;
           retry_wait = WaitCredit;
@@ -490,6 +586,22 @@ module alq_bank_decide
         end
       end
 
+      KindAtomic: begin
+        if (!credit_ok_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySubbankFull;
+          retry_wait = WaitCredit;
+        end else begin
+          data_valid_o = 1'b1;
+          data_o.opcode = DaAtomic;
+          data_o.way = op_i.way;
+          trk_cmd_o.valid = 1'b1;
+          trk_cmd_o.phase = PhaseDrain;
+          trk_cmd_o.release_line = 1'b1;
+          trk_cmd_o.drain_count = queue_used_i + 1'b1;
+        end
+      end
+
       default: begin
         protocol_error_o = 1'b1;
       end
@@ -522,6 +634,9 @@ module alq_bank_decide
         trk_cmd_o.repost = 1'b1;
         trk_cmd_o.repost_kind = op_i.kind;
         trk_cmd_o.repost_wait = retry_wait;
+        if (op_i.kind == KindAtomic) begin
+          trk_cmd_o.phase = PhaseFill;
+        end
       end
     end
   end

@@ -231,6 +231,14 @@ module alq_bank_pipe
   logic [WayBits-1:0] plru_way_unused;
   logic plru_none_unused;
 
+  // atomic operands, kept per tracker entry for the passes after the first
+  logic amo_store_write;
+  amo_args_t amo_request;
+  amo_args_t amo_stored;
+  logic amo_stored_valid_unused;
+  amo_args_t p3_amo_stored_q;
+  amo_args_t p3_amo;
+
   // registers of the operation that left P3 last cycle
   logic ahead_alloc_valid_q;
   logic [EntryW-1:0] ahead_alloc_entry_q;
@@ -426,6 +434,40 @@ module alq_bank_pipe
     end
   end
 
+  // atomic operands: a request carries its own, a tracker re-entry reads them from the store
+  // at issue, which returns them in P2 like the state row
+  assign amo_request.op = p3_op_q.req.amo_op;
+  assign amo_request.size64 = p3_op_q.req.amo_size64;
+  assign amo_request.offset = p3_op_q.req.offset;
+  assign amo_request.operand = p3_op_q.req.operand;
+  assign amo_request.compare = p3_op_q.req.compare;
+  assign amo_store_write = p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.alloc
+      && p3_op_q.kind == KindRequest && p3_op_q.req.opcode == OpAtomic;
+
+  alq_rf_1r1w #(
+      .DEPTH(Trackers),
+      .WIDTH($bits(amo_args_t))
+  ) u_amo_store (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .read_i  (pipe_trk_take_o),
+      .raddr_i (IndexW'(trk_pipe_op_i.entry)),
+      .rvalid_o(amo_stored_valid_unused),
+      .rdata_o (amo_stored),
+      .write_i (amo_store_write),
+      .waddr_i (IndexW'(pipe_trk_cmd_o.entry)),
+      .wdata_i (amo_request),
+      .wmask_i ('1)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q) begin
+      p3_amo_stored_q <= amo_stored;
+    end
+  end
+
+  assign p3_amo = (p3_op_q.kind == KindRequest) ? amo_request : p3_amo_stored_q;
+
   // P3: newest state row written since this operation read the array
   always_comb begin
     p3_row = p3_state_row_q;
@@ -530,6 +572,7 @@ module alq_bank_pipe
       .vb_free_victim_i  (data_pipe_vb_free_idx_i),
       .credit_ok_i       (p3_credit_ok),
       .queue_used_i      (p3_queue_used),
+      .amo_i             (p3_amo),
       .row_write_o       (row_write),
       .row_way_o         (row_way),
       .row_dir_o         (row_dir),
@@ -667,6 +710,6 @@ module alq_bank_pipe
   logic unused;
   assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,
                     p3_hit_dir.owner, data_pipe_credit_i, ctrl_bank_io_mask_i, p2_mask,
-                    row_way};
+                    row_way, amo_stored_valid_unused};
 
 endmodule

@@ -8,7 +8,8 @@ package alq_bank_pkg;
     KindWake      = 3'd1,
     KindResume    = 3'd2,
     KindFill      = 3'd3,
-    KindWbInstall = 3'd4
+    KindWbInstall = 3'd4,
+    KindAtomic    = 3'd6
   } op_kind_e;
 
   typedef struct packed {

@@ -37,7 +37,12 @@ module alq_data_pipe
     output logic ecc_corrected_o,
     output logic ecc_uncorrected_o,
     output logic err_valid_o,
-    output err_report_t err_o
+    output err_report_t err_o,
+
+    // atomic results
+    output logic atomic_rsp_valid_o,
+    output bank_rsp_t atomic_rsp_o,
+    input logic atomic_rsp_ready_i
 );
 
   localparam int unsigned StageCount = 3;
@@ -115,6 +120,30 @@ module alq_data_pipe
   logic [LocalW-1:0] scrub_write_index_q;
   stored_beat_t scrub_beat_q;
 
+  // atomics
+  logic [SubbanksPerPipe-1:0] is_atomic;
+  logic [SubbanksPerPipe-1:0] forward;
+  logic [SubbanksPerPipe-1:0] atomic_ok;
+  logic [SubbanksPerPipe-1:0] sb_atomic_done;
+  logic [2:0] atomic_read_q;
+  logic atomic_room;
+  logic atomic_row;
+  logic atomic_in_valid;
+  logic atomic_in_forward;
+  darr_cmd_t atomic_in_cmd;
+  logic [LocalW-1:0] atomic_in_index;
+  logic held_valid;
+  logic [SetW-1:0] held_set;
+  logic [WayW-1:0] held_way;
+  logic held_beat;
+  logic atomic_clear;
+  logic atomic_done_valid;
+  logic [LocalW-1:0] atomic_done_index;
+  logic atomic_done_write;
+  logic [RowW-1:0] atomic_done_row;
+  logic atomic_poison;
+  logic [1:0] atomic_word;
+
   logic corrected_q;
   logic uncorrected_q;
   logic err_valid_q;
@@ -146,19 +175,34 @@ module alq_data_pipe
         .scrub_write_i(sb_scrub_write[index]),
         .scrub_wdata_i(scrub_wdata),
         .rvalid_o(sb_rvalid[index]),
-        .rdata_o(sb_rdata[index])
+        .rdata_o(sb_rdata[index]),
+        .atomic_forward_i(forward[index]),
+        .atomic_done_i(sb_atomic_done[index]),
+        .atomic_write_i(atomic_done_write),
+        .atomic_wdata_i(atomic_done_row)
     );
+
+    // an atomic to the held row skips the array read and reaches the alu at once, so it
+    // waits while the alu takes a row read three cycles before
+    assign is_atomic[index] = sb_issue_kind[index] == KindAtomicRmw;
+    assign forward[index] = is_atomic[index] && held_valid && held_set == sb_issue_cmd[index].set
+        && held_way == sb_issue_cmd[index].way
+        && held_beat == sb_issue_cmd[index].amo.offset[LineOffW-1];
+    assign atomic_ok[index] = !is_atomic[index]
+        || (atomic_room && !(forward[index] && atomic_read_q[2]));
+    assign sb_atomic_done[index] = atomic_done_valid && atomic_done_index == LocalW'(index);
 
     assign needs_slot[index] = is_slot_kind(sb_issue_kind[index]);
     assign needs_fill[index] = sb_issue_kind[index] inside {KindReadVictim, KindReadSlot};
     assign needs_lane[index] = (sb_issue_kind[index] inside {KindReadGrant, KindSlotGrant})
         || ((sb_issue_kind[index] == KindWriteSlot) && sb_issue_cmd[index].grant_valid);
-    assign needs_result[index] = (sb_issue_kind[index] != KindWriteSlot)
-        || sb_issue_cmd[index].grant_valid;
+    assign needs_result[index] = is_atomic[index] ? !forward[index]
+        : (sb_issue_kind[index] != KindWriteSlot) || sb_issue_cmd[index].grant_valid;
     assign base_ok[index] = sb_issue_valid[index]
         && (!needs_result[index] || !result_busy_q)
         && (!needs_lane[index] || lane_room)
-        && (!needs_fill[index] || fill_room);
+        && (!needs_fill[index] || fill_room)
+        && atomic_ok[index];
     assign eligible[index] = base_ok[index] && (!needs_slot[index] || slot_ok_i);
   end
 
@@ -206,7 +250,8 @@ module alq_data_pipe
     if (!rst_ni) begin
       second_valid_q <= 1'b0;
     end else begin
-      second_valid_q <= started && (needs_result[start_index] || needs_slot[start_index]);
+      second_valid_q <= started && (needs_result[start_index] || needs_slot[start_index])
+          && !is_atomic[start_index];
     end
   end
 
@@ -224,7 +269,7 @@ module alq_data_pipe
     if (started && needs_result[start_index]) begin
       row_now.kind = sb_issue_kind[start_index];
       row_now.local_index = start_index;
-      row_now.beat = 1'b0;
+      row_now.beat = is_atomic[start_index] && sb_issue_cmd[start_index].amo.offset[LineOffW-1];
       row_now.cmd = sb_issue_cmd[start_index];
     end
   end
@@ -396,6 +441,55 @@ module alq_data_pipe
     );
   end
 
+  // atomic unit, fed by the ecc stage or by a forwarded start
+  assign atomic_row = meta_valid && meta.kind == KindAtomicRmw;
+  assign atomic_in_valid = atomic_row || (started && forward[start_index]);
+  assign atomic_in_forward = !atomic_row;
+  assign atomic_in_cmd = atomic_row ? meta.cmd : sb_issue_cmd[start_index];
+  assign atomic_in_index = atomic_row ? meta.local_index : start_index;
+  assign atomic_clear = started && !is_atomic[start_index];
+
+  // a word written poisoned earlier is not an ecc error, but refusing the atomic is logged
+  assign atomic_word = meta.cmd.amo.offset[4:3];
+  assign atomic_poison = array_row_valid && atomic_row && poison_pattern[atomic_word];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_read_q <= '0;
+    end else begin
+      atomic_read_q <= {
+        atomic_read_q[1:0], started && is_atomic[start_index] && !forward[start_index]
+      };
+    end
+  end
+
+  alq_atomic u_atomic (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (started && is_atomic[start_index]),
+      .room_o       (atomic_room),
+      .in_valid_i   (atomic_in_valid),
+      .in_forward_i (atomic_in_forward),
+      .in_cmd_i     (atomic_in_cmd),
+      .in_index_i   (atomic_in_index),
+      .in_data_i    (corrected),
+      .in_poison_i  (double_error | poison_pattern),
+      .held_valid_o (held_valid),
+      .held_set_o   (held_set),
+      .held_way_o   (held_way),
+      .held_beat_o  (held_beat),
+      .clear_valid_i(atomic_clear),
+      .clear_set_i  (sb_issue_cmd[start_index].set),
+      .clear_way_i  (sb_issue_cmd[start_index].way),
+      .done_valid_o (atomic_done_valid),
+      .done_index_o (atomic_done_index),
+      .done_write_o (atomic_done_write),
+      .done_row_o   (atomic_done_row),
+      .rsp_valid_o  (atomic_rsp_valid_o),
+      .rsp_o        (atomic_rsp_o),
+      .rsp_ready_i  (atomic_rsp_ready_i)
+  );
+
   // counters and error report
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -405,16 +499,16 @@ module alq_data_pipe
     end else begin
       corrected_q   <= counted_read && any_single;
       uncorrected_q <= counted_read && any_double;
-      err_valid_q   <= counted_read && (any_single || any_double);
+      err_valid_q   <= counted_read && (any_single || any_double || atomic_poison);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (any_single || any_double) begin
-      err_q.kind <= any_double ? ErrEccUncorrected : ErrEccCorrected;
+    if (any_single || any_double || atomic_poison) begin
+      err_q.kind <= (any_double || atomic_poison) ? ErrEccUncorrected : ErrEccCorrected;
       err_q.line <= meta.cmd.line;
-      err_q.word <= {meta.beat, report_word};
-      err_q.syndrome <= syndrome[report_word];
+      err_q.word <= {meta.beat, (atomic_poison && !any_double) ? atomic_word : report_word};
+      err_q.syndrome <= syndrome[(atomic_poison&&!any_double)?atomic_word : report_word];
     end
   end
 

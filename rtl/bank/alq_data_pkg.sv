@@ -18,7 +18,8 @@ package alq_data_pkg;
     KindReadSlot   = 3'd2,
     KindWriteSlot  = 3'd3,
     KindSlotGrant  = 3'd4,
-    KindScrub      = 3'd5
+    KindScrub      = 3'd5,
+    KindAtomicRmw  = 3'd6
   } row_kind_e;
 
   // a row in flight between a sub-bank and the ecc stage
@@ -62,7 +63,7 @@ package alq_data_pkg;
   } stored_beat_t;
 
   function automatic logic is_read_kind(row_kind_e kind);
-    return kind inside {KindReadGrant, KindReadVictim, KindReadSlot, KindScrub};
+    return kind inside {KindReadGrant, KindReadVictim, KindReadSlot, KindScrub, KindAtomicRmw};
   endfunction
 
   function automatic logic is_slot_kind(row_kind_e kind);

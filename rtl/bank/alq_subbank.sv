@@ -29,7 +29,13 @@ module alq_subbank
     input logic scrub_write_i,
     input logic [RowW-1:0] scrub_wdata_i,
     output logic rvalid_o,
-    output logic [RowW-1:0] rdata_o
+    output logic [RowW-1:0] rdata_o,
+
+    // atomics: a held row skips the read, and the atomic unit ends the command
+    input logic atomic_forward_i,
+    input logic atomic_done_i,
+    input logic atomic_write_i,
+    input logic [RowW-1:0] atomic_wdata_i
 );
 
   localparam int unsigned Depth = SubbankQueueDepth;
@@ -78,6 +84,8 @@ module alq_subbank
   row_kind_e kind_q;
   logic [SetW-1:0] set_q;
   logic [WayW-1:0] way_q;
+  logic beat_q;
+  logic running;
   logic credit_q;
 
   logic sram_req;
@@ -129,6 +137,7 @@ module alq_subbank
       DaReadSlot: head_kind = KindReadSlot;
       DaWriteSlot: head_kind = KindWriteSlot;
       DaSlotGrant: head_kind = KindSlotGrant;
+      DaAtomic: head_kind = KindAtomicRmw;
       default: head_kind = KindReadGrant;
     endcase
   end
@@ -172,13 +181,15 @@ module alq_subbank
     end
   end
 
-  // phases of the running command
+  // phases of the running command, an atomic's ended by the atomic unit
+  assign running = (kind_q == KindAtomicRmw) ? !atomic_done_i : (phase_q != last_phase(kind_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       phase_q  <= '0;
     end else if (start_i || active_q) begin
-      active_q <= start_i || (phase_q != last_phase(kind_q));
+      active_q <= start_i || running;
       phase_q  <= start_i ? 3'd1 : phase_q + 1'b1;
     end
   end
@@ -188,6 +199,7 @@ module alq_subbank
       kind_q <= issue_kind_o;
       set_q  <= issue_cmd_o.set;
       way_q  <= issue_cmd_o.way;
+      beat_q <= issue_cmd_o.amo.offset[LineOffW-1];
     end
   end
 
@@ -200,6 +212,10 @@ module alq_subbank
     if (start_i) begin
       sram_req  = is_read_kind(issue_kind_o);
       sram_addr = row_of(issue_cmd_o.set, issue_cmd_o.way, 1'b0);
+      if (issue_kind_o == KindAtomicRmw) begin
+        sram_req  = !atomic_forward_i;
+        sram_addr = row_of(issue_cmd_o.set, issue_cmd_o.way, issue_cmd_o.amo.offset[LineOffW-1]);
+      end
     end else if (active_q) begin
       case (kind_q)
         KindWriteSlot: begin
@@ -214,6 +230,12 @@ module alq_subbank
           sram_wdata = scrub_wdata_i;
         end
         KindSlotGrant: ;
+        KindAtomicRmw: begin
+          sram_req   = atomic_done_i && atomic_write_i;
+          sram_write = 1'b1;
+          sram_addr  = row_of(set_q, way_q, beat_q);
+          sram_wdata = atomic_wdata_i;
+        end
         default: begin
           sram_req  = (phase_q == 3'd1);
           sram_addr = row_of(set_q, way_q, 1'b1);

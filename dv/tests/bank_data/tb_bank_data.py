@@ -17,6 +17,7 @@ from bank_data_model import (
 CMD = [
     ("opcode", 3), ("set", 9), ("way", 4), ("entry", 6), ("line", 42), ("grant_valid", 1),
     ("dst", 3), ("to_io", 1), ("grant_opcode", 2), ("txn", 5), ("id", 8), ("status", 2),
+    ("amo_op", 4), ("amo_size64", 1), ("amo_offset", 6), ("amo_operand", 64), ("amo_compare", 64),
 ]
 SRSP = [
     ("opcode", 2), ("id", 8), ("beat", 1), ("dirty", 1), ("keep_shared", 1), ("poison", 4),

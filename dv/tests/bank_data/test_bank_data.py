@@ -6,6 +6,7 @@ from sim_util import run_sim
 SOURCES = [
     "rtl/bank/alq_data_pkg.sv",
     "rtl/bank/alq_subbank.sv",
+    "rtl/bank/alq_atomic.sv",
     "rtl/bank/alq_data_pipe.sv",
     "rtl/bank/alq_slot_store.sv",
     "rtl/bank/alq_victim_buffer.sv",
@@ -15,6 +16,7 @@ SOURCES = [
     "rtl/bank/check/alq_slot_store_chk.sv",
     "rtl/bank/check/alq_victim_buffer_chk.sv",
     "rtl/bank/check/alq_data_path_chk.sv",
+    "rtl/bank/check/alq_atomic_chk.sv",
 ]
 
 SMALL = {"Sets": 16, "Ways": 2, "Trackers": 8, "Victims": 4}

@@ -638,20 +638,6 @@ async def prefetch_takeover(dut):
 
 
 @cocotb.test()
-async def atomic_unsupported(dut):
-    """An atomic is answered without effect until the atomic unit exists."""
-    bench = BankBench(dut, seed=10, lines=[])
-    await bench.start()
-    line = line_of(0xA00, 0)
-    bench.issue(0, line, OP_READ_UNIQUE)
-    await bench.drain()
-    bench.issue(1, line, OP_ATOMIC)
-    await bench.drain()
-    assert bench.l1s[0].holds(line) == "M"
-    assert not bench.protocol_errors(), bench.protocol_errors()
-
-
-@cocotb.test()
 async def same_line_burst(dut):
     """Every port asks for one line in the same cycle, then again after writes."""
     bench = BankBench(dut, seed=2, lines=[])
