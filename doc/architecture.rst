@@ -256,8 +256,8 @@ Protocol decision
 
 P3 decides a request or a wake in this order.
 
-#. An Atomic is answered with ``RspAtomicResult`` and ``StatusUnsupported``
-   and has no effect.
+#. An Atomic with a misaligned address or an unknown operation is answered
+   with ``StatusUnsupported`` and reported as a protocol error.
 #. A same-set tag write in the previous four cycles replays the operation.
 #. An Evict is answered with ``RspEvictAck`` and removes the requester from
    the directory entry on a hit. It never chains.
@@ -273,9 +273,12 @@ P3 decides a request or a wake in this order.
    dropped.
 #. A line locked as a back-invalidation victim replays the operation.
 #. A demand from a port that finds a prefetch of its line still waiting for
-   data takes over that entry, and an Upgrade becomes a ReadUnique.
+   data takes over that entry, and an Upgrade becomes a ReadUnique. An
+   Atomic chains behind the prefetch instead.
 #. A request whose line has an active transaction takes a new entry chained
    behind the line's tail.
+#. An Atomic that hits at the head of the line invalidates every holder, or
+   goes to the atomic unit when there is none (see Atomic unit).
 #. A hit at the head of the line either snoops (below) or is granted from
    the array. A miss allocates the victim way, as described under Tracker.
 
@@ -407,6 +410,9 @@ when the lane or fill buffer has room for both beats.
      - Sends the slot as a grant without writing the array.
    * - DaReadSlot
      - Reads both rows into a tracker slot. No P3 decision issues it yet.
+   * - DaAtomic
+     - Reads the row of the atomic's word, or takes it from the atomic unit,
+       and writes it back with the result (see Atomic unit).
 
 A read driven at the start of a command returns three cycles later. The ECC
 stage decodes the row in that cycle and corrects single-bit errors, and the
@@ -500,6 +506,96 @@ entry number. Its beats leave only after that request has been accepted. An
 entry is freed, one a cycle, once its last beat has been taken by the memory
 interface and no copy is pending. A refill that arrives in the cycle the
 entry would be freed keeps it.
+
+Atomic unit
+~~~~~~~~~~~
+
+Each pipe's data path has its own atomic unit (``alq_atomic``) beside the
+ECC stage. An atomic is decided at P3 like a request, and the pipe sends the
+unit a DaAtomic command that carries the operation, the word offset, the
+operand and the compare value. A line maps to one pipe, so the atomics of one
+line always meet in one unit. Chained, snooped and missing atomics come back
+to P3 from the tracker without their operands, so each lookup pipe keeps them
+in a register file of 48 entries by 139 bits, indexed by tracker entry. It is
+written at the P3 where the request takes its entry and read at issue, and
+returns the operands in P2 like the state row.
+
+.. list-table:: Atomic at P3
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - hit, no holder
+     - row marked dirty, DaAtomic, line released; a request at the head
+       takes no tracker entry, a woken one drains its entry
+   * - hit, holders
+     - SnpInv to every sharer and the owner, the requester included; the
+       entry waits in Snoop
+   * - resume after the snoops
+     - holders cleared, row dirty; DaAtomic, or DaWriteSlot of the owner's
+       dirty data followed by a re-entry (``KindAtomic``) that sends DaAtomic
+   * - miss
+     - as a ReadUnique miss; at the fill install the row is written valid and
+       dirty with no holder, DaWriteSlot, then the re-entry sends DaAtomic
+   * - failed fill
+     - ``StatusBusError`` on rsp at P3, nothing installed, entry drained
+   * - misaligned address, unknown operation
+     - ``StatusUnsupported`` at P3, protocol error report, no other effect
+
+The line is released at the P3 that sends DaAtomic, before the operation is
+done. This is safe because every later operation on the line sends its
+sub-bank command after it, and the sub-bank keeps the DaAtomic running from
+its read until its write.
+
+.. list-table:: DaAtomic started in cycle s
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Work
+   * - s
+     - row read driven (skipped when the row is forwarded)
+   * - s+3
+     - ECC stage corrects the row; the unit registers it with the command
+   * - s+4
+     - word select, 32-bit operations moved to bits 31:0, low-half sum,
+       low and high unsigned compares, compare-value equality
+   * - s+5
+     - high-half sum with the low carry, signed and unsigned order, result,
+       merge into the row
+   * - s+6
+     - check bits encoded and the row written through the sub-bank, which
+       ends the command; old value and status into the result queue
+
+Each stage holds at most one 32-bit add or compare behind a word
+multiplexer, for 480 MHz. The result queue has four entries, and a pipe
+starts a DaAtomic only while the unit's atomics in flight and queued number
+fewer than four. A result enters the pipe's rsp queue in a cycle in which P3
+pushes nothing and every operation in the pipe keeps its rsp space. While a
+result waits, issue also counts its space.
+
+The unit keeps the row it wrote last (set, way, beat and data), unless the
+atomic was refused or the row has a poisoned word. A DaAtomic to that row
+skips the array read and enters the ALU in the cycle it starts, so its row is
+written three cycles later and its sub-bank is busy for four cycles instead
+of seven. Any other command that starts in the pipe's sub-banks on the same
+set and way clears the kept row first. That covers fill, WriteBack and snoop
+data installs, grant reads (before a GrantM can be written by its L1),
+victim reads and the corrected write-back. A forwarded DaAtomic waits one
+cycle when a row read for another atomic reaches the unit in that cycle.
+
+An atomic whose word carries poison, from the ECC stage or from its row, is
+not performed. The row is not written, and the result is
+``StatusPoisoned``. The ECC stage reports a word written poisoned earlier as
+an uncorrectable error for an atomic, and a fresh double-bit error is
+reported as for any read.
+
+The atomic rates in the interface specification follow from this. A chain of
+atomics to one row is bound by its sub-bank, which each forwarded atomic keeps
+for four cycles, because a request at the head of its line is decided at P3
+without chaining. Atomics to different lines are bound by the bank's single
+rsp output.
 
 Ports
 -----
@@ -653,6 +749,12 @@ Queues and other small storage are flip-flops.
      - register file
      - ``fakeregfile_32x46``, 6 wide
      - 24
+   * - Atomic operands
+     - 8, one per pipe
+     - 48 by 139
+     - register file
+     - ``fakeregfile_64x64``, 3 wide
+     - 24
    * - Read error lines
      - 2, one per memory interface
      - 128 by 42
@@ -660,7 +762,7 @@ Queues and other small storage are flip-flops.
      - ``fakeregfile_128x64``
      - 2
 
-The block uses 272 ``fakeram7`` macros and 110 ``fakeregfile`` macros. A state
+The block uses 272 ``fakeram7`` macros and 134 ``fakeregfile`` macros. A state
 row holds the 14-bit directory entry of each of the 16 ways and the 15
 pseudo-LRU bits of the set. A slot or victim row holds a 256-bit beat and its
 four poison bits.
@@ -742,9 +844,6 @@ The following units are not built yet.
        DECERR and reads no address, data or attribute. The I/O source queues
        of the banks are tied off, and no lane beat is marked for the I/O
        port.
-   * - Atomic unit
-     - Atomic requests are answered with ``StatusUnsupported`` and have no
-       effect.
    * - Prefetcher
      - The bank's prefetch handling (reserve, drop, fill with no holder,
        takeover) is built, but the prefetcher source queues are tied off.

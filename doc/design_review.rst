@@ -59,8 +59,8 @@ and must fail with the counterexample whose length is given there.
        released the lock, so the lock is never free again.
      - high
      - Any other write to the held line clears the held copy.
-     - ``dv/tests/top`` ``atomic_release_by_store``, once the atomic unit is
-       built
+     - ``dv/tests/bank_unit`` ``release_by_store``, ``dv/tests/top``
+       ``atomic_release_by_store``
    * - R6
      - An I/O write woken into a miss under a one-way class mask waits for a
        way held by the next write of its ID, which waits for its commit.

@@ -554,6 +554,19 @@ a ReadUnique. Atomics to one line that follow each other closely are served
 from a copy of the line kept beside the data array, and any other write to
 the line removes that copy first, so the outcome is always that of the array.
 
+.. list-table:: Atomic rates of one bank, measured by ``make test`` in
+   ``dv/tests/bank_unit/test_bank_atomic.py`` (``atomic_rates``), 2,000 cycles each
+   :header-rows: 1
+
+   * - Traffic, fetch-and-add from eight ports
+     - Atomics a cycle
+   * - to one word
+     - 0.249
+   * - to one line, alternating between its two halves
+     - 0.177
+   * - to 64 lines, one atomic a line in flight
+     - 0.994
+
 .. list-table:: Atomic status
    :header-rows: 1
 

@@ -251,6 +251,50 @@ Bank tests
      - Constrained random traffic from L1 models as described above, on seeds
        11 and 12 at size small, 13 at small4 and 14 at full size.
 
+Atomic unit tests
+-----------------
+
+The atomic unit has a test of its own, and a bank-level test drives atomics
+through one full-size ``alq_bank`` with the bank testbench's L1 and memory
+models. Expected values come from ``amo_apply`` of the shared protocol
+package, an independent implementation of the operations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``alu_against_reference``
+     - ``alq_atomic`` alone: 4,000 random operations of both sizes and every
+       kind, with operands, stored words and compare values drawn from sign
+       and carry boundaries, garbage in the upper half of 32-bit operands,
+       poisoned words, clears of the held row and result backpressure. The
+       written row, its check bits, the old value, the status and the held
+       row are checked, and each kind, forwarded and array operations,
+       refusals and clears must each occur a minimum number of times.
+   * - ``back_to_back_forwarding``
+     - One row hammered with fetch-and-add every fourth cycle, each operation
+       after the first forwarded.
+   * - ``atomic_hit``, ``atomic_miss``, ``atomic_owner``
+     - The directory rows of the specification for Atomic: no holder, a miss,
+       an owner with dirty data, sharers with the requester among them, and
+       the requester as owner. No snoop may be sent with no holder, and a
+       miss reads memory once.
+   * - ``release_by_store``
+     - A swap lock released by a plain store, and a WriteBack between two
+       fetch-and-adds. The forwarding count must not grow for the atomic
+       after the plain write.
+   * - ``same_line_chain``
+     - Every port hammers one counter. The old values must be exactly the
+       counts, and at least three quarters of the atomics must be forwarded.
+   * - ``atomic_rates``
+     - The atomic rates of the specification.
+   * - ``atomic_errors``
+     - Misaligned and unknown atomics, a double-bit error injected into the
+       atomic's word, an atomic to another word of that row, and a memory
+       read error on an atomic miss.
+
 Top-level tests
 ---------------
 
@@ -330,8 +374,8 @@ Design review findings
      - ``back_invalidation_waits``, ``back_invalidation_sharers``
    * - R5
      - The atomic unit reuses its held line after another write
-     - top-level ``atomic_release_by_store`` once the atomic unit is built;
-       until then ``atomic_unsupported`` checks the interim answer
+     - ``release_by_store`` of the atomic unit tests, and top-level
+       ``atomic_release_by_store``
    * - R6
      - An I/O write that wakes into a miss deadlocks its AXI ID
      - top-level ``io_write_one_way_read_error`` once the I/O port is built
