@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge
 from tb.protocol import AmoOp, Status, amo_apply
 from tb_bank_smoke import (
     BANK_REQ,
+    Checker,
     ERR_PROTOCOL,
     OP_ATOMIC,
     OP_READ_SHARED,
@@ -14,7 +15,9 @@ from tb_bank_smoke import (
     OP_WRITE_BACK,
     RSP_ATOMIC,
     BankBench,
+    bank_lines,
     line_of,
+    set_lines,
 )
 
 MASK64 = (1 << 64) - 1
@@ -358,3 +361,88 @@ async def atomic_errors(dut):
     await bench.drain()
     assert bench.memory.read_count[failed] == 2, "the failed line was allocated"
     assert bench.checker.bus_errors == 1
+
+
+class CounterChecker(Checker):
+    """Stores leave word 7 alone and every atomic adds one to it, so a grant must show between
+    the atomics answered and the atomics sent before it."""
+
+    def __init__(self, memory, bench):
+        super().__init__(memory)
+        self.bench = bench
+        self.base = {}
+
+    def count(self, line, field):
+        return sum(1 for item in field if item["line"] == line)
+
+    def write(self, l1, line):
+        keep = word_of(l1.data[line], 7)
+        super().write(l1, line)
+        value = with_word(self.latest[line], 7, keep)
+        self.latest[line] = value
+        l1.data[line] = value
+
+    def grant(self, l1, line, data):
+        self.grants += 1
+        expected = self.expected(line)
+        for word in range(7):
+            assert word_of(data, word) == word_of(expected, word), (
+                f"port {l1.port} line {line:#x} word {word}: {word_of(data, word):#x}, "
+                f"expected {word_of(expected, word):#x}")
+        count = (word_of(data, 7) - self.base[line]) & MASK64
+        answered = self.count(line, self.bench.results)
+        sent = answered + self.count(line, self.bench.atomics.values())
+        assert answered <= count <= sent, (
+            f"port {l1.port} line {line:#x}: counter {count}, {answered} answered, {sent} sent")
+
+
+async def random_with_atomics(dut, seed, lines, cycles, backpressure):
+    bench = AtomicBench(dut, seed=seed)
+    bench.checker = CounterChecker(bench.memory, bench)
+    bench.checker.l1s = bench.l1s
+    for l1 in bench.l1s:
+        l1.checker = bench.checker
+    bench.checker.base = {line: word_of(bench.memory.value(line), 7) for line in lines}
+    bench.backpressure = backpressure
+    await bench.start()
+    for _ in range(cycles):
+        for port in range(bench.ports):
+            if bench.rng.random() < 0.3:
+                line = bench.rng.choice(lines)
+                if bench.rng.random() < 0.25:
+                    bench.atomic(port, line, AmoOp.ADD, 1, word=7)
+                else:
+                    bench.issue(port, line)
+        await bench.step()
+    await bench.drain(limit=20000)
+    by_line = {}
+    for result in bench.results:
+        assert result["status"] == Status.OK, result
+        by_line.setdefault(result["line"], []).append(result["data"])
+    for line, olds in by_line.items():
+        base = bench.checker.base[line]
+        assert sorted(olds) == [(base + index) & MASK64 for index in range(len(olds))], line
+    for line in lines:
+        if all(l1.holds(line) == "I" for l1 in bench.l1s):
+            await bench.read(0, line)
+    assert not bench.protocol_errors(), bench.protocol_errors()[:4]
+    l1_counts = {key: sum(l1.counts[key] for l1 in bench.l1s) for key in bench.l1s[0].counts}
+    dut._log.info("%d atomics, %d forwarded, %d from the array, %d grants, %s, events %s",
+                  len(bench.results), bench.forwarded, bench.from_array, bench.checker.grants,
+                  l1_counts, bench.counts)
+    assert len(bench.results) > cycles // 20
+    return bench
+
+
+@cocotb.test()
+async def random_few_lines(dut):
+    """Random requests and atomics to six lines, with backpressure."""
+    await random_with_atomics(dut, 41, bank_lines(6, 41), 3000, 0.2)
+
+
+@cocotb.test()
+async def random_one_set(dut):
+    """Random requests and atomics to twenty lines of one set, so lines under atomics are
+    evicted, back-invalidated and refilled from victim entries."""
+    bench = await random_with_atomics(dut, 42, set_lines(9, 20), 4000, 0.1)
+    assert bench.counts["miss"] > 50 and bench.counts["back_invalidate"] > 0
