@@ -335,9 +335,10 @@ active while it holds its line.
        the memory interface at a time, round robin, and held until
        accepted.
    * - Drain
-     - After a prefetch fill or a writeback install the line is released at
-       once, but the entry is kept until its sub-bank command has started
-       and eight cycles more, so that its slot has been read before reuse.
+     - After a prefetch fill, a writeback install or the DaAtomic of an
+       atomic the line is released at once, but the entry is kept until its
+       sub-bank command has started and eight cycles more, so that its slot
+       has been read before reuse.
    * - Prefetch
      - A prefetch entry fills with no L1 holder and is released from Drain.
        A demand takes it over only before its data has arrived.

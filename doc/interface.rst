@@ -550,22 +550,9 @@ like any request and always works on the value left by the last write before
 it in that order, whether that write was a store returned by an L1, a
 WriteBack, a fill from memory or an earlier atomic. Bytes outside the word
 keep their value. A miss allocates a way under the requester's way mask like
-a ReadUnique. Atomics to one line that follow each other closely are served
-from a copy of the line kept beside the data array, and any other write to
-the line removes that copy first, so the outcome is always that of the array.
-
-.. list-table:: Atomic rates of one bank, measured by ``make test`` in
-   ``dv/tests/bank_unit/test_bank_atomic.py`` (``atomic_rates``), 2,000 cycles each
-   :header-rows: 1
-
-   * - Traffic, fetch-and-add from eight ports
-     - Atomics a cycle
-   * - to one word
-     - 0.249
-   * - to one line, alternating between its two halves
-     - 0.177
-   * - to 64 lines, one atomic a line in flight
-     - 0.994
+a ReadUnique. Atomics to one half of a line that follow each other closely are
+served from a copy kept beside the data array, and any other write to the line
+removes that copy first, so the outcome is always that of the array.
 
 .. list-table:: Atomic status
    :header-rows: 1
@@ -585,6 +572,19 @@ the line removes that copy first, so the outcome is always that of the array.
    * - ``StatusUnsupported``
      - address not aligned to the size, or ``amo_op`` above 9
      - not performed, no snoop, ``data`` zero, logged as a protocol error
+
+.. list-table:: Atomic rates of one bank, measured by ``make test`` in
+   ``dv/tests/bank_unit/test_bank_atomic.py`` (``atomic_rates``), 2,000 cycles each
+   :header-rows: 1
+
+   * - Traffic, fetch-and-add from eight ports
+     - Atomics a cycle
+   * - to one word
+     - 0.249
+   * - to one line, alternating between its two halves
+     - 0.177
+   * - to 64 lines, one atomic a line in flight
+     - 0.994
 
 Snoops
 ~~~~~~
