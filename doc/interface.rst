@@ -1092,7 +1092,7 @@ Errors
        read is also counted as uncorrectable
    * - Atomic with a misaligned address or an ``amo_op`` above 9
      - not performed, ``StatusUnsupported``, logged as a protocol error with
-       its line
+       its line and port
    * - Atomic miss with a memory read error
      - not performed, ``StatusBusError``, line not allocated, logged
    * - undefined request opcode

@@ -178,6 +178,7 @@ module alq_bank
   logic [NumPipes-1:0] pipe_victim_hit;
   logic [NumPipes-1:0] pipe_err_valid;
   line_addr_t [NumPipes-1:0] pipe_err_line;
+  logic [NumPipes-1:0][PortW-1:0] pipe_err_port;
   wait_vec_t wait_events;
   wait_vec_t wait_recent;
   wait_vec_t [RecentCycles-1:0] wait_history_q;
@@ -320,7 +321,8 @@ module alq_bank
         .pipe_back_invalidate_o      (pipe_back_invalidate[pipe]),
         .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
         .pipe_err_valid_o            (pipe_err_valid[pipe]),
-        .pipe_err_line_o             (pipe_err_line[pipe])
+        .pipe_err_line_o             (pipe_err_line[pipe]),
+        .pipe_err_port_o             (pipe_err_port[pipe])
     );
 
     // rsp messages, sized for every operation in flight
@@ -548,6 +550,7 @@ module alq_bank
     for (int pipe = NumPipes - 1; pipe >= 0; pipe--) begin
       if (pipe_err_valid[pipe]) begin
         control_report.line = pipe_err_line[pipe];
+        control_report.word = pipe_err_port[pipe];
       end
     end
   end

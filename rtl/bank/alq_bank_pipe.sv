@@ -81,7 +81,8 @@ module alq_bank_pipe
     output logic pipe_back_invalidate_o,
     output logic pipe_victim_hit_o,
     output logic pipe_err_valid_o,
-    output line_addr_t pipe_err_line_o
+    output line_addr_t pipe_err_line_o,
+    output logic [PortW-1:0] pipe_err_port_o
 );
 
   // state rows written at P3 reach reads issued four or more cycles later, and
@@ -706,6 +707,7 @@ module alq_bank_pipe
   assign pipe_back_invalidate_o = p3_valid_q && decide_back_invalidate;
   assign pipe_victim_hit_o = p3_valid_q && decide_victim_hit;
   assign pipe_err_line_o = p3_op_q.req.line;
+  assign pipe_err_port_o = p3_op_q.req.src[PortW-1:0];
 
   logic unused;
   assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,

@@ -326,6 +326,8 @@ async def atomic_errors(dut):
         assert bench.results[-1]["data"] == 0
     assert bench.checker.snoops == snoops and bench.l1s[0].holds(line) == "M"
     assert len(bench.protocol_errors()) == protocol + 3
+    assert [(report["line"], report["word"]) for report in bench.protocol_errors()[-3:]] == [
+        (line, 1)] * 3, "a protocol error report must name the line and the port"
 
     # a double-bit error injected into the WriteBack install of word 5
     await FallingEdge(dut.clk_i)
