@@ -624,9 +624,10 @@ Each stage holds at most one 32-bit add or compare behind a word
 multiplexer, for 480 MHz. Synthesized alone (``make synth`` with
 ``SYNTH_BUILDS=alq_atomic:alq_atomic:``), the unit takes 10,608 cells and
 has a worst setup slack of 1,111 ps at the slow corner before placement, on
-the path from stage 1 through the word select to the low-half sum. The result queue has four entries, and a pipe
-starts a DaAtomic only while the unit's atomics in flight and queued number
-fewer than four. A result enters the pipe's rsp queue in a cycle in which P3
+the path from stage 1 through the word select to the low-half sum.
+
+The result queue has four entries, and a pipe starts a DaAtomic only while
+the unit's atomics in flight and queued number fewer than four. A result enters the pipe's rsp queue in a cycle in which P3
 pushes nothing and every operation in the pipe keeps its rsp space. While a
 result waits, issue also counts its space.
 
