@@ -290,6 +290,16 @@ package, an independent implementation of the operations.
        counts, and at least three quarters of the atomics must be forwarded.
    * - ``atomic_rates``
      - The atomic rates of the specification.
+   * - ``forward_beside_array_reads``
+     - A forwarded chain on one line beside atomics that read the array on
+       another line of the same pipe. A forwarded start must have been held
+       back for a row read three cycles earlier at least once.
+   * - ``random_few_lines``, ``random_one_set``
+     - Random requests and fetch-and-adds from eight ports to six lines, and
+       to twenty lines of one set with evictions, back-invalidations and
+       victim refills. Stores leave the counter word alone, every grant must
+       show a count between the atomics answered and sent, and the old values
+       must be exactly the counts.
    * - ``atomic_errors``
      - Misaligned and unknown atomics, a double-bit error injected into the
        atomic's word, an atomic to another word of that row, and a memory

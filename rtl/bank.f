@@ -26,3 +26,4 @@ rtl/bank/check/alq_victim_buffer_chk.sv
 rtl/bank/check/alq_data_pipe_chk.sv
 rtl/bank/check/alq_data_path_chk.sv
 rtl/bank/check/alq_atomic_chk.sv
+rtl/bank/check/alq_atomic_path_chk.sv

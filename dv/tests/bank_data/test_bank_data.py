@@ -17,6 +17,7 @@ SOURCES = [
     "rtl/bank/check/alq_victim_buffer_chk.sv",
     "rtl/bank/check/alq_data_path_chk.sv",
     "rtl/bank/check/alq_atomic_chk.sv",
+    "rtl/bank/check/alq_atomic_path_chk.sv",
 ]
 
 SMALL = {"Sets": 16, "Ways": 2, "Trackers": 8, "Victims": 4}

@@ -310,6 +310,47 @@ async def atomic_rates(dut):
 
 
 @cocotb.test()
+async def forward_beside_array_reads(dut):
+    """A forwarded chain on one line and array-read atomics on another line of the same pipe,
+    so that forwarded starts meet rows read three cycles earlier at the atomic unit."""
+    bench = AtomicBench(dut, seed=38)
+    await bench.start()
+    chain, other = bank_line(0x7A0), bank_line(0x7A2)
+    pipe = (chain >> 2) & 1
+    assert (other >> 2) & 1 == pipe and (chain >> 2) & 7 != (other >> 2) & 7
+    data_pipe = dut.u_data.g_pipe[pipe].u_pipe
+    start = {}
+    for line, words in ((chain, (2,)), (other, (2, 6))):
+        for word in words:
+            start[line, word] = 0x100
+            bench.perform(line, AmoOp.SWAP, 0x100, word=word)
+            assert bench.atomic(0, line, AmoOp.SWAP, 0x100, word=word)
+            await bench.drain()
+    bench.results.clear()
+    issued = Counter()
+    held_back = 0
+    for cycle in range(1500):
+        for port in range(bench.ports):
+            if port < bench.ports // 2:
+                line, word = chain, 2
+            else:
+                line, word = other, (2, 6)[(cycle + port) % 2]
+            if bench.atomic(port, line, AmoOp.ADD, 1, word=word):
+                issued[line, word] += 1
+        await bench.step()
+        offered = int(data_pipe.sb_issue_valid.value) & int(data_pipe.forward.value)
+        if offered and int(data_pipe.atomic_read_q.value) >> 2 & 1:
+            held_back += 1
+    await bench.drain()
+    check_counters(bench, start, issued, bench.results)
+    dut._log.info("%d atomics, forwarded starts held back %d times", len(bench.results), held_back)
+    assert held_back > 0, "a forwarded start never met a row read for another atomic"
+    await bench.read(1, chain)
+    await bench.read(1, other)
+    assert not bench.protocol_errors(), bench.protocol_errors()
+
+
+@cocotb.test()
 async def atomic_errors(dut):
     """Misaligned and unknown atomics, a poisoned word and a memory read error."""
     bench = AtomicBench(dut, seed=37, error_lines=[bank_line(0x7301)])
