@@ -4,8 +4,8 @@ Verification
 Alenquer-L2 is verified in two cocotb testbenches on Verilator. The top-level
 testbench drives the whole block through its ports: eight L1 models on the
 coherent ports, two AXI memory models on the memory masters, and an APB
-master on the control port. The I/O slave is held idle until the I/O-coherent
-port is built. The bank, as the hardest unit, also has a testbench of its own
+master on the control port, and the I/O tests add a DMA master on the I/O
+slave. The bank, as the hardest unit, also has a testbench of its own
 that drives one ``alq_bank`` at its boundary. Both testbenches are written
 from the interface specification, and their expected values come from the
 transaction-level reference model or from the specification's tables, never
@@ -300,7 +300,9 @@ allocate.
      - The per-ID commit case C3: a one-way class mask, a port read woken
        without a way behind a failed fill, the first write chained behind it
        and the second write holding the way. The first write must become
-       ready and be written to memory before the second commits.
+       ready and be written to memory before the second commits. It also
+       runs at size small4, where the second write finds only the last free
+       tracker entry, offered to the pipes in turn.
    * - ``io_write_meets_writeback``
      - A partial write and the owner's WriteBack at distances of -4 to 4
        cycles. Both a taken and a stale WriteBack must be seen.
@@ -392,6 +394,173 @@ Top-level tests
      - Requests from the L1 models reach memory through the whole block and
        return checked data.
 
+I/O slave and use case 4
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DMA master drives the I/O slave in the tests of the ``dma`` group. It is
+switched on by ``TopEnv.enable_dma`` and is absent from every other group. It
+uses the AXI channel drivers of cocotbext-axi, one per channel, and lays out
+its bursts by the AXI4 addressing rules: ``INCR``, ``WRAP`` and ``FIXED``,
+every ``AxSIZE``, aligned and unaligned starts, and any strobe pattern,
+all-zero beats included. The packaged ``AxiMaster`` is not used, because it
+cannot send sparse strobes, splits a ``WRAP`` burst at a 4 KB boundary and
+moves the lanes of a narrow ``FIXED`` burst. Each B and R beat is matched to
+the oldest open burst of its ID, and ``RLAST``, every response code and the
+completion of every burst within the watchdog bound are checked. A test can
+give every channel random backpressure, as valid gaps on AW, W and AR and as
+ready gaps on B and R, and hold one channel for 10 to 120 cycles at a time.
+
+The reference model orders a DMA write at its commit, which the testbench
+cannot see directly. A write burst is split into line requests in beat order,
+with a new request each time the burst changes line, as the specification's
+I/O slave section describes. Each request is pending from its submission until
+its data is seen or its B response arrives. Data read back by a core or by the
+DMA that contains a pending write places that write, every older write of its
+line and every older write of its ID at that point in the line's serial order.
+Writes to one line commit in the order of their data, so only a prefix of a
+line's pending writes is tried. A DMA read is compared, line by line and over
+the whole 16-byte quarter of every beat, with each value the line held between
+its AR and its last beat and with the line's pending writes. A beat is expected
+to be ``SLVERR`` when its byte lanes fall in a poisoned word and on every beat
+of a line whose memory read failed, and its data is then not compared.
+
+The checker ``alq_io_axi_chk`` is bound into ``alq_top`` and runs in every
+top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
+
+.. list-table:: I/O slave assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_aw_held``, ``a_w_held``, ``a_ar_held``, ``a_b_held``, ``a_r_held``
+     - a valid stays high until ready, with the payload unchanged
+   * - ``a_wlast_on_last_beat``, ``a_early_data_length``
+     - ``WLAST`` comes with beat ``AWLEN``, also for data that arrives before
+       its address
+   * - ``a_rlast_on_last_beat``
+     - ``RLAST`` comes with beat ``ARLEN`` of the oldest read of the ID
+   * - ``a_b_outstanding``
+     - B only for an ID with a burst whose address and last data beat have
+       both been accepted, one per burst
+   * - ``a_r_outstanding``
+     - R only for an ID with a read outstanding
+   * - ``a_closed_in_reset``, ``a_quiet_in_reset``
+     - no AW, W or AR transfer during reset or before initialisation ends,
+       and no B or R valid during reset
+   * - ``a_write_tracking_depth``, ``a_early_tracking_depth``,
+       ``a_read_tracking_depth``
+     - the checker's own tracking of 32 bursts is not exceeded
+
+.. list-table:: I/O slave and use case 4 tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``use_case4_flag_after_buffer``
+     - Six rounds in which the DMA writes a 16-line buffer over all four banks
+       and then a flag word on one ID, without waiting for B in between,
+       while four cores poll the flag and other cores keep shared copies of
+       the buffer. On every poll that shows a new flag, the poller reads the
+       whole buffer and must find the new data. The DMA reads the pollers'
+       acknowledgments from lines modified in their L1s. Polls must have
+       fallen inside the DMA writes, and at least one write must have been
+       seen before its B response.
+   * - ``use_case4_read_modified_lines``
+     - DMA reads of sixteen lines each modified in an L1, which must return
+       the stored data after a SnpDown of the owner in M, and then DMA reads
+       while the owners keep storing to their lines.
+   * - ``io_partial_write_to_modified_line``
+     - A partial write with strobes covering parts of three words and all of
+       a fourth, to a line that an L1 holds in M when the write's SnpInv
+       arrives. Every word read back by cores and by the DMA must equal the
+       merge computed in the test.
+   * - ``io_partial_write_poison``
+     - A partial write to a line whose poisoned word comes back from an L1
+       keeps that word poisoned (design review R8).
+   * - ``dma_random_bursts``
+     - 400 random bursts of every type, size and strobe pattern on five IDs,
+       half reads, a fifth of them exclusive or with other ``AxCACHE``,
+       ``AxPROT`` and ``AxQOS`` values, against core loads and stores to the
+       same lines and to a set with more lines than ways, with backpressure on
+       every AXI channel and on memory. Every one of the 30 combinations of
+       burst type, size and direction must occur. Every line is then read back
+       by the DMA and by cores.
+   * - ``dma_random_hot_lines``
+     - 300 random bursts of nine IDs on eight lines, 60% writes, against core
+       loads and stores to the same lines from small L1s with random
+       evictions, with backpressure on every AXI channel, so that writes of
+       different IDs, reads and core stores meet on one line. At least one
+       write must be seen before its B response.
+   * - ``io_write_one_way_read_error``
+     - Design review R6: an I/O class confined to one way, a core miss kept
+       off that way whose memory read fails, and three writes of one ID, the
+       first to the missing line and two to other lines of its set. Every
+       request must complete, the first write must have been accepted while
+       the miss was open, and it must reach memory without allocating,
+       because the second write holds the class's way.
+   * - ``io_write_passes_way_wait``
+     - Design review C3 and the specification's rule that the first I/O write
+       behind a woken request retried for a way proceeds. A core miss whose
+       memory read fails, a store from a port confined to the I/O class's
+       only way chained behind it, and two writes of one ID, the first behind
+       the store and the second holding that way. The first write must
+       complete before the store and reach memory without allocating.
+   * - ``io_write_over_victim``
+     - Design review N1: a full write, under an I/O class whose only way is
+       held by a miss, to a line whose dirty victim waits in the victim
+       buffer with memory write data held. A core read of the line must get
+       the written data, and memory must end with it after both writes.
+   * - ``io_write_then_miss``
+     - Design review C2: a full write that goes to memory without allocating,
+       because its class's only way is held by a miss, and a core miss of the
+       line issued once the write data has reached memory. The miss must wait
+       for the write's B response, 400 cycles later, and get the written
+       data.
+   * - ``io_read_poison_and_errors``
+     - ``OKAY``, never ``EXOKAY``, for an exclusive write and read,
+       ``SLVERR`` exactly on the full and narrow beats that touch a poisoned
+       word, poison cleared by a write of all eight bytes and kept by a
+       partial one, ``SLVERR`` on every beat of a line whose memory read
+       fails with the line not allocated, and ``SLVERR`` for a partial write
+       whose fill fails, with that line unchanged and the burst's other line
+       written.
+   * - ``io_throughput``
+     - 256 line-aligned lines written and 256 read at once in 16-beat bursts,
+       the reads hitting in the L2, from one ID and then from eight. The rate
+       is measured over the middle 80% of the beats of each direction.
+   * - ``io_reset_under_traffic``
+     - Reset with DMA bursts and core traffic open, then a write and a read
+       presented in the first cycle after reset. Neither may be accepted
+       before initialisation ends, no response may arrive for a burst
+       discarded by the reset, and the data must read back.
+
+.. list-table:: I/O slave figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Measured by
+   * - Write beats per cycle with reads at once, one ID and eight IDs
+     - 1.0, the specification's I/O slave throughput
+     - 1.000 and 1.000
+     - ``make test`` (``io_throughput``)
+   * - Read beats per cycle with writes at once, one ID and eight IDs
+     - 1.0, the specification's I/O slave throughput
+     - 1.000 and 1.000
+     - ``make test`` (``io_throughput``)
+
+Every test above passes, and no assertion of the checker fails in any
+top-level group. The checker was also run with a ``WLAST`` on the wrong beat
+and with an ``AWVALID`` withdrawn before ``AWREADY`` from the DMA master, and,
+driven alone, with a B before the last W beat, a B for an ID with no burst, a
+second B for one burst, an early ``RLAST``, an R payload changed while
+stalled, an R beat with no read outstanding and an AR transfer before
+initialisation ended. It stopped the simulation each time, and passed the same
+sequence without the faults. These fault runs are not part of ``make test``.
+
 Cover points
 ------------
 
@@ -463,7 +632,7 @@ Design review findings
    * - R6
      - An I/O write that wakes into a miss deadlocks its AXI ID
      - ``io_write_miss``, ``io_write_passes_way_wait``, and top-level
-       ``io_write_one_way_read_error`` once the I/O port is built
+       ``io_write_one_way_read_error``
    * - R7
      - Chained WriteBacks hold the buffers that an acknowledgment needs
      - ``writeback_crossing``, and ``random_traffic`` with one writeback
@@ -471,7 +640,7 @@ Design review findings
    * - R8
      - Poison is lost when an L1 returns dirty data
      - ``double_bit_dirty_victim``, ``io_write_poisoned_word``, and top-level
-       ``io_partial_write_poison`` once the I/O port is built
+       ``io_partial_write_poison``
    * - R9
      - Two victim entries hold one line
      - ``victim_refill_and_evict``
@@ -506,11 +675,11 @@ Design review findings
      - ``writeback_ack_after_snoop``
    * - C2
      - A memory access of a line overtakes its victim write
-     - ``memory_order_behind_victim``, ``victim_refill_and_evict``
+     - ``memory_order_behind_victim``, ``victim_refill_and_evict``, and
+       top-level ``io_write_then_miss``
    * - C3
      - A woken read waits for a way held by an I/O write that waits behind it
-     - ``io_write_passes_way_wait``, and at the top level once the I/O port
-       is built
+     - ``io_write_passes_way_wait``, at the bank and at the top level
    * - C4
      - SnpFwd crosses an Evict
      - ``forward_meets_evict``
@@ -523,8 +692,8 @@ Design review findings
    * - N1
      - A non-allocating I/O write is followed by a refill from an older
        victim entry of its line
-     - ``io_full_write_over_victim_no_way``, and at the top level once the
-       I/O port is built
+     - ``io_full_write_over_victim_no_way``, and top-level
+       ``io_write_over_victim``
    * - N2
      - A predecessor found at P2 completes in that same cycle
      - ``ack_cycle``
@@ -597,5 +766,5 @@ leaves ``results.xml`` and one coverage database per test
 
 The bank suite takes about three and a half minutes from a clean tree on eight
 cores, and about two and a quarter minutes when the models are already built.
-The top-level tests named above for R5, R6, R8, R10 to R13, R15, C3 and N1 do
-not exist yet, and no coverage goal is checked for the bank cover points yet.
+The top-level tests named above for R5, R10 to R13 and R15 do not
+exist yet, and no coverage goal is checked for the bank cover points yet.

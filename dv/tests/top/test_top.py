@@ -61,6 +61,7 @@ CASES = {
     ],
     "use_case2": [
         "use_case2_streaming",
+        "use_case2_streaming_prefetch",
     ],
     "bringup": [
         "ports_open_and_hit_latency",
@@ -73,7 +74,30 @@ CASES = {
 EXPECTED_FAILURES = {
     "use_case1_bandwidth": "the block delivers 2.79 line transfers per cycle against a target of 3.2",
     "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
+    "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
+    "reach 0.836 lines per cycle against a target of 0.85",
 }
+
+# I/O-coherent port and use case 4
+GROUPS["dma"] = {
+    "modules": ["tb_top_use_case4", "tb_top_dma"],
+    "seed": 17,
+}
+CASES["dma"] = [
+    "use_case4_flag_after_buffer",
+    "use_case4_read_modified_lines",
+    "io_partial_write_to_modified_line",
+    "io_partial_write_poison",
+    "dma_random_bursts",
+    "dma_random_hot_lines",
+    "io_write_one_way_read_error",
+    "io_write_passes_way_wait",
+    "io_write_over_victim",
+    "io_write_then_miss",
+    "io_read_poison_and_errors",
+    "io_throughput",
+    "io_reset_under_traffic",
+]
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
