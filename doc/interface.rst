@@ -550,9 +550,9 @@ like any request and always works on the value left by the last write before
 it in that order, whether that write was a store returned by an L1, a
 WriteBack, a fill from memory or an earlier atomic. Bytes outside the word
 keep their value. A miss allocates a way under the requester's way mask like
-a ReadUnique. Atomics to one line that follow each other closely are served
-from a copy of the line kept beside the data array, and any other write to
-the line removes that copy first, so the outcome is always that of the array.
+a ReadUnique. Atomics to one half of a line that follow each other closely are
+served from a copy kept beside the data array, and any other write to the line
+removes that copy first, so the outcome is always that of the array.
 
 .. list-table:: Atomic status
    :header-rows: 1
@@ -572,6 +572,19 @@ the line removes that copy first, so the outcome is always that of the array.
    * - ``StatusUnsupported``
      - address not aligned to the size, or ``amo_op`` above 9
      - not performed, no snoop, ``data`` zero, logged as a protocol error
+
+.. list-table:: Atomic rates of one bank, measured by ``make test`` in
+   ``dv/tests/bank_unit/test_bank_atomic.py`` (``atomic_rates``), 2,000 cycles each
+   :header-rows: 1
+
+   * - Traffic, fetch-and-add from eight ports
+     - Atomics a cycle
+   * - to one word
+     - 0.249
+   * - to one line, alternating between its two halves
+     - 0.177
+   * - to 64 lines, one atomic a line in flight
+     - 0.994
 
 Snoops
 ~~~~~~
@@ -736,7 +749,10 @@ snoop of its transaction has been answered.
      - no holder, dirty
 
 I/O requests come from the I/O port and are never recorded as holders, so
-they need no acknowledgment. An I/O read returns the line on the I/O port's
+they need no acknowledgment. An I/O request carries the port's read or write
+tag in ``txn``, the I/O class in ``mask_index``, and ``io_full`` for a write
+whose 64 strobes are all set (zero for a read). Its ``offset`` and its atomic
+fields (``amo_op``, ``amo_size64``, ``operand`` and ``compare``) are zero. An I/O read returns the line on the I/O port's
 read data, two beats with the read tag, ``StatusBusError`` when memory
 returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
@@ -871,6 +887,16 @@ Meeting on one address or resource
      - the read returns ``StatusBusError``; the write's ready carries
        ``StatusBusError`` and its commit leaves the line unchanged; neither
        allocates the line
+   * - an Atomic from an L1 that holds the line
+     - the requester is sent SnpInv like every other holder and answers from
+       the state it holds then; when that is M, the atomic works on the data
+       it returns, stores made before the snoop included
+   * - an Atomic that meets another L1's WriteBack in flight
+     - the owner answers the SnpInv with its WriteBack data, the atomic works
+       on that data, and the WriteBack is then stale
+   * - an Atomic and an I/O write to one line
+     - decided in the bank's serial order, the later working on the line that
+       the earlier left; which comes first is free
 
 Every accepted request completes exactly once. With every L1 returning credits
 within 100 cycles and memory answering within 1,000 cycles, a request completes
@@ -1105,7 +1131,7 @@ Errors
        read is also counted as uncorrectable
    * - Atomic with a misaligned address or an ``amo_op`` above 9
      - not performed, ``StatusUnsupported``, logged as a protocol error with
-       its line
+       its line and port
    * - Atomic miss with a memory read error
      - not performed, ``StatusBusError``, line not allocated, logged
    * - undefined request opcode

@@ -27,6 +27,7 @@ rtl/bank/alq_bank_srsp.sv
 rtl/bank/alq_subbank.sv
 rtl/bank/alq_slot_store.sv
 rtl/bank/alq_victim_buffer.sv
+rtl/bank/alq_atomic.sv
 rtl/bank/alq_data_pipe.sv
 rtl/bank/alq_bank_data.sv
 rtl/bank/alq_bank.sv
@@ -39,4 +40,5 @@ rtl/top/alq_io_port.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
 rtl/top/alq_ctrl.sv
+rtl/top/alq_prefetch.sv
 rtl/top/alq_top.sv

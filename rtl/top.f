@@ -7,6 +7,7 @@ rtl/top/alq_io_port.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
 rtl/top/alq_ctrl.sv
+rtl/top/alq_prefetch.sv
 rtl/top/alq_top.sv
 rtl/top/check/alq_port_ingress_chk.sv
 rtl/top/check/alq_port_egress_chk.sv
@@ -15,5 +16,6 @@ rtl/top/check/alq_io_read_chk.sv
 rtl/top/check/alq_io_port_chk.sv
 rtl/top/check/alq_mem_if_chk.sv
 rtl/top/check/alq_ctrl_chk.sv
+rtl/top/check/alq_prefetch_chk.sv
 rtl/top/check/alq_top_chk.sv
 rtl/top/check/alq_io_axi_chk.sv

@@ -62,7 +62,10 @@ module alq_bank
     input ecc_inject_t ctrl_bank_inject_i,
     output bank_events_t bank_ctrl_events_o,
     output logic bank_ctrl_err_valid_o,
-    output err_report_t bank_ctrl_err_o
+    output err_report_t bank_ctrl_err_o,
+
+    // free trackers, for the prefetch throttle
+    output logic [$clog2(Trackers + 1)-1:0] bank_pf_free_o
 );
 
   localparam int unsigned Sources = Ports + 2;
@@ -158,6 +161,13 @@ module alq_bank
   logic [NumPipes-1:0] rsp_queue_ready;
   logic [NumPipes-1:0][RspCountW-1:0] rsp_queue_count;
 
+  // atomic results
+  logic [NumPipes-1:0] data_atomic_rsp_valid;
+  bank_rsp_t [NumPipes-1:0] data_atomic_rsp;
+  logic [NumPipes-1:0] atomic_rsp_take;
+  logic [NumPipes-1:0] rsp_push_valid;
+  bank_rsp_t [NumPipes-1:0] rsp_push;
+
   // events
   logic [NumPipes-1:0] pipe_lookup;
   logic [NumPipes-1:0] pipe_hit;
@@ -167,6 +177,7 @@ module alq_bank
   logic [NumPipes-1:0] pipe_victim_hit;
   logic [NumPipes-1:0] pipe_err_valid;
   line_addr_t [NumPipes-1:0] pipe_err_line;
+  logic [NumPipes-1:0][PortW-1:0] pipe_err_port;
   wait_vec_t wait_events;
   wait_vec_t wait_recent;
   wait_vec_t [RecentCycles-1:0] wait_history_q;
@@ -232,9 +243,15 @@ module alq_bank
       assign bank_ing_req_pop_o[source][pipe] = arb_pop[pipe][source];
     end
 
-    // every operation in flight may still add one rsp message
-    assign issue_allow[pipe] = init_done_q
+    // every operation in flight may still add one rsp message, and so may a waiting atomic result
+    assign issue_allow[pipe] = init_done_q && (32'(rsp_queue_count[pipe])
+        + 32'(pipe_op_count[pipe]) + 32'(data_atomic_rsp_valid[pipe])) < RspDepth;
+
+    // an atomic result takes a cycle in which P3 pushes nothing
+    assign atomic_rsp_take[pipe] = data_atomic_rsp_valid[pipe] && !pipe_rsp_valid[pipe]
         && (32'(rsp_queue_count[pipe]) + 32'(pipe_op_count[pipe])) < RspDepth;
+    assign rsp_push_valid[pipe] = pipe_rsp_valid[pipe] || atomic_rsp_take[pipe];
+    assign rsp_push[pipe] = pipe_rsp_valid[pipe] ? pipe_rsp[pipe] : data_atomic_rsp[pipe];
 
     alq_bank_arb #(
         .Ports(Ports)
@@ -320,7 +337,8 @@ module alq_bank
         .pipe_back_invalidate_o      (pipe_back_invalidate[pipe]),
         .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
         .pipe_err_valid_o            (pipe_err_valid[pipe]),
-        .pipe_err_line_o             (pipe_err_line[pipe])
+        .pipe_err_line_o             (pipe_err_line[pipe]),
+        .pipe_err_port_o             (pipe_err_port[pipe])
     );
 
     // rsp messages, sized for every operation in flight
@@ -330,9 +348,9 @@ module alq_bank
     ) u_rsp_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(pipe_rsp_valid[pipe]),
+        .push_valid_i(rsp_push_valid[pipe]),
         .push_ready_o(rsp_queue_ready[pipe]),
-        .push_data_i (pipe_rsp[pipe]),
+        .push_data_i (rsp_push[pipe]),
         .pop_valid_o (rsp_queue_valid[pipe]),
         .pop_ready_i (rsp_queue_pop[pipe]),
         .pop_data_o  (rsp_queue[pipe]),
@@ -502,7 +520,10 @@ module alq_bank
       .data_ctrl_ecc_corrected_o  (data_ctrl_ecc_corrected),
       .data_ctrl_ecc_uncorrected_o(data_ctrl_ecc_uncorrected),
       .data_ctrl_err_valid_o      (data_ctrl_err_valid),
-      .data_ctrl_err_o            (data_ctrl_err)
+      .data_ctrl_err_o            (data_ctrl_err),
+      .data_pipe_amo_rsp_valid_o  (data_atomic_rsp_valid),
+      .data_pipe_amo_rsp_o        (data_atomic_rsp),
+      .pipe_data_amo_rsp_ready_i  (atomic_rsp_take)
   );
 
   // event pulses
@@ -513,7 +534,7 @@ module alq_bank
     events.miss = pipe_miss;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       if (pipe_arb_replay_valid[pipe]) begin
-        events.replay[pipe_arb_replay[pipe].cause] = 1'b1;
+        events.replay[pipe][pipe_arb_replay[pipe].cause] = 1'b1;
       end
     end
     events.snoop = snp_sent;
@@ -546,6 +567,7 @@ module alq_bank
     for (int pipe = NumPipes - 1; pipe >= 0; pipe--) begin
       if (pipe_err_valid[pipe]) begin
         control_report.line = pipe_err_line[pipe];
+        control_report.word = pipe_err_port[pipe];
       end
     end
   end
@@ -567,6 +589,9 @@ module alq_bank
 
   logic unused;
   assign unused = ^{rsp_queue_ready};
+
+  // prefetch throttle
+  assign bank_pf_free_o = trk_free_count;
 
 endmodule
 

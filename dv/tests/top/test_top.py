@@ -69,6 +69,7 @@ CASES = {
     ],
     "use_case2": [
         "use_case2_streaming",
+        "use_case2_streaming_prefetch",
     ],
     "bringup": [
         "ports_open_and_hit_latency",
@@ -80,6 +81,8 @@ CASES = {
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
     "use_case2_streaming": "memory reads reach 0.839 lines per cycle against a target of 0.85",
+    "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
+    "reach 0.836 lines per cycle against a target of 0.85",
 }
 
 # I/O-coherent port and use case 4
