@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 from .protocol import (
     WORDS_PER_LINE,
+    AmoOp,
     ReqOp,
     Status,
     addr_of,
@@ -13,6 +14,9 @@ from .protocol import (
 
 WRITERS = ("M", "E")
 COMPLETION_BOUND = 20_000
+AMO_OPS = frozenset(int(op) for op in AmoOp)
+ATOMIC_ERROR_STATUS = Status.UNSUPPORTED
+CHAIN_BUDGET = 50_000
 
 
 class CheckFailure(AssertionError):
@@ -30,6 +34,16 @@ class PendingAtomic:
     size64: bool
     cycle: int
     old: int = None
+    status: Status = None
+    done: int = None
+
+
+@dataclass
+class Gap:
+    start: int
+    before: list
+    end: int = None
+    after: list = None
 
 
 @dataclass
@@ -37,6 +51,8 @@ class LineRecord:
     holders: dict = field(default_factory=dict)
     writes: list = field(default_factory=list)
     atomics: list = field(default_factory=list)
+    gaps: list = field(default_factory=list)
+    empty_since: int = 0
 
 
 class ReferenceModel:
@@ -60,6 +76,7 @@ class ReferenceModel:
         self.bus_errors = 0
         self.errors = []
         self.checks = 0
+        self.atomics_done = 0
         self.log = None
 
     # errors
@@ -103,9 +120,13 @@ class ReferenceModel:
     # single writer or many readers
 
     def on_state(self, port, line, old, new, cycle):
-        holders = self._record(line).holders
+        record = self._record(line)
+        holders = record.holders
         if new == "I":
             holders.pop(port, None)
+            if not holders:
+                record.empty_since = cycle
+                self._open_gap(line, record, cycle)
         else:
             holders[port] = new
         if len(holders) > 1 and any(state in WRITERS for state in holders.values()):
@@ -141,13 +162,21 @@ class ReferenceModel:
         self.checks += 1
         if words is None:
             return
-        self._settle_atomics(line, words, poison, cycle)
+        record = self.lines.get(line)
+        if record is not None and not record.holders and record.gaps and record.gaps[-1].end is None:
+            touched = self._close_gap(line, record, words, cycle)
+            base = addr_of(line)
+            mask = sum(1 << index for index in range(WORDS_PER_LINE) if base + 8 * index in touched)
+            self.check_line(cycle, f"l1[{port}] {kind}", line, words, poison, skip=mask)
+            return
         self.check_line(cycle, f"l1[{port}] {kind}", line, words, poison)
 
-    def check_line(self, cycle, source, line, words, poison):
+    def check_line(self, cycle, source, line, words, poison, skip=0):
         base = addr_of(line)
         for index, word in enumerate(words):
             word_addr = base + 8 * index
+            if skip >> index & 1 and not poison >> index & 1:
+                continue
             seen = bool(poison >> index & 1)
             if seen:
                 if word_addr in self.poison:
@@ -181,84 +210,174 @@ class ReferenceModel:
     def on_bus_error(self, port, line, cycle):
         self.bus_errors += 1
 
-    # far atomics: performed at the bank between the last snoop answer and the result
+
+    # far atomics
+
+    # An atomic is performed at the bank while no L1 holds its line, so it falls in a gap between the last
+    # holder leaving and the next grant. Its place in the line's serial order is found from the values seen:
+    # the old values it returns and the line data of the grant that ends its gap.
 
     def on_atomic_request(self, port, txn, op, cycle):
+        line = line_of(op.addr)
+        record = self._record(line)
         pending = PendingAtomic(port, txn, op.addr, op.amo_op, op.value, op.compare, op.size64, cycle)
-        self._record(line_of(op.addr)).atomics.append(pending)
+        record.atomics.append(pending)
+        if not record.holders and not (record.gaps and record.gaps[-1].end is None):
+            record.gaps.append(Gap(record.empty_since, self.line_value(line)))
 
-    def _apply_atomic(self, atomic: PendingAtomic):
-        old = self.value(atomic.addr)
-        if not atomic.size64:
-            shift = (atomic.addr & 4) * 8
-            old32 = old >> shift & 0xFFFF_FFFF
-            new32 = amo_apply(atomic.amo_op, old32, atomic.operand, atomic.compare, False)
-            atomic.old = old32
-            new = (old & ~(0xFFFF_FFFF << shift)) | (new32 << shift)
-        else:
-            atomic.old = old
-            new = amo_apply(atomic.amo_op, old, atomic.operand, atomic.compare, True)
-        word_addr = atomic.addr & ~7
-        self.memory[word_addr] = new
-        record = self._record(line_of(atomic.addr))
-        record.writes.append((-1, atomic.port, word_index(atomic.addr), new))
+    def atomic_error(self, op) -> bool:
+        size = 8 if op.size64 else 4
+        return op.addr % size != 0 or op.amo_op not in AMO_OPS
 
-    def _settle_atomics(self, line, words, poison, cycle):
-        # a grant that already contains a pending atomic's result proves the atomic went first
-        record = self.lines.get(line)
-        if record is None or not record.atomics:
-            return
-        for atomic in record.atomics:
-            if atomic.old is not None:
-                continue
-            slot = word_index(atomic.addr)
-            if words[slot] == self.value(atomic.addr):
-                continue
-            saved = self.memory.get(atomic.addr & ~7)
-            self._apply_atomic(atomic)
-            if words[slot] != self.value(atomic.addr):
-                atomic.old = None
-                if saved is None:
-                    self.memory.pop(atomic.addr & ~7, None)
-                else:
-                    self.memory[atomic.addr & ~7] = saved
-
-    def _old_value(self, atomic):
-        value = self.value(atomic.addr)
-        return value if atomic.size64 else value >> ((atomic.addr & 4) * 8) & 0xFFFF_FFFF
-
-    def _order_atomics(self, record, atomic, data):
-        # results of one line may arrive in any order, so older pending atomics are applied first while they explain the value seen
-        word_addr = atomic.addr & ~7
-        saved = self.memory.get(word_addr)
-        others = [item for item in record.atomics if item.old is None and item.addr & ~7 == word_addr]
-        applied = []
-        while self._old_value(atomic) != data and others:
-            item = others.pop(0)
-            self._apply_atomic(item)
-            applied.append(item)
-        if self._old_value(atomic) != data:
-            for item in applied:
-                item.old = None
-            if saved is None:
-                self.memory.pop(word_addr, None)
-            else:
-                self.memory[word_addr] = saved
+    def expected_status(self, op) -> Status:
+        if self.atomic_error(op):
+            return ATOMIC_ERROR_STATUS
+        if (op.addr & ~7) in self.poison:
+            return Status.POISONED
+        return Status.OK
 
     def on_atomic_result(self, port, txn, op, data, status, cycle):
-        record = self._record(line_of(op.addr))
-        atomic = next((item for item in record.atomics if item.port == port and item.txn == txn), None)
+        line = line_of(op.addr)
+        record = self._record(line)
+        atomic = next((item for item in record.atomics if item.port == port and item.txn == txn and item.done is None),
+                      None)
         if atomic is None:
             self.error(cycle, f"l1[{port}]", f"atomic result for txn {txn} without a request")
             return
-        record.atomics.remove(atomic)
-        if status != Status.OK:
-            return
-        if atomic.old is None:
-            self._order_atomics(record, atomic, data)
-            self._apply_atomic(atomic)
-        if data != atomic.old:
-            self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} returned {data:#x}, expected {atomic.old:#x}")
+        atomic.done = cycle
+        atomic.status = Status(status)
+        atomic.old = data
+        self.atomics_done += 1
+        if self.atomic_error(op):
+            if atomic.status != ATOMIC_ERROR_STATUS:
+                self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} op {op.amo_op} size64 {int(op.size64)} "
+                                                 f"answered {atomic.status.name}, expected {ATOMIC_ERROR_STATUS.name}")
+        elif atomic.status == Status.POISONED:
+            if (op.addr & ~7) not in self.poison:
+                self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} answered StatusPoisoned on a clean word")
+        elif atomic.status != Status.OK:
+            self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} answered {atomic.status.name}")
+        elif (op.addr & ~7) in self.poison:
+            self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} performed on a poisoned word")
+        if all(item.done is not None for item in record.atomics):
+            self._settle(line, record, cycle)
+
+    def _open_gap(self, line, record, cycle):
+        if record.atomics and not (record.gaps and record.gaps[-1].end is None):
+            record.gaps.append(Gap(cycle, self.line_value(line)))
+
+    def _close_gap(self, line, record, words, cycle):
+        # words that a pending atomic may have changed are taken as seen and checked when the atomics settle
+        gap = record.gaps[-1]
+        gap.end = cycle
+        gap.after = list(words)
+        base = addr_of(line)
+        touched = {atomic.addr & ~7 for atomic in record.atomics}
+        for index, word in enumerate(words):
+            if base + 8 * index in touched:
+                self.memory[base + 8 * index] = word
+        return touched
+
+    @staticmethod
+    def _field(atomic, value):
+        if atomic.size64:
+            return value
+        return value >> ((atomic.addr & 4) * 8) & 0xFFFF_FFFF
+
+    @staticmethod
+    def _perform(atomic, value):
+        if atomic.size64:
+            return amo_apply(atomic.amo_op, value, atomic.operand, atomic.compare, True)
+        shift = (atomic.addr & 4) * 8
+        new = amo_apply(atomic.amo_op, value >> shift & 0xFFFF_FFFF, atomic.operand, atomic.compare, False)
+        return (value & ~(0xFFFF_FFFF << shift)) | (new << shift)
+
+    def _chain(self, start, goal, mandatory, optional):
+        """Order atomics of one word from start to goal (None: any end). Returns (order, end) or None."""
+        budget = [CHAIN_BUDGET]
+
+        def search(value, mandatory, optional, order):
+            budget[0] -= 1
+            if budget[0] < 0:
+                return None
+
+            # atomics that leave the value unchanged go in at once
+            still = [atomic for atomic in mandatory + optional
+                     if self._field(atomic, value) == self.result_field(atomic) and self._perform(atomic, value) == value]
+            if still:
+                order = order + still
+                mandatory = [atomic for atomic in mandatory if atomic not in still]
+                optional = [atomic for atomic in optional if atomic not in still]
+            if not mandatory and (goal is None and not optional or goal == value):
+                return order, value, optional
+            tried = set()
+            for atomic in mandatory + optional:
+                if self._field(atomic, value) != self.result_field(atomic):
+                    continue
+                following = self._perform(atomic, value)
+                key = (following, atomic in mandatory)
+                if key in tried:
+                    continue
+                tried.add(key)
+                found = search(following, [item for item in mandatory if item is not atomic],
+                               [item for item in optional if item is not atomic], order + [atomic])
+                if found is not None:
+                    return found
+            return None
+
+        return search(start, list(mandatory), list(optional), [])
+
+    def result_field(self, atomic):
+        return atomic.old if atomic.size64 else atomic.old & 0xFFFF_FFFF
+
+    def _settle(self, line, record, cycle):
+        performed = [atomic for atomic in record.atomics if atomic.status == Status.OK]
+        base = addr_of(line)
+        words = {atomic.addr & ~7 for atomic in performed}
+        for word_addr in sorted(words):
+            index = (word_addr - base) // 8
+            left = [atomic for atomic in performed if atomic.addr & ~7 == word_addr]
+            value = None
+            for position, gap in enumerate(record.gaps):
+                value = gap.before[index]
+                following = record.gaps[position + 1] if position + 1 < len(record.gaps) else None
+                fits = [atomic for atomic in left if atomic.cycle <= (gap.end if gap.end is not None else cycle)
+                        and atomic.done >= gap.start]
+                if following is None:
+                    mandatory, optional = fits, []
+                else:
+                    mandatory = [atomic for atomic in fits if atomic.done < following.start]
+                    optional = [atomic for atomic in fits if atomic.done >= following.start]
+                goal = None if gap.end is None else gap.after[index]
+                found = self._chain(value, goal, mandatory, optional)
+                if found is None:
+                    self._unordered(line, index, gap, mandatory, optional, goal, cycle)
+                    left = []
+                    value = goal if goal is not None else value
+                    break
+                order, value, _ = found
+                left = [atomic for atomic in left if atomic not in order]
+                step = gap.before[index]
+                for atomic in order:
+                    step = self._perform(atomic, step)
+                    record.writes.append((atomic.done, atomic.port, index, step))
+            if left:
+                shown = ", ".join(f"l1[{atomic.port}] txn {atomic.txn} from cycle {atomic.cycle}" for atomic in left)
+                self.error(cycle, f"line {line:#x}", f"word {index}: atomics performed while an L1 held the line: "
+                                                     f"{shown}")
+            if record.gaps and record.gaps[-1].end is None and value is not None:
+                self.memory[word_addr] = value
+        record.atomics.clear()
+        record.gaps.clear()
+        del record.writes[:-self.history]
+
+    def _unordered(self, line, index, gap, mandatory, optional, goal, cycle):
+        shown = "; ".join(f"l1[{atomic.port}] op {atomic.amo_op} operand {atomic.operand:#x} old {atomic.old:#x} "
+                          f"cycles {atomic.cycle}-{atomic.done}" for atomic in mandatory + optional)
+        goal_text = "any" if goal is None else f"{goal:#x}"
+        self.error(cycle, f"line {line:#x}", f"word {index}: no serial order of the atomics takes {gap.before[index]:#x} "
+                                             f"to {goal_text} between cycles {gap.start} and {gap.end}: {shown}")
+
 
     # completion of every accepted request
 
@@ -292,4 +411,5 @@ class ReferenceModel:
         for record in self.lines.values():
             record.holders.clear()
             record.atomics.clear()
+            record.gaps.clear()
         self.outstanding.clear()
