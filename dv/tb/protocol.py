@@ -161,6 +161,29 @@ def amo_apply(op: int, old: int, operand: int, compare: int, size64: bool) -> in
     raise ValueError(f"unknown atomic op {op}")
 
 
+def amo_field(word: int, addr: int, size64: bool) -> int:
+    return word if size64 else word >> ((addr & 4) * 8) & 0xFFFF_FFFF
+
+
+def amo_word(word: int, addr: int, op: int, operand: int, compare: int, size64: bool) -> int:
+    """The 64-bit word that holds an atomic's operand after the atomic."""
+    if size64:
+        return amo_apply(op, word, operand, compare, True)
+    shift = (addr & 4) * 8
+    new = amo_apply(op, word >> shift & 0xFFFF_FFFF, operand, compare, False)
+    return (word & ~(0xFFFF_FFFF << shift)) | (new << shift)
+
+
+def amo_extend(field: int, size64: bool) -> int:
+    """The rsp data for an old value: a 32-bit value is returned zero-extended."""
+    return field if size64 else field & 0xFFFF_FFFF
+
+
+def amo_result(word: int, addr: int, size64: bool) -> int:
+    """The rsp data of an atomic that found word."""
+    return amo_extend(amo_field(word, addr, size64), size64)
+
+
 @dataclass
 class ReqMsg:
     opcode: ReqOp

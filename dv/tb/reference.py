@@ -6,7 +6,9 @@ from .protocol import (
     ReqOp,
     Status,
     addr_of,
-    amo_apply,
+    amo_extend,
+    amo_field,
+    amo_word,
     initial_word,
     line_of,
     word_index,
@@ -259,6 +261,8 @@ class ReferenceModel:
             self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} answered {atomic.status.name}")
         elif (op.addr & ~7) in self.poison:
             self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} performed on a poisoned word")
+        elif not op.size64 and amo_extend(data & 0xFFFF_FFFF, False) != data:
+            self.error(cycle, f"l1[{port}]", f"32-bit atomic {op.addr:#x} returned {data:#x} beyond its 32 bits")
         if all(item.done is not None for item in record.atomics):
             self._settle(line, record, cycle)
 
@@ -280,17 +284,11 @@ class ReferenceModel:
 
     @staticmethod
     def _field(atomic, value):
-        if atomic.size64:
-            return value
-        return value >> ((atomic.addr & 4) * 8) & 0xFFFF_FFFF
+        return amo_field(value, atomic.addr, atomic.size64)
 
     @staticmethod
     def _perform(atomic, value):
-        if atomic.size64:
-            return amo_apply(atomic.amo_op, value, atomic.operand, atomic.compare, True)
-        shift = (atomic.addr & 4) * 8
-        new = amo_apply(atomic.amo_op, value >> shift & 0xFFFF_FFFF, atomic.operand, atomic.compare, False)
-        return (value & ~(0xFFFF_FFFF << shift)) | (new << shift)
+        return amo_word(value, atomic.addr, atomic.amo_op, atomic.operand, atomic.compare, atomic.size64)
 
     def _chain(self, start, goal, mandatory, optional):
         """Order atomics of one word from start to goal (None: any end). Returns (order, end) or None."""
@@ -328,6 +326,7 @@ class ReferenceModel:
         return search(start, list(mandatory), list(optional), [])
 
     def result_field(self, atomic):
+        # the upper half of a 32-bit result is checked when it arrives
         return atomic.old if atomic.size64 else atomic.old & 0xFFFF_FFFF
 
     def _settle(self, line, record, cycle):

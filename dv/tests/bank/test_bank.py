@@ -116,3 +116,31 @@ RANDOM = [("small", 11), ("small", 12), ("small4", 13), ("full", 14)]
 @pytest.mark.parametrize("size, seed", RANDOM)
 def test_bank_random(size, seed, monkeypatch):
     bank_sim("tb_bank_random", size, "random_traffic", seed, monkeypatch)
+
+
+# atomic unit, at the directed size and at full size
+ATOMIC = [
+    "atomic_arithmetic",
+    "atomic_compare_and_swap",
+    "atomic_meets_holders",
+    "atomic_dirty_line_written",
+    "atomic_victim_hit",
+    "atomic_meets_writeback",
+    "atomic_poisoned_word",
+    "atomic_errors",
+    "atomic_chains",
+    "atomic_release_by_store",
+]
+
+ATOMIC_NOT_BUILT = "the atomic unit is not built: every Atomic is answered StatusUnsupported and has no effect"
+ATOMIC_FAILURES = {case: ATOMIC_NOT_BUILT for case in ATOMIC}
+
+
+@pytest.mark.parametrize("size", ["small4", "full"])
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=ATOMIC_FAILURES[case]))
+    if case in ATOMIC_FAILURES else case
+    for case in ATOMIC
+])
+def test_bank_atomic(case, size, monkeypatch):
+    bank_sim("tb_bank_atomic", size, case, 4, monkeypatch)
