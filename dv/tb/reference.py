@@ -257,10 +257,14 @@ class ReferenceModel:
         elif atomic.status == Status.POISONED:
             if (op.addr & ~7) not in self.poison:
                 self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} answered StatusPoisoned on a clean word")
+        elif atomic.status == Status.BUS_ERROR:
+            self.bus_errors += 1
         elif atomic.status != Status.OK:
             self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} answered {atomic.status.name}")
         elif (op.addr & ~7) in self.poison:
             self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} performed on a poisoned word")
+        if atomic.status != Status.OK and data:
+            self.error(cycle, f"l1[{port}]", f"atomic {op.addr:#x} answered {atomic.status.name} with data {data:#x}")
         elif not op.size64 and amo_extend(data & 0xFFFF_FFFF, False) != data:
             self.error(cycle, f"l1[{port}]", f"32-bit atomic {op.addr:#x} returned {data:#x} beyond its 32 bits")
         if all(item.done is not None for item in record.atomics):

@@ -190,14 +190,14 @@ def sense_reversing_barrier(count_addr, sense_addr, participants, rounds, work_a
         if arrived.result == participants - 1:
             yield Store(count_addr, 0, wait=True)
             yield Fence()
-            yield Store(sense_addr, local_sense, wait=True)
+            sense = yield Store(sense_addr, local_sense, wait=True)
         else:
             while True:
                 sense = yield Load(sense_addr, wait=True)
                 if sense.result == local_sense:
                     break
         if log is not None:
-            log.append((port, round_index, arrived_at.submit_cycle, arrived.done_cycle))
+            log.append((port, round_index, arrived_at.submit_cycle, sense.done_cycle))
         for other in range(participants):
             seen = yield Load(work_addr + other * 8, wait=True)
             if seen.result < round_index + 1:

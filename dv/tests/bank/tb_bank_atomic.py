@@ -289,6 +289,7 @@ async def atomic_poisoned_word(dut):
     await env.run(request)
     assert request.answer == RspOp.ATOMIC_RESULT and request.status == Status.POISONED, (
         f"atomic on a poisoned word answered {request.answer} {Status(request.status).name}")
+    assert request.data == 0, f"poisoned atomic returned data {request.data:#x}"
     await atomic(env, 2, line, 8 * 2, AmoOp.OR, 0x100)
     assert not holders(env, line)
     kinds = [report.kind for cycle, report in env.adapter.err_reports if cycle >= start and report.line == line]
@@ -315,6 +316,7 @@ async def atomic_errors(dut):
         await env.run(request)
         assert request.answer == RspOp.ATOMIC_RESULT, f"{what}: answered {request.answer}"
         assert request.status == ATOMIC_ERROR_STATUS, f"{what}: status {Status(request.status).name}"
+        assert request.data == 0, f"{what}: data {request.data:#x}"
         assert holders(env, line) == {0: "M"}, f"{what}: holders {holders(env, line)}"
         assert not env.snoops_since(start, line), f"{what}: snooped {env.snoops_since(start, line)}"
         await env.cycles(20)
@@ -322,6 +324,27 @@ async def atomic_errors(dut):
         assert PKG.ErrProtocol in kinds, f"{what}: not logged as a protocol error ({kinds})"
         await env.release(line)
         await read_back(env, 2, line)
+    await env.finish()
+
+
+@cocotb.test()
+async def atomic_memory_read_error(dut):
+    """An atomic that misses and gets a memory read error is not performed and allocates nothing."""
+    env = await started(dut)
+    line = env.fresh_line(2)
+    env.memory.read_errors.add(line)
+    request = issue_atomic(env, 0, line, 16, AmoOp.ADD, 3)
+    await env.run(request)
+    assert request.answer == RspOp.ATOMIC_RESULT and request.status == Status.BUS_ERROR, (
+        f"atomic with a read error answered {request.answer} {Status(request.status).name}")
+    assert request.data == 0, f"failed atomic returned data {request.data:#x}"
+
+    # nothing was allocated, so the next atomic reads memory again and finds the old value
+    env.memory.read_errors.clear()
+    start = env.cycle
+    await atomic(env, 1, line, 16, AmoOp.ADD, 3)
+    assert env.memory_reads_since(start, line), "the failed atomic allocated its line"
+    await read_back(env, 2, line)
     await env.finish()
 
 

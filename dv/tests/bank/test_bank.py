@@ -128,6 +128,7 @@ ATOMIC = [
     "atomic_meets_writeback",
     "atomic_poisoned_word",
     "atomic_errors",
+    "atomic_memory_read_error",
     "atomic_chains",
     "atomic_release_by_store",
 ]

@@ -167,14 +167,30 @@ async def io_port_answers_decerr(dut):
 
 
 @cocotb.test()
-async def atomic_answered_unsupported(dut):
+async def atomic_result(dut):
     env = await start_env(dut)
     addr = 0x5_0000
+    line = line_of(addr)
     await env.execute(0, Store(addr, 41))
+
+    # the atomic takes the owner's dirty data and leaves the line with no holder
     result = await env.execute(1, Atomic(addr, AmoOp.ADD, 1))
-    assert result.status == Status.UNSUPPORTED, result.status
+    assert (result.status, result.result) == (Status.OK, 41), (result.status, result.result)
+    assert [l1.state_of(line) for l1 in env.l1s] == ["I"] * 8
     seen = await env.execute(2, Load(addr))
-    assert seen.result == 41, "an unsupported atomic changed memory"
+    assert seen.result == 42 and env.l1s[2].state_of(line) == "E", (seen.result, env.l1s[2].state_of(line))
+
+    # 32-bit compare-and-swap on the upper half, failing and then succeeding
+    failed = await env.execute(3, Atomic(addr + 4, AmoOp.CAS, 0xAAAA, compare=1, size64=False))
+    assert (failed.status, failed.result) == (Status.OK, 0), (failed.status, failed.result)
+    swapped = await env.execute(3, Atomic(addr + 4, AmoOp.CAS, 0xAAAA, compare=0, size64=False))
+    assert (swapped.status, swapped.result) == (Status.OK, 0), (swapped.status, swapped.result)
+
+    # a misaligned atomic has no effect
+    refused = await env.execute(4, Atomic(addr + 4, AmoOp.ADD, 1))
+    assert (refused.status, refused.result) == (Status.UNSUPPORTED, 0), (refused.status, refused.result)
+    seen = await env.execute(5, Load(addr))
+    assert seen.result == 0x0000_AAAA_0000_002A, hex(seen.result)
     await finish(env)
 
 

@@ -24,6 +24,10 @@ GROUPS = {
         "modules": ["tb_top_use_case2"],
         "seed": 13,
     },
+    "use_case3": {
+        "modules": ["tb_top_use_case3"],
+        "seed": 14,
+    },
     "bringup": {
         "modules": ["tb_top_bringup"],
         "seed": 61,
@@ -38,7 +42,7 @@ CASES = {
         "first_access_after_reset",
         "io_port_held_during_initialisation",
         "io_port_answers_decerr",
-        "atomic_answered_unsupported",
+        "atomic_result",
         "lr_sc_counter_exact",
         "upgrade_loses_race",
         "snoop_meets_writeback",
@@ -63,6 +67,15 @@ CASES = {
     "use_case2": [
         "use_case2_streaming",
     ],
+    "use_case3": [
+        "use_case3_test_and_set",
+        "use_case3_test_and_test_and_set",
+        "use_case3_lr_sc_lock",
+        "use_case3_ticket_lock",
+        "use_case3_array_lock",
+        "use_case3_fetch_add",
+        "use_case3_barrier",
+    ],
     "bringup": [
         "ports_open_and_hit_latency",
         "undefined_opcode_logged",
@@ -75,6 +88,14 @@ EXPECTED_FAILURES = {
     "use_case1_bandwidth": "the block delivers 2.79 line transfers per cycle against a target of 3.2",
     "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
 }
+
+# atomics and use case 3
+ATOMIC_NOT_BUILT = "the atomic unit is not built: every Atomic is answered StatusUnsupported and has no effect"
+EXPECTED_FAILURES.update({
+    case: ATOMIC_NOT_BUILT
+    for case in ["atomic_result", "use_case3_test_and_set", "use_case3_test_and_test_and_set", "use_case3_ticket_lock",
+                 "use_case3_array_lock", "use_case3_fetch_add", "use_case3_barrier"]
+})
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
