@@ -725,6 +725,17 @@ Every accepted request completes exactly once. With every L1 returning credits
 within 100 cycles and memory answering within 1,000 cycles, a request completes
 within 20,000 cycles of its acceptance, which is the testbench's watchdog bound.
 
+A lock that orders its waiters with one fetch-and-add, such as a ticket lock
+or an array lock, is fair on this block. The fetch-and-add is issued after at
+most the 88 older requests at its pipe, is decided in its line's serial order
+and returns a distinct value, and each port holds at most one place. A port
+whose fetch-and-add has been answered therefore acquires the lock after at
+most seven acquisitions by other ports. Test&set, test-and-test&set and LR/SC
+locks do not order their waiters, so for them only the completion bound of
+each attempt applies. The use case 3 tests of ``make test``
+(``use_case3_ticket_lock`` and ``use_case3_array_lock``) check the bound of
+seven, and every use case 3 test reports the longest wait of each port.
+
 Memory masters
 --------------
 

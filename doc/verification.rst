@@ -38,11 +38,40 @@ The shared components sit in ``dv/tb`` and are used by both testbenches.
        (the order in which stores are performed), the holders of every line,
        and every outstanding request. It checks each load and each grant
        against the expected value, single writer or many readers on every
-       state change, and completion within the watchdog bound.
+       state change, and completion within the watchdog bound. It also
+       places every atomic in its line's serial order, as described below.
+   * - Port programs
+     - Generators of L1 operations for the synchronization of use case 3:
+       test&set with exponential backoff, test-and-test&set, an LR/SC lock,
+       ticket and array locks on far fetch-and-add, each guarding a counter
+       updated with plain loads and stores, a far fetch-and-add counter, an
+       LR/SC counter and a sense-reversing barrier. A lock log records when
+       each acquisition was asked for, ordered, taken and released.
    * - AXI memory model
      - A sparse word store with per-word poison behind each memory master,
        with latency, reordering between IDs, protocol checks and injected
        error responses.
+
+Atomics in the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An atomic is performed at the bank while no L1 holds its line, so the
+reference model places it in a gap, which runs from the cycle the last L1
+holder of the line leaves to the next grant of the line. The old value that
+the atomic returns and the line data of the grant that closes the gap are
+the only observations. When every atomic of a line has been answered, the
+model searches, word by word and gap by gap, for an order of the atomics
+that takes the word from its value when the gap opened to the value of the
+closing grant, returning each atomic's old value on the way. An atomic may
+fall in any gap that overlaps the interval from its request to its result.
+No such order, or an atomic that overlaps no gap, is an error (the second
+means it was performed while an L1 held the line). Until the atomics settle,
+the words they touch are taken from the closing grant as seen.
+
+The model also checks the status rules of the specification: a misaligned
+atomic or one with an unknown operation must get ``StatusUnsupported``, an
+atomic on a word known to be poisoned ``StatusPoisoned``, a failed atomic
+returns zero data, and a 32-bit result has bits 63:32 zero.
 
 Bank testbench
 --------------
@@ -167,7 +196,8 @@ Bank tests
        directory and the data.
    * - ``atomic_unsupported``
      - An Atomic is answered ``RspAtomicResult`` with ``StatusUnsupported``
-       and sends no snoop.
+       and sends no snoop. This checks the interim answer and is removed when
+       the atomic unit is built.
    * - ``same_line_pairs``
      - Requests to one line from two ports in every feasible ordered pair of
        ReadShared, ReadUnique, Upgrade, WriteBack and Evict, presented in the
@@ -251,6 +281,73 @@ Bank tests
      - Constrained random traffic from L1 models as described above, on seeds
        11 and 12 at size small, 13 at small4 and 14 at full size.
 
+Atomic tests
+~~~~~~~~~~~~
+
+The atomic tests run at sizes small4 and full, on seed 4. Expected values
+come from the reference model's arithmetic (``amo_word`` and ``amo_result``),
+and every later grant of the line is compared with them by the line checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``atomic_arithmetic``
+     - Every operation as a 64-bit word and as the lower and upper 32-bit
+       halves of a word, on old values and operands drawn from the sign and
+       carry boundaries of each size and at random. A swap sets the old value
+       before each case, and a read of the line every 16 cases checks the
+       bytes outside the word.
+   * - ``atomic_compare_and_swap``
+     - Compare-and-swap that succeeds and that fails, at both sizes, in both
+       halves of a word and in the last word of the line.
+   * - ``atomic_meets_holders``
+     - An atomic on a miss, on an L2 hit with no holder, and meeting M, E,
+       the requester's own M, S in two L1s, and S held by the requester and
+       another L1. The snoops must be SnpInv to exactly the holders, memory
+       is read only on the miss, no L1 holds the line afterwards, and a later
+       ReadShared gets GrantE with the result and no snoop.
+   * - ``atomic_dirty_line_written``
+     - The line left dirty by an atomic is evicted, and the memory write
+       carries the result.
+   * - ``atomic_victim_hit``
+     - An atomic missing on a dirty line held in the victim buffer, with W
+       held low. The victim-hit event must be seen and memory must not be
+       read.
+   * - ``atomic_meets_writeback``
+     - An atomic and the holder's WriteBack at distances of -3 to 3 cycles,
+       and an atomic whose snoop is held in the egress while the WriteBack is
+       sent. The held case must make the WriteBack stale and hand its data to
+       the snoop.
+   * - ``atomic_poisoned_word``
+     - An atomic on a word with an injected double-bit error gets
+       ``StatusPoisoned`` with zero data and an uncorrectable-error report,
+       and an atomic on a clean word of the same line is performed. A later
+       read finds the word still poisoned.
+   * - ``atomic_errors``
+     - Misaligned 64-bit and 32-bit atomics and the operations 10 and 15
+       against a line held in M. Each gets ``StatusUnsupported`` with zero
+       data, sends no snoop, leaves the holder in M and is reported as a
+       protocol error.
+   * - ``atomic_memory_read_error``
+     - An atomic that misses and gets a memory read error gets
+       ``StatusBusError`` with zero data, and the next atomic reads memory
+       again.
+   * - ``atomic_chains``
+     - Three rounds of atomics of mixed operations from every port to one
+       word, presented in the same cycle or one cycle apart, some rounds with
+       a read and a store of the line between chains. A serial order must
+       explain every old value, and at least ten same-line atomics must be
+       popped within two cycles of the one before.
+   * - ``atomic_release_by_store``
+     - Design review finding R5. A test&set lock released by a store, with
+       the next swap at 0 to 5 cycles after the store, with and without a
+       WriteBack of the line between. Fetch-and-add before and after another
+       port's store and WriteBack of the same word. The swap must find the
+       lock free and the fetch-and-add must find the stored value.
+
 Top-level tests
 ---------------
 
@@ -263,6 +360,36 @@ Top-level tests
    * - ``smoke``
      - Requests from the L1 models reach memory through the whole block and
        return checked data.
+   * - ``three_processor_sequence``
+     - The three-processor read and write sequence of the reference chapter
+       on shared-memory multiprocessors, as its section "A 4-state (MESI)
+       Write-Back Invalidation Protocol" runs it. Each step must give the
+       chapter's states and data source.
+   * - ``atomic_result``
+     - A far fetch-and-add takes the owner's dirty data, returns the old
+       value and leaves no L1 holder, and a later read gets GrantE with the
+       result. A 32-bit compare-and-swap on the upper half of the word fails
+       and then succeeds, and a misaligned atomic gets ``StatusUnsupported``
+       and has no effect.
+   * - ``use_case3_test_and_set``, ``use_case3_test_and_test_and_set``,
+       ``use_case3_lr_sc_lock``, ``use_case3_ticket_lock``,
+       ``use_case3_array_lock``
+     - Use case 3. Eight ports each acquire the lock eight times, and each
+       critical section increments a shared counter with a plain load and
+       store. The counter must be exact, every port must complete its eight
+       acquisitions, and no two critical sections may overlap. Each port's
+       longest wait for the lock is reported. For the ticket and array locks
+       no port may wait for more than seven acquisitions by other ports once
+       its fetch-and-add has been answered, as the interface specification
+       states.
+   * - ``use_case3_fetch_add``
+     - Eight ports each perform 24 far fetch-and-adds on one counter, which
+       must be exact.
+   * - ``use_case3_barrier``
+     - Eight ports pass a sense-reversing barrier built on far fetch-and-add
+       eight times. Every port must see every other port's arrival store
+       after each round, and the barrier must end with its count at zero.
+       The longest wait at the barrier is reported.
 
 Cover points
 ------------
@@ -305,6 +432,19 @@ database to ``coverage_bank_<test>.yml`` in its build folder.
    * - ``bank.error``
      - corrected and uncorrectable ECC errors, memory read and write errors,
        protocol errors
+   * - ``bank.atomic.op``, ``bank.atomic.size`` and their cross
+     - the ten operations at 32 and 64 bits, sampled when the bank pops an
+       Atomic
+   * - ``bank.atomic.directory``
+     - no holder, sharers, owner when an Atomic is popped
+   * - ``bank.atomic.status``
+     - ``StatusOk``, ``StatusBusError``, ``StatusPoisoned``,
+       ``StatusUnsupported`` of each ``RspAtomicResult``
+   * - ``bank.atomic.same_line_distance``
+     - Atomics to one line popped 1, 2, 3 and 4 cycles apart
+
+The atomic cover points are sampled only in the atomic tests, the only bank
+tests that send atomics.
 
 Design review findings
 ----------------------
@@ -330,8 +470,9 @@ Design review findings
      - ``back_invalidation_waits``, ``back_invalidation_sharers``
    * - R5
      - The atomic unit reuses its held line after another write
-     - top-level ``atomic_release_by_store`` once the atomic unit is built;
-       until then ``atomic_unsupported`` checks the interim answer
+     - ``atomic_release_by_store``, ``atomic_chains``, and the top-level
+       ``use_case3_test_and_set`` and ``use_case3_test_and_test_and_set``,
+       whose locks are released by stores
    * - R6
      - An I/O write that wakes into a miss deadlocks its AXI ID
      - top-level ``io_write_one_way_read_error`` once the I/O port is built

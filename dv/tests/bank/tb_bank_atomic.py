@@ -3,6 +3,7 @@ import itertools
 import random
 
 import cocotb
+from cocotb_coverage.coverage import CoverCross, CoverPoint
 
 from tb.bank_env import BankEnv, prepare
 from tb.bank_pkg import PKG
@@ -27,9 +28,61 @@ BOUNDARIES_64 = [0, 1, 2, 0x7FFF_FFFF, 0x8000_0000, 0xFFFF_FFFF, 0x1_0000_0000, 
 BOUNDARIES_32 = [0, 1, 2, 0x7FFF, 0x7FFF_FFFF, 0x8000_0000, 0x8000_0001, 0xFFFF_FFFE, 0xFFFF_FFFF]
 
 
+OPERATIONS = [op.name for op in AmoOp]
+STATUSES = [status.name for status in Status]
+
+
+@CoverPoint("bank.atomic.op", xf=lambda op, size, directory: op, bins=OPERATIONS)
+@CoverPoint("bank.atomic.size", xf=lambda op, size, directory: size, bins=[32, 64])
+@CoverPoint("bank.atomic.directory", xf=lambda op, size, directory: directory, bins=["none", "sharers", "owner"])
+@CoverCross("bank.atomic.op_x_size", items=["bank.atomic.op", "bank.atomic.size"])
+def sample_atomic(op, size, directory):
+    pass
+
+
+@CoverPoint("bank.atomic.status", xf=lambda status: status, bins=STATUSES)
+def sample_atomic_status(status):
+    pass
+
+
+@CoverPoint("bank.atomic.same_line_distance", xf=lambda distance: distance, bins=[1, 2, 3, 4])
+def sample_atomic_distance(distance):
+    pass
+
+
+class AtomicCoverage:
+    """Atomics popped by the bank and their answers, sampled at the bank boundary."""
+
+    def __init__(self, env):
+        self.env = env
+        self.seen = 0
+        self.last = {}
+        env.adapter.monitors.append(self.sample)
+        env.adapter.message_listeners.append(self.on_message)
+
+    def sample(self, cycle):
+        popped = self.env.adapter.popped
+        for _, _, msg in popped[self.seen:]:
+            if msg.opcode != AT:
+                continue
+            line = msg.addr >> 6
+            name = AmoOp(msg.amo_op).name if msg.amo_op in AmoOp._value2member_map_ else "other"
+            sample_atomic(name, 64 if msg.amo_size64 else 32, self.env.coverage.directory(line))
+            previous = self.last.get(line)
+            if previous is not None and 1 <= cycle - previous <= 4:
+                sample_atomic_distance(cycle - previous)
+            self.last[line] = cycle
+        self.seen = len(popped)
+
+    def on_message(self, channel, msg):
+        if channel == "rsp" and msg.opcode == RspOp.ATOMIC_RESULT:
+            sample_atomic_status(Status(msg.status).name)
+
+
 async def started(dut, **options):
     name = inspect.stack()[1].function
     env = BankEnv(dut, seed=options.pop("seed", 4), name=name, **options)
+    env.atomic_coverage = AtomicCoverage(env)
     await env.start()
     return env
 
@@ -448,3 +501,76 @@ async def atomic_release_by_store(dut):
         await read_back(env, 0, line)
     assert released == 12
     await env.finish()
+
+
+def mixed_traffic(port, lines, hot, operations, rng, idle=0.2):
+    from tb.l1_model import Atomic, Fence, Load, Store
+    from tb.traffic import ValueSource
+
+    values = ValueSource(port)
+    for _ in range(operations):
+        if rng.random() < idle:
+            yield None
+            continue
+        line = rng.choice(hot if rng.random() < 0.6 else lines)
+        addr = line * 64 + rng.randrange(8) * 8
+        draw = rng.random()
+        if draw < 0.55:
+            yield Load(addr)
+        elif draw < 0.75:
+            yield Store(addr, values.next())
+        else:
+            size64 = rng.random() < 0.6
+            offset = 0 if size64 else rng.choice([0, 4])
+            op = rng.choice(list(AmoOp))
+            operand = rng.choice([rng.getrandbits(64), 1, 0xFFFF_FFFF_FFFF_FFFF, 0x8000_0000])
+            yield Atomic(addr + offset, op, operand, compare=rng.choice([0, operand, values.count]), size64=size64,
+                         wait=rng.random() < 0.5)
+    yield Fence()
+
+
+@cocotb.test()
+async def atomic_random(dut):
+    """L1 models mixing loads, stores and atomics on a few lines, checked by the reference model."""
+    from tb.bank_adapter import BankAdapter
+    from tb.l1_model import L1Config, L1Model
+    from tb_bank_random import pick_lines, read_back as read_lines, run_programs, stall_windows
+
+    seed = cocotb.RANDOM_SEED
+    rng = random.Random(seed)
+    adapter = BankAdapter(dut, seed=seed, ready_rate=0.8, snoop_ready_rate=0.6, srsp_rate=0.7, request_rate=0.8,
+                          egress_delay=(0, 6), read_latency=(8, 80), write_latency=(4, 40))
+    reference = ReferenceModel()
+    reference.log = dut._log.error
+    l1s = []
+    for port in range(adapter.ports):
+        config = L1Config(sets=2, ways=2, misses=4, writebacks=rng.choice([1, 2]), rsp_credits=rng.randint(1, 15),
+                          dat_credits=rng.randint(2, 15), snp_credits=rng.randint(1, 15), credit_delay=4,
+                          evict_rate=0.02)
+        l1s.append(L1Model(port, adapter.links[port], config, reference, seed))
+
+    def step(cycle):
+        for l1 in l1s:
+            l1.step(cycle)
+        reference.watchdog(cycle)
+
+    adapter.hooks.append(step)
+    await adapter.start()
+    cocotb.start_soon(stall_windows(adapter, random.Random(seed + 1)))
+    full = adapter.sets > 16
+    lines = pick_lines(adapter, rng, 2, adapter.ways + 2)
+    hot = lines[:2]
+    operations = 150 if full else 500
+    programs = [mixed_traffic(port, lines, hot, operations, random.Random(seed * 37 + port))
+                for port in range(adapter.ports)]
+    await run_programs(adapter, l1s, programs, 60000, "mixed atomic traffic")
+    await run_programs(adapter, l1s, [read_lines(lines) for _ in l1s], 20000, "read-back")
+
+    adapter.check()
+    reference.assert_clean()
+    errors = [error for l1 in l1s for error in l1.errors]
+    assert not errors, "\n".join(errors[:20])
+    performed = sum(l1.stats.counts.get("atomic", 0) for l1 in l1s)
+    assert performed > operations // 4, f"only {performed} atomics sent"
+    assert reference.atomics_done == performed
+    dut._log.info(f"{performed} atomics, {reference.checks} values checked")

@@ -131,6 +131,7 @@ ATOMIC = [
     "atomic_memory_read_error",
     "atomic_chains",
     "atomic_release_by_store",
+    "atomic_random",
 ]
 
 ATOMIC_NOT_BUILT = "the atomic unit is not built: every Atomic is answered StatusUnsupported and has no effect"
