@@ -334,9 +334,10 @@ class ReferenceModel:
         return atomic.old if atomic.size64 else atomic.old & 0xFFFF_FFFF
 
     def _settle(self, line, record, cycle):
+        # a word whose atomics all failed must come through its gaps unchanged
         performed = [atomic for atomic in record.atomics if atomic.status == Status.OK]
         base = addr_of(line)
-        words = {atomic.addr & ~7 for atomic in performed}
+        words = {atomic.addr & ~7 for atomic in record.atomics}
         for word_addr in sorted(words):
             index = (word_addr - base) // 8
             left = [atomic for atomic in performed if atomic.addr & ~7 == word_addr]

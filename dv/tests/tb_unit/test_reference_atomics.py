@@ -2,7 +2,7 @@ import pytest
 
 from tb import traffic
 from tb.l1_model import Atomic, Fence, L1Config, Load, Store
-from tb.protocol import AmoOp, ReqOp, RspMsg, RspOp, SnpOp, Status, line_of
+from tb.protocol import AmoOp, ReqOp, RspMsg, RspOp, SnpMsg, SnpOp, Status, line_of
 from tb.reference import ATOMIC_ERROR_STATUS
 from tb.simple_l2 import SimpleL2
 from test_l1_model import System
@@ -200,3 +200,53 @@ def test_barrier_log():
         l1.run(traffic.sense_reversing_barrier(0x72000, 0x72040, 4, 3, 0x72080, port, log=log))
     system.run()
     assert len(log) == 12
+
+
+class RefusingL2(FaultyL2):
+    """Answers every atomic with the error status but changes the word anyway."""
+
+    def _start(self, transaction):
+        if transaction.opcode != ReqOp.ATOMIC:
+            super()._start(transaction)
+            return
+        transaction.id = self.free_ids.popleft()
+        self.by_id[transaction.id] = transaction
+        self.active[transaction.line] = transaction
+        for holder in self._holders(transaction.line):
+            transaction.waiting.add(holder)
+            self._send(holder, "snp", SnpMsg(SnpOp.INV, transaction.line, transaction.id))
+        if not transaction.waiting:
+            self._grant(transaction)
+
+    result_delay = 0
+
+    def _send(self, port, channel, message, extra_delay=0):
+        if channel == "rsp" and message.opcode == RspOp.ATOMIC_RESULT:
+            message.status = ATOMIC_ERROR_STATUS
+            message.data = 0
+            extra_delay += self.result_delay
+        SimpleL2._send(self, port, channel, message, extra_delay)
+
+
+def test_refused_atomic_with_an_effect_is_caught():
+    system = System(ports=2, seed=4)
+    system.l2 = RefusingL2(system.ports, None, seed=4)
+    system.run(cycles=20, until_idle=False)
+    addr = 0x66000
+    system.clear(addr)
+    system.execute(1, Atomic(addr + 4, AmoOp.ADD, 1))
+    system.execute(0, Load(addr))
+    assert any("expected 0x0" in error for error in system.reference.errors), system.reference.errors[:3]
+
+    # the same with the changed word granted before the refusal arrives
+    system.reference.errors.clear()
+    system.l2.result_delay = 200
+    system.clear(addr)
+    refused = Atomic(addr + 4, AmoOp.ADD, 1)
+    system.l1s[1].submit(refused)
+    for _ in range(60):
+        system.step()
+    system.execute(0, Load(addr))
+    while not refused.done:
+        system.step()
+    assert any("no serial order" in error for error in system.reference.errors), system.reference.errors[:3]

@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 
 from tb.l1_model import Fence, Load, Store
@@ -53,13 +55,18 @@ def programs(kind, log):
     return made
 
 
+def report(env, line):
+    # the run folder keeps the figures, because the simulator's output is seen only when a test fails
+    line = f"figure: use case 3, {line} [make test]"
+    env.dut._log.info(line)
+    with open("use_case3_figures.txt", "a") as figures:
+        figures.write(line + "\n")
+
+
 def report_waits(env, name, waits, handovers):
     listed = ", ".join(f"{port}: {waits[port]}" for port in sorted(waits))
-    line = (f"figure: use case 3, {name}, longest lock wait {max(waits.values())} cycles, "
-            f"most acquisitions by other ports while holding a place {max(handovers.values())} "
-            f"(per port: {listed}) [make test]")
-    env.dut._log.info(line)
-    print(line, flush=True)
+    report(env, f"{name}, longest lock wait {max(waits.values())} cycles, most acquisitions by other ports "
+                f"after taking a place {max(handovers.values())} (longest wait per port: {listed})")
 
 
 async def lock_test(dut, kind, seed):
@@ -92,6 +99,8 @@ async def lock_test(dut, kind, seed):
 
 @cocotb.test()
 async def use_case3_test_and_set(dut):
+    if os.path.exists("use_case3_figures.txt"):
+        os.remove("use_case3_figures.txt")
     await lock_test(dut, "test_and_set", 31)
 
 
@@ -147,7 +156,5 @@ async def use_case3_barrier(dut):
     waits = {}
     for port, _, arrived, left in log:
         waits[port] = max(waits.get(port, 0), left - arrived)
-    line = f"figure: use case 3, sense-reversing barrier, longest wait {max(waits.values())} cycles [make test]"
-    env.dut._log.info(line)
-    print(line, flush=True)
+    report(env, f"sense-reversing barrier, longest wait {max(waits.values())} cycles")
     await finish(env)
