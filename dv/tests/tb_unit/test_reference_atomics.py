@@ -250,3 +250,47 @@ def test_refused_atomic_with_an_effect_is_caught():
     while not refused.done:
         system.step()
     assert any("no serial order" in error for error in system.reference.errors), system.reference.errors[:3]
+
+
+def independent(op, old, operand, compare, bits):
+    # two's complement and unsigned views through ctypes, apart from the reference arithmetic
+    import ctypes
+
+    signed = ctypes.c_int64 if bits == 64 else ctypes.c_int32
+    unsigned = ctypes.c_uint64 if bits == 64 else ctypes.c_uint32
+    a, b = unsigned(old).value, unsigned(operand).value
+    sa, sb = signed(old).value, signed(operand).value
+    table = {
+        AmoOp.SWAP: b,
+        AmoOp.ADD: unsigned(a + b).value,
+        AmoOp.AND: a & b,
+        AmoOp.OR: a | b,
+        AmoOp.XOR: a ^ b,
+        AmoOp.MIN: unsigned(min(sa, sb)).value,
+        AmoOp.MAX: unsigned(max(sa, sb)).value,
+        AmoOp.MINU: min(a, b),
+        AmoOp.MAXU: max(a, b),
+        AmoOp.CAS: b if a == unsigned(compare).value else a,
+    }
+    return table[op]
+
+
+def test_atomic_arithmetic_matches_an_independent_model():
+    from tb.protocol import amo_result, amo_word
+
+    rng = __import__("random").Random(5)
+    edges = [0, 1, 2, 0x7FFF_FFFF, 0x8000_0000, 0xFFFF_FFFF, 0x1_0000_0000, 0x7FFF_FFFF_FFFF_FFFF,
+             0x8000_0000_0000_0000, 0xFFFF_FFFF_FFFF_FFFF]
+    for op in AmoOp:
+        for _ in range(200):
+            word = rng.choice(edges + [rng.getrandbits(64)])
+            operand = rng.choice(edges + [rng.getrandbits(64)])
+            compare = rng.choice([word, word >> 32, word & 0xFFFF_FFFF, operand])
+            assert amo_word(word, 0, op, operand, compare, True) == independent(op, word, operand, compare, 64)
+            assert amo_result(word, 0, True) == word
+            for offset in (0, 4):
+                field = word >> (offset * 8) & 0xFFFF_FFFF
+                new = independent(op, field, operand, compare, 32)
+                expected = (word & ~(0xFFFF_FFFF << (offset * 8))) | (new << (offset * 8))
+                assert amo_word(word, offset, op, operand, compare, False) == expected
+                assert amo_result(word, offset, False) == field
