@@ -25,7 +25,7 @@ class CheckFailure(AssertionError):
     pass
 
 
-@dataclass
+@dataclass(eq=False)
 class PendingAtomic:
     port: int
     txn: int
@@ -295,7 +295,7 @@ class ReferenceModel:
         return amo_word(value, atomic.addr, atomic.amo_op, atomic.operand, atomic.compare, atomic.size64)
 
     def _chain(self, start, goal, mandatory, optional):
-        """Order atomics of one word from start to goal (None: any end). Returns (order, end) or None."""
+        """Order atomics of one word from start to goal (None: any end), as (order, end, unused) or None."""
         budget = [CHAIN_BUDGET]
 
         def search(value, mandatory, optional, order):
