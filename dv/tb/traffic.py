@@ -70,6 +70,15 @@ class LockLog:
             most[port] = max(most.get(port, 0), others)
         return most
 
+    def overtaken(self):
+        """Per port, the most acquisitions by other ports between asking for the lock and taking it."""
+        taken = sorted(acquired for _, _, _, acquired, _ in self.entries)
+        most = {}
+        for port, asked, _, acquired, _ in self.entries:
+            others = sum(1 for cycle in taken if asked < cycle < acquired)
+            most[port] = max(most.get(port, 0), others)
+        return most
+
     def overlaps(self):
         held = sorted((acquired, released, port) for port, _, _, acquired, released in self.entries)
         return [(first, second) for first, second in zip(held, held[1:]) if second[0] <= first[1]]

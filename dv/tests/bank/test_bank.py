@@ -145,4 +145,4 @@ ATOMIC_FAILURES = {case: ATOMIC_NOT_BUILT for case in ATOMIC}
     for case in ATOMIC
 ])
 def test_bank_atomic(case, size, monkeypatch):
-    bank_sim("tb_bank_atomic", size, case, 4, monkeypatch)
+    bank_sim("tb_bank_far_atomic", size, case, 4, monkeypatch)

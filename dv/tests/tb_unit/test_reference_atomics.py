@@ -190,6 +190,7 @@ def test_lock_log(kind):
     assert all(wait > 0 for wait in log.longest_wait().values())
     if kind in ("ticket", "array"):
         assert max(log.handovers().values()) <= ports - 1
+    assert all(log.overtaken()[port] >= log.handovers()[port] for port in range(ports))
 
 
 def test_barrier_log():

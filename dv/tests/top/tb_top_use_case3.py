@@ -63,10 +63,12 @@ def report(env, line):
         figures.write(line + "\n")
 
 
-def report_waits(env, name, waits, handovers):
+def report_waits(env, name, log):
+    waits = log.longest_wait()
     listed = ", ".join(f"{port}: {waits[port]}" for port in sorted(waits))
     report(env, f"{name}, longest lock wait {max(waits.values())} cycles, most acquisitions by other ports "
-                f"after taking a place {max(handovers.values())} (longest wait per port: {listed})")
+                f"while waiting {max(log.overtaken().values())}, after taking a place "
+                f"{max(log.handovers().values())} (longest wait per port: {listed})")
 
 
 async def lock_test(dut, kind, seed):
@@ -88,11 +90,9 @@ async def lock_test(dut, kind, seed):
     assert shares == {port: ACQUISITIONS for port in range(NUM_PORTS)}, f"{kind}: acquisitions {shares}"
     assert not log.overlaps(), f"{kind}: critical sections overlap: {log.overlaps()[:3]}"
 
-    waits = log.longest_wait()
-    handovers = log.handovers()
-    report_waits(env, kind.replace("_", " "), waits, handovers)
+    report_waits(env, kind.replace("_", " "), log)
     if kind in ("ticket", "array"):
-        worst = max(handovers.values())
+        worst = max(log.handovers().values())
         assert worst <= FAIR_HANDOVERS, f"{kind}: a port waited for {worst} acquisitions by other ports"
     await finish(env)
 

@@ -135,6 +135,23 @@ def with_word(env, line, index, value):
     return words
 
 
+def accept_either(env, line, index, values):
+    """Let a grant of the line carry any of values in one word, because an atomic racing it may come first."""
+    original = env.check.compare
+
+    def compare(cycle, port, seen_line, words, poison, what):
+        expected = env.check.value(line)
+        if seen_line == line and words[index] in values:
+            env.check.latest[line] = (with_word(env, line, index, words[index]), expected[1])
+            original(cycle, port, seen_line, words, poison, what)
+            env.check.latest[line] = expected
+            return
+        original(cycle, port, seen_line, words, poison, what)
+
+    env.check.compare = compare
+    return lambda: setattr(env.check, "compare", original)
+
+
 async def store_word(env, port, line, index, value):
     """Port takes the line in M and writes one word, keeping the others."""
     if env.agents[port].state.get(line) not in ("E", "M"):
@@ -486,9 +503,12 @@ async def atomic_release_by_store(dut):
 
         # fetch-and-add interleaved with a store and a WriteBack of the same line
         counter = 8
+        current = env.check.value(line)[0][1]
+        restore = accept_either(env, line, 1, (current, (current + 1) & (2**64 - 1)))
         first = issue_atomic(env, 2, line, counter, AmoOp.ADD, 1)
         writer = env.agents[3].issue(RU, line)
         await env.run(first, writer)
+        restore()
         expect_atomic(env, first, counter, AmoOp.ADD, 1, 0, True)
         await store_word(env, 3, line, 1, 1000 + distance)
         writeback = env.agents[3].writeback(line)
