@@ -231,13 +231,6 @@ class ReferenceModel:
         size = 8 if op.size64 else 4
         return op.addr % size != 0 or op.amo_op not in AMO_OPS
 
-    def expected_status(self, op) -> Status:
-        if self.atomic_error(op):
-            return ATOMIC_ERROR_STATUS
-        if (op.addr & ~7) in self.poison:
-            return Status.POISONED
-        return Status.OK
-
     def on_atomic_result(self, port, txn, op, data, status, cycle):
         line = line_of(op.addr)
         record = self._record(line)
@@ -334,10 +327,10 @@ class ReferenceModel:
         return atomic.old if atomic.size64 else atomic.old & 0xFFFF_FFFF
 
     def _settle(self, line, record, cycle):
-        # a word whose atomics all failed must come through its gaps unchanged
+        # a word whose atomics all failed must come through its gaps unchanged, unless its data is poison
         performed = [atomic for atomic in record.atomics if atomic.status == Status.OK]
         base = addr_of(line)
-        words = {atomic.addr & ~7 for atomic in record.atomics}
+        words = {atomic.addr & ~7 for atomic in record.atomics} - self.poison
         for word_addr in sorted(words):
             index = (word_addr - base) // 8
             left = [atomic for atomic in performed if atomic.addr & ~7 == word_addr]
@@ -381,7 +374,6 @@ class ReferenceModel:
         goal_text = "any" if goal is None else f"{goal:#x}"
         self.error(cycle, f"line {line:#x}", f"word {index}: no serial order of the atomics takes {gap.before[index]:#x} "
                                              f"to {goal_text} between cycles {gap.start} and {gap.end}: {shown}")
-
 
     # completion of every accepted request
 
