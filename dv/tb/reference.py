@@ -298,7 +298,8 @@ class ReferenceModel:
 
             # atomics that leave the value unchanged go in at once
             still = [atomic for atomic in mandatory + optional
-                     if self._field(atomic, value) == self.result_field(atomic) and self._perform(atomic, value) == value]
+                     if self._field(atomic, value) == self.result_field(atomic)
+                     and self._perform(atomic, value) == value]
             if still:
                 order = order + still
                 mandatory = [atomic for atomic in mandatory if atomic not in still]
@@ -372,8 +373,9 @@ class ReferenceModel:
         shown = "; ".join(f"l1[{atomic.port}] op {atomic.amo_op} operand {atomic.operand:#x} old {atomic.old:#x} "
                           f"cycles {atomic.cycle}-{atomic.done}" for atomic in mandatory + optional)
         goal_text = "any" if goal is None else f"{goal:#x}"
-        self.error(cycle, f"line {line:#x}", f"word {index}: no serial order of the atomics takes {gap.before[index]:#x} "
-                                             f"to {goal_text} between cycles {gap.start} and {gap.end}: {shown}")
+        self.error(cycle, f"line {line:#x}", f"word {index}: no serial order of the atomics takes "
+                                             f"{gap.before[index]:#x} to {goal_text} between cycles {gap.start} "
+                                             f"and {gap.end}: {shown}")
 
     # completion of every accepted request
 

@@ -152,7 +152,8 @@ async def use_case3_barrier(dut):
     assert passed == {(port, index) for port in range(NUM_PORTS) for index in range(rounds)}, "a port missed a round"
     count = await env.execute(0, Load(BARRIER_COUNT))
     sense = await env.execute(0, Load(BARRIER_SENSE))
-    assert (count.result, sense.result) == (0, rounds % 2), f"barrier left at count {count.result}, sense {sense.result}"
+    left = (count.result, sense.result)
+    assert left == (0, rounds % 2), f"barrier left at count {left[0]}, sense {left[1]}"
     waits = {}
     for port, _, arrived, left in log:
         waits[port] = max(waits.get(port, 0), left - arrived)
