@@ -43,7 +43,10 @@ DIRECTED = [
 FULL_SIZE_DIRECTED = ["subbank_full"]
 
 # design faults found by these tests, each with its case
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "atomic_unsupported": "checks the interim StatusUnsupported answer, which the atomic unit has "
+    "replaced; the bank-level atomic tests are in dv/tests/bank_unit",
+}
 
 
 # the testbench, not the model, limits the speed of these runs, so the C++ is built unoptimised
@@ -169,8 +172,8 @@ ATOMIC = [
     "atomic_random",
 ]
 
-ATOMIC_NOT_BUILT = "the atomic unit is not built: every Atomic is answered StatusUnsupported and has no effect"
-ATOMIC_FAILURES = {case: ATOMIC_NOT_BUILT for case in ATOMIC}
+# design faults found by the atomic tests, each with its case
+ATOMIC_FAILURES = {}
 
 
 @pytest.mark.parametrize("size", ["small4", "full"])

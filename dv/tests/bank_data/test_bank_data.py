@@ -6,6 +6,7 @@ from sim_util import run_sim
 SOURCES = [
     "rtl/bank/alq_data_pkg.sv",
     "rtl/bank/alq_subbank.sv",
+    "rtl/bank/alq_atomic.sv",
     "rtl/bank/alq_data_pipe.sv",
     "rtl/bank/alq_slot_store.sv",
     "rtl/bank/alq_victim_buffer.sv",
@@ -15,6 +16,8 @@ SOURCES = [
     "rtl/bank/check/alq_slot_store_chk.sv",
     "rtl/bank/check/alq_victim_buffer_chk.sv",
     "rtl/bank/check/alq_data_path_chk.sv",
+    "rtl/bank/check/alq_atomic_chk.sv",
+    "rtl/bank/check/alq_atomic_path_chk.sv",
 ]
 
 SMALL = {"Sets": 16, "Ways": 2, "Trackers": 8, "Victims": 4}
@@ -25,7 +28,7 @@ FULL = {}
 @pytest.mark.parametrize(
     "name, parameters, tests, seed",
     [
-        ("small", SMALL, "random_mix|reset_in_traffic|ecc_errors|write_behind_error"
+        ("small", SMALL, "random_mix|reset_in_traffic|ecc_errors|write_behind_error|write_back_queue"
          "|snoop_before_array|copy_holds_victim", 11),
         ("tiny", TINY, "random_mix|reset_in_traffic", 12),
         ("full", FULL, "random_mix|hit_latency|lane_throughput|victim_drain_rate|ecc_errors", 13),

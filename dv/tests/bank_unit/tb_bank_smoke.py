@@ -63,7 +63,7 @@ MEM_WR = Struct(("line", 42), ("tag", 6))
 MEM_WDAT = Struct(("beat", 1), ("poison", 4), ("data", 256))
 MEM_DONE = Struct(("tag", 6), ("error", 1))
 EVENTS = Struct(
-    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 6), ("snoop", 1), ("back_invalidate", 1),
+    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 12), ("snoop", 1), ("back_invalidate", 1),
     ("writeback", 1), ("victim_hit", 1), ("ecc_corrected", 2), ("ecc_uncorrected", 2),
 )
 REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain")
@@ -500,7 +500,8 @@ class BankBench:
         for name in ("snoop", "back_invalidate", "writeback", "victim_hit"):
             self.counts[name] += events[name]
         for index, cause in enumerate(REPLAY_CAUSES):
-            self.counts[cause] += (events["replay"] >> index) & 1
+            for pipe in range(2):
+                self.counts[cause] += (events["replay"] >> (6 * pipe + index)) & 1
         if int(dut.bank_ctrl_err_valid_o.value):
             report = ERR.unpack(int(dut.bank_ctrl_err_o.value))
             self.errors.append(report)
@@ -636,20 +637,6 @@ async def prefetch_takeover(dut):
         if delay < 20:
             # taken over: the demand is granted by the fill and never looks the line up
             assert bench.counts["hit"] == hits, delay
-    assert not bench.protocol_errors(), bench.protocol_errors()
-
-
-@cocotb.test()
-async def atomic_unsupported(dut):
-    """An atomic is answered without effect until the atomic unit exists."""
-    bench = BankBench(dut, seed=10, lines=[])
-    await bench.start()
-    line = line_of(0xA00, 0)
-    bench.issue(0, line, OP_READ_UNIQUE)
-    await bench.drain()
-    bench.issue(1, line, OP_ATOMIC)
-    await bench.drain()
-    assert bench.l1s[0].holds(line) == "M"
     assert not bench.protocol_errors(), bench.protocol_errors()
 
 

@@ -65,6 +65,7 @@ CASES = {
     ],
     "use_case2": [
         "use_case2_streaming",
+        "use_case2_streaming_prefetch",
     ],
     "use_case3": [
         "use_case3_test_and_set",
@@ -86,6 +87,8 @@ CASES = {
 EXPECTED_FAILURES = {
     "use_case1_bandwidth": "the block delivers 2.79 line transfers per cycle against a target of 3.2",
     "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
+    "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
+    "reach 0.836 lines per cycle against a target of 0.85",
 }
 
 # I/O-coherent port and use case 4
@@ -109,13 +112,6 @@ CASES["dma"] = [
     "io_reset_under_traffic",
 ]
 
-# atomics and use case 3
-ATOMIC_NOT_BUILT = "the atomic unit is not built: every Atomic is answered StatusUnsupported and has no effect"
-EXPECTED_FAILURES.update({
-    case: ATOMIC_NOT_BUILT
-    for case in ["atomic_result", "use_case3_test_and_set", "use_case3_test_and_test_and_set", "use_case3_ticket_lock",
-                 "use_case3_array_lock", "use_case3_fetch_add", "use_case3_barrier"]
-})
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
