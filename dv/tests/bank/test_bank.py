@@ -154,3 +154,33 @@ def test_bank_io_four_trackers(case, monkeypatch):
 @pytest.mark.parametrize("seed", [15, 16])
 def test_bank_io_random(seed, monkeypatch):
     bank_sim("tb_bank_io", "io", "io_random_traffic", seed, monkeypatch)
+
+
+# atomic unit, at the directed size and at full size
+ATOMIC = [
+    "atomic_arithmetic",
+    "atomic_compare_and_swap",
+    "atomic_meets_holders",
+    "atomic_dirty_line_written",
+    "atomic_victim_hit",
+    "atomic_meets_writeback",
+    "atomic_poisoned_word",
+    "atomic_errors",
+    "atomic_memory_read_error",
+    "atomic_chains",
+    "atomic_release_by_store",
+    "atomic_random",
+]
+
+# design faults found by the atomic tests, each with its case
+ATOMIC_FAILURES = {}
+
+
+@pytest.mark.parametrize("size", ["small4", "full"])
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=ATOMIC_FAILURES[case]))
+    if case in ATOMIC_FAILURES else case
+    for case in ATOMIC
+])
+def test_bank_atomic(case, size, monkeypatch):
+    bank_sim("tb_bank_far_atomic", size, case, 4, monkeypatch)
