@@ -82,7 +82,8 @@ async def atomic_unsupported(dut):
     await env.access(0, RU, line)
     value = env.agents[0].store(line)
     start = env.cycle
-    request = env.agents[1].issue(ReqOp.ATOMIC, line, offset=8, amo_op=1, operand=5)
+    # a misaligned word is refused without a snoop
+    request = env.agents[1].issue(ReqOp.ATOMIC, line, offset=3, amo_op=1, operand=5)
     await env.run(request)
     assert request.answer == RspOp.ATOMIC_RESULT and request.status == Status.UNSUPPORTED, (
         f"Atomic answered {request.answer} status {request.status}")

@@ -43,10 +43,7 @@ DIRECTED = [
 FULL_SIZE_DIRECTED = ["subbank_full"]
 
 # design faults found by these tests, each with its case
-KNOWN_FAILURES = {
-    "atomic_unsupported": "checks the interim StatusUnsupported answer, which the atomic unit has "
-    "replaced; the bank-level atomic tests are in dv/tests/bank_unit",
-}
+KNOWN_FAILURES = {}
 
 
 # the testbench, not the model, limits the speed of these runs, so the C++ is built unoptimised
