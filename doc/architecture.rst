@@ -1272,22 +1272,9 @@ bits a bank), which it could read from the tracker instead.
 Not built yet
 -------------
 
-The following units are not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Unit
-     - State of the RTL
-   * - I/O reads and writes in the bank
-     - The I/O-coherent port is connected to every bank, but the banks do
-       not yet send write ready or take commits, so I/O traffic is verified
-       on the port's own testbench only.
-   * - Maintenance operations
-     - Clean, invalidate, clean-and-invalidate and the whole-cache flush have
-       no engine. Their opcodes would be reported as protocol errors by the
-       bank.
+The maintenance operations (clean, invalidate, clean-and-invalidate and the
+whole-cache flush) have no engine yet. Their opcodes would be reported as
+protocol errors by the bank.
 
 Protocol models
 ---------------
