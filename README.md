@@ -14,21 +14,22 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
    +-------v--------+          +--------+-------+
    | port ingress x8|          | port egress x8 |
    +-------+--------+          +--------^-------+
-           | queues per bank and pipe   | rsp, dat lanes, snoops
+           | queues per bank and pipe   | rsp and dat per pipe, snoops
    +-------v----------------------------+----------------+
    | bank 0..3                                            |
    |  arbiter and replay buffer, two lookup pipes P0..P3, |      APB4
    |  tag and state arrays with the directory,            |<--> alq_ctrl --> irq
-   |  tracker (48), snoop engine,                         |     masks, error log,
+   |  tracker (48), snoop engine, atomic unit per pipe,   |     masks, error log,
    |  data array (8 sub-banks, SECDED), tracker slots,    |     counters, ECC
    |  victim buffer (16)                                  |     injection
-   +-------+----------------------------+-----------------+
-           | banks 0, 1                 | banks 2, 3
-     +-----v------+               +-----v------+      AXI4 I/O slave
-     | alq_mem_if |               | alq_mem_if |      (answers DECERR until
-     +-----+------+               +-----+------+       the I/O port is built)
-           | m0_axi                     | m1_axi
-           v                            v
+   +---^---+----------------------------+-------------^---+
+       |   | banks 0, 1                 | banks 2, 3  |
+       |  +v-----------+          +-----v------+  +---+----------+
+       |  | alq_mem_if |          | alq_mem_if |  | alq_io_port  |<-- AXI4 I/O
+       |  +-----+------+          +-----+------+  | (128-bit)    |    slave
+       |        | m0_axi                | m1_axi  +--------------+
+       |        v                       v
+   alq_prefetch (16 streams, trained on the ports' reads)
 ```
 
 ## Features that work
@@ -40,16 +41,28 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
   WriteBackGo pull, Evict, and completion acknowledgments.
 - Per bank: oldest-first arbitration with replay, two lookup pipes, one active
   transaction per line with chaining, back-invalidation on inclusive eviction,
-  tree pseudo-LRU under per-port way masks, victim refill from the victim buffer.
-- SECDED per 64-bit word with corrected write-back, poison carried per word
-  through the L1s, the tracker slots, the victim buffer and AXI user bits.
+  tree pseudo-LRU under per-port and per-I/O-class way masks, victim refill
+  from the victim buffer.
+- Far atomics in every bank: 32- and 64-bit swap, add, and, or, xor, signed
+  and unsigned min and max, and compare-and-swap under exclusive ownership,
+  with back-to-back forwarding of the last written row.
+- The I/O-coherent AXI4 slave: INCR, WRAP and FIXED bursts of any size and
+  strobe, full and partial line writes with snoop-invalidate before commit,
+  per-ID write commit order, reads of modified lines from the owning L1, and
+  writes that go to memory without allocating when no way is free.
+- A stride prefetcher with 16 streams, throttled by tracker occupancy (off at
+  reset).
+- SECDED per 64-bit word with a corrected write-back for every corrected
+  word, poison carried per word through the L1s, the tracker slots, the victim
+  buffer, the I/O slave and AXI user bits.
 - Two AXI4 masters with 96 reads outstanding each, out-of-order return by ID,
   a write hazard table, and error mapping.
 - APB registers: identification, way masks, error log, interrupt, ECC
-  injection and event counters, with the C header `sw/alq_regs.h`.
+  injection, prefetcher settings and event counters, with the C header
+  `sw/alq_regs.h`.
 
-Not built yet: the I/O-coherent port, the atomic unit, the prefetcher and the
-maintenance operations (see known issues).
+Not built yet: the maintenance operations (clean, invalidate and the
+whole-cache flush), see known issues.
 
 ## Build and test
 
@@ -64,16 +77,18 @@ packages (Debian's build tools, and the pinned Python packages of
 | `make test` | pytest over `dv/tests`: unit tests, the bank testbench and the top-level testbench, fixed seeds, assertions on, random initial state |
 | `make mutants-ci` | the mutants of `dv/mutants/mutants.tsv` marked for CI, each on a copy of the repository |
 
-Outside CI: `make model` runs the two rumur models of the protocol and
-`make mutants` runs every mutant. `make synth` synthesizes and times the units
-one by one on ASAP7 with the OpenROAD flow (port ingress, port egress, I/O
-slave, memory interface, control and bank, each at full size), because the
-whole top, estimated from the units at over a million cells, is too large
-for the machines here. `make pnr` places and routes `alq_ctrl`
-whole, `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and
-`alq_bank` at 64 sets, 4 ways, 8 trackers and 4 victims, from one config and
-SDC in `syn/`. File lists are `rtl/alq.f` for simulation and `rtl/alq_syn.f`
-for synthesis.
+Outside CI: `make model` runs the rumur models of the protocol (the message
+model in four configurations and the pipeline model), `make model-full` the
+longer message-model runs, `make profile` the use case 1 latency breakdown on
+a build with the internal queues visible, and `make mutants` every mutant.
+`make synth` synthesizes and times the units one by one on ASAP7 with the
+OpenROAD flow (port ingress, port egress, I/O port, memory interface, control
+and bank, each at full size), because the whole top, estimated from the units
+at about 1.7 million cells, is too large for the machines here. `make pnr`
+places and routes `alq_ctrl` whole, `alq_mem_if` at 16 trackers and 32 reads
+and writes outstanding, and `alq_bank` at 64 sets, 4 ways, 8 trackers and 4
+victims, from one config and SDC in `syn/`. File lists are `rtl/alq.f` for
+simulation and `rtl/alq_syn.f` for synthesis.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
 rumur, and cocotb 2.1.0, pyuvm 5.0.0, cocotb-coverage 2.0,
@@ -86,30 +101,43 @@ requirements.
 |---|---|---|---|
 | Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.242 | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle | at least 0.85 | 0.839 (missed) | `make test` (`use_case2_streaming`) |
+| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.839 (missed) | `make test` (`use_case2_streaming`) |
+| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.836 (missed) | `make test` (`use_case2_streaming_prefetch`) |
+| Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
+| I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
+| Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.177, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
-| Worst setup slack after synthesis at 480 MHz, slow corner: ctrl, ingress, egress, I/O slave, memory interface | 0 ps or more | +846, +834, +532, +976, +872 ps | `make synth` |
-| Worst setup slack after synthesis, bank at 64 sets, 4 ways, 8 trackers | 0 ps or more | +22 ps | `make synth` |
-| Message model, two L1s, two lines | completes | 4,093,881 states, no error | `make model` |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -465 ps (missed), 296,619, 40,737, 95 | `make synth` (bank as it stood before the atomic unit, the I/O handling and the arbiter changes) |
+| Worst setup slack after synthesis at full size, slow corner: ingress, egress, memory interface, ctrl, I/O port | 0 ps or more | +834, +532, +847, +802, +579 ps | `make synth` (ingress and egress before their deeper buffers) |
+| Cells after synthesis: ingress, egress, memory interface, ctrl, I/O port, atomic unit | none stated | 40,314, 10,934, 49,195, 18,460, 58,100, 10,608 | `make synth` |
+| Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
+| Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
+| Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
+| Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
+
+The lock waits of every kind (cycles) are written to
+`build/top/use_case3/use_case3_figures.txt` by the use case 3 group.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Use case 2 reaches 0.839 memory lines per cycle against 0.85 | Measured three times (0.831, 0.840, then 0.839 with sixteen req credits and one rsp output per pipe). Each bank's 48 trackers are nearly all busy for the round trip of a miss. The test is an expected failure. |
-| The I/O-coherent port is not built | The I/O slave answers every transaction with DECERR. The rules it must follow are in the interface specification. |
-| The atomic unit is not built | An Atomic request is answered with `StatusUnsupported` and has no effect. |
-| The prefetcher and the maintenance operations are not built | Use case 2 is measured without prefetch, and there are no clean, invalidate or flush operations yet. |
-| A request to a victim-locked line is replayed until the lock is released rather than chained | This waits correctly, but the I/O write bypass rule of the specification assumes a chained request. It must be revisited with the I/O port. |
-| Bank requests carry no I/O class | The bank applies the mask of I/O class 0 to every source other than a port. Only the I/O port and prefetcher will use it. |
-| Two pipes replaying for the same cause in one cycle count once | The replay event counters can read low under heavy replay. |
+| Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
+| The maintenance operations are not built | There is no clean, invalidate, clean-and-invalidate or whole-cache flush, so use case 5's flush cannot be run. Their registers are unmapped. |
+| The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths run from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
+| The block is large for its job | About 1.7 million cells in all, the banks about 69% of them. The 128-bit atomic operand and compare value ride in every request queue entry, replay slot and pipe stage, and the snoop engine keeps its own copy of each entry's line address. Neither shrink is done. |
+| `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
+| The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
+| I/O read misses stream at about 0.7 beats a cycle | The 32 read lines of the I/O slave cover a 128-cycle round trip, and a read miss takes about 175 cycles. |
+| Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
+| The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. The prefetcher has not been synthesized. |
+| There is no event for a forwarded atomic | Tests can only show that same-line atomics were issued close together at the bank's ports. The atomic unit's own test counts forwarding inside the unit. |
+| A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. ECC injection applies to slot writes only, never to an atomic's row write. |
+| The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
-| A second single-bit error in a sub-bank while a corrected write-back is pending there is not written back | The word is still corrected on every read. |
-| The message model has two L1s, not three, and no liveness run | Three L1s passed six million states without finishing within the model's time limit. The architecture chapter lists what each model leaves out. |
-| Mutants: 17 of the 30 drawn lines are control lines | The draw takes half of each unit's share from control lines, rounding up, so the odd shares tip the total. |
-| The full-size bank has not been synthesized and no block has been routed | The full-size bank synthesis and the first two routing runs did not finish within the time they were given, so design review finding R14 is measured only on the reduced bank. `make pnr` has not yet passed. |
-| The bank's age arbitration has almost no timing margin | At the reduced size the path from a queue head's age through the all-pairs compare to the pop has +22 ps before wires. An age matrix updated when a head changes would remove it. |
-| Coverage, formal proofs and `make pnr` are not part of CI yet | They join CI once every unit runs at the top level. |
+| Two equivalence proofs of mutants are run by hand | The proofs of rows 12 (eqy) and 31 (SymbiYosys) are not run by any make target. |
+| The arm-at-reset block is repeated in the checkers | About 25 checker modules arm their assertions with their own copy of one of two variants. |
+| Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than ten minutes | `.ci/run` took 21 minutes on 8 cores from a fresh clone. The top-level model takes about five minutes to build and the top's elaboration about five more. |
+| CI takes longer than ten minutes | CITIME |
