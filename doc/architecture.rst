@@ -382,6 +382,12 @@ drain-only without a copy. A miss with no allowed way free, or with a victim
 that needs a victim entry when none is offered, takes the same path with no
 way and no tag write.
 
+An I/O write is accepted when it takes its tracker entry at P3, allocated as
+the line's head or chained behind its tail, and the acceptance is sent to the
+I/O port from a register in the next cycle with the write tag. A write
+replayed at P3 is not accepted. The port keeps at most one write awaiting its
+entry in each bank, so at most one pipe accepts a write in a cycle.
+
 A ready write waits in WbData. The tracker sends one ready a cycle from a
 register, lowest entry first, with ``StatusBusError`` after a failed fill.
 Commit beats are written into the slot store after memory data and ahead of
@@ -612,11 +618,15 @@ strobe buffer and a record of the line (address, I/O class, full flag, last
 line of the burst, ID, age) is kept for the tag.
 
 Lines are sent in ring order, one at a time. The next line is shown to its
-bank only after the previous one has been popped, and only when no sent and
-uncommitted write has the same line. That compare covers all 32 records and is
-registered, so a line waits at least one cycle after the previous pop. Every
-write is therefore sent after the previous write of its ID has been taken,
-and two writes to one line are never in a bank together.
+bank only after the previous one has been popped, only when no sent and
+uncommitted write has the same line, and only when the last write popped by
+that bank has been accepted. That compare covers all 32 records and is
+registered, so a line waits at least one cycle after the previous pop. A flag
+per bank is set by the pop of a write and cleared by the bank's acceptance,
+about five cycles later when an entry is free. Every write is therefore sent
+after the previous write of its ID has been taken, two writes to one line are
+never in a bank together, and a bank never holds a write younger than one
+still waiting there for its entry.
 
 Write ready from the four banks is recorded per tag, with the tracker entry
 and the fill status. Commits are also made in ring order. A commit reader
@@ -739,6 +749,22 @@ its slot ahead of every other writer. Re-entries go ahead of new requests,
 and a completion never needs a new tracker or victim entry, because a miss
 takes its victim entry at P3. New requests wait in their queues or replay
 slots and are chosen oldest first.
+
+I/O writes commit in the order the port received them, so the oldest
+uncommitted write must always be able to complete. That write is never held
+by the port, because every older write has committed and released the bank's
+acceptance flag. In its bank it finds no younger I/O write, since the port sent
+that bank nothing after it while it waited for its entry. Every other holder of
+an entry there completes without it: an older write has committed and only
+installs its line or writes memory, an I/O read needs only the port's read
+buffer, which it owns from its request, and a core request or prefetch
+completes under the L1 obligations of the interface specification, also when
+chained behind one of these. Entries are therefore freed, and the write, retried
+in age order, takes one. From then on it waits only for snoops, a fill and its
+own commit, none of which depends on a younger write. Accepting a write at its
+pop instead would let younger writes of other IDs take the free entries of the
+bank while the oldest is being retried, and core requests chained behind them
+take the rest, and then no write could ever commit.
 
 Arrays and macros
 -----------------

@@ -212,3 +212,15 @@ and must fail with the counterexample whose length is given there.
        still the recorded owner.
      - ``alq_msg`` (``FIX_EVICT_BEFORE_RESPONSE``), ``dv/tests/bank``
        ``evict_overtakes_snoop_response``
+   * - C6
+     - The first write of an ID is popped by a bank and retried for lack of
+       a tracker entry. Younger writes of other IDs, popped by the same bank,
+       take its free entries and core requests chained behind them take the
+       rest, so the first write never gets an entry and no younger write can
+       commit before it.
+     - high
+     - A write is accepted when it takes its tracker entry, allocated or
+       chained, and the I/O port sends no write to a bank while an earlier
+       write popped there has not been accepted.
+     - ``dv/tests/io_port`` ``write_held_until_accepted``,
+       ``dv/tests/bank`` ``io_write_accepted_with_entry``

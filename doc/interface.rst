@@ -742,6 +742,12 @@ returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
 data returned by SnpDown is installed dirty.
 
+An I/O write is accepted by the bank when it takes its tracker entry, either
+as the line's active transaction or chained behind the line's last one. The
+bank reports the acceptance in the next cycle (``bank_io_accept_valid_o`` with
+the write tag). A write that finds no free entry is retried and stays
+unaccepted until it takes one.
+
 An I/O write holds its line from its decision until its commit. The bank
 sends the write ready (``bank_io_ready_o`` with the write tag and the tracker
 entry) once every holder has answered its SnpInv and the merge source is in the
@@ -1005,8 +1011,9 @@ A DMA engine that writes a buffer and then a flag with one ID therefore never
 lets a core see the flag before the buffer, whatever banks they fall in.
 
 The following rules between the port and the banks avoid deadlock and are fixed.
-A write is sent to its bank only after the previous write of its ID has been
-accepted there. A write to a line with an older I/O write in flight waits in the
+Writes are sent to the banks one at a time in the order of their last W beats,
+and a write is sent to a bank only when every earlier write sent to that bank
+has been accepted there. A write to a line with an older I/O write in flight waits in the
 port. An I/O write never waits for a way or a victim entry. A non-allocating I/O
 write that commits makes every older victim entry of its line drain-only, so
 that a later miss cannot refill the older data. When a woken request is retried
@@ -1067,7 +1074,7 @@ about 0.7 beats a cycle by the 32 read lines.
      -
    * - reads alone, one ID
      -
-     - 0.999
+     - 1.000
    * - writes and reads at once, one ID each
      - 1.000
      - 0.999

@@ -264,7 +264,9 @@ Bank I/O tests
 The I/O tests drive the bank's I/O source queue, sink the write ready and the
 read beats marked ``to_io`` on the response lanes, and send the commit beats.
 Expected values come from the line checker, updated with the strobed merge
-when the second commit beat is accepted. They run at size io, whose eight
+when the second commit beat is accepted. Like the I/O port, the testbench
+shows no I/O write while the last one popped has not been accepted, and it
+checks that every acceptance names that write and comes before its ready. They run at size io, whose eight
 trackers let ``io_write_passes_way_wait`` hold four entries open and still
 allocate.
 
@@ -321,6 +323,13 @@ allocate.
    * - ``io_way_masks``
      - I/O reads of two classes with different one-way masks, and prefetches
        for two ports with different one-way masks, each keep to their own way.
+   * - ``io_write_accepted_with_entry``
+     - The case C6: with all eight entries held by grants awaiting their
+       acknowledgment, an I/O write must be retried for lack of a tracker and
+       stay unaccepted for 200 cycles, then be accepted after an entry is
+       freed and before its ready. A write chained behind an open transaction
+       must be accepted at once and not be ready before that transaction
+       ends.
    * - ``io_random_traffic``
      - I/O reads and partial and full writes, one at a time per line, under
        the random L1 traffic of ``random_traffic`` with random class masks,

@@ -358,6 +358,10 @@ class BankAdapter:
         self.io_reads = []
         self.io_readies = []
         self.io_committed = []
+        # the port shows no write while the one this bank popped last waits for its tracker entry
+        self.io_unaccepted = None
+        self.io_accepted_tags = set()
+        self.io_accepts = []
 
     def enqueue_io(self, opcode, line, txn, mask_index=0, io_full=False):
         if bank_of(line) != self.bank:
@@ -385,6 +389,17 @@ class BankAdapter:
             self.io_commits.append(IO_COMMIT.pack(entry=entry, beat=beat, strobe=(strobe >> (32 * beat)) & (2**32 - 1),
                                                   data=pack_beat(words, beat)))
 
+    def _io_held(self, src, queue):
+        return (src == self.ports and self.io_unaccepted is not None
+                and queue[0][1].opcode == PKG.OpIoWrite)
+
+    def _io_popped(self, cycle, msg):
+        if msg.opcode != PKG.OpIoWrite:
+            return
+        if self.io_unaccepted is not None:
+            self.error(f"I/O write tag {msg.txn} popped before the acceptance of tag {self.io_unaccepted[1]}")
+        self.io_unaccepted = (cycle, msg.txn)
+
     def _drive_io(self):
         if self.io_commits:
             self._write("io_bank_commit_valid_i", 1)
@@ -394,8 +409,19 @@ class BankAdapter:
 
     def _sample_io(self):
         cycle = self.cycle
+        if self._read("bank_io_accept_valid_o"):
+            txn = self._read("bank_io_accept_txn_o")
+            if self.io_unaccepted is None or self.io_unaccepted[1] != txn:
+                self.error(f"acceptance of I/O write tag {txn}, waiting {self.io_unaccepted}")
+            else:
+                self.io_accepts.append((cycle, txn))
+                self.io_accepted_tags.add(txn)
+            self.io_unaccepted = None
         if self._read("bank_io_ready_valid_o"):
             out = IO_READY.unpack(self._read("bank_io_ready_o"))
+            if out.txn not in self.io_accepted_tags:
+                self.error(f"ready of I/O write tag {out.txn} before its acceptance")
+            self.io_accepted_tags.discard(out.txn)
             self.io_readies.append((cycle, out.txn, out.entry, Status(out.status)))
         if self.written.get("io_bank_commit_valid_i") and self._read("bank_io_commit_ready_o"):
             beat = IO_COMMIT.unpack(self.io_commits.popleft())
@@ -473,7 +499,7 @@ class BankAdapter:
         for src in range(self.sources):
             for pipe in range(PIPES):
                 queue = self.req_queues[src][pipe]
-                if queue:
+                if queue and not self._io_held(src, queue):
                     index = src * PIPES + pipe
                     valid |= 1 << index
                     heads |= queue[0][0] << (index * width)
@@ -547,6 +573,8 @@ class BankAdapter:
                             continue
                         _, msg, _ = queue.popleft()
                         self.popped.append((cycle, src, msg))
+                        if src == self.ports:
+                            self._io_popped(cycle, msg)
                         if src < self.ports:
                             self.credits_due[src]["req"] += 1
 
@@ -656,7 +684,9 @@ class BankAdapter:
     def _check_age_order(self, pops):
         # the oldest head of a pipe goes first, with ages compared modulo 2^16
         for pipe in range(PIPES):
-            heads = {src: self.req_queues[src][pipe][0][2] for src in range(self.sources) if self.req_queues[src][pipe]}
+            shown = self.written.get("ing_bank_req_valid_i", 0)
+            heads = {src: self.req_queues[src][pipe][0][2] for src in range(self.sources)
+                     if self.req_queues[src][pipe] and (shown >> (src * PIPES + pipe)) & 1}
             for src, age in heads.items():
                 if not (pops >> (src * PIPES + pipe)) & 1:
                     continue

@@ -35,6 +35,8 @@ module alq_bank
     input logic [Ports-1:0] egr_bank_snp_ready_i,
 
     // i/o port writes
+    output logic bank_io_accept_valid_o,
+    output txn_t bank_io_accept_txn_o,
     output logic bank_io_ready_valid_o,
     output io_ready_t bank_io_ready_o,
     input logic io_bank_commit_valid_i,
@@ -188,6 +190,8 @@ module alq_bank
   logic data_trk_io_wr_ready;
   logic data_trk_io_accept_valid;
   logic [EntryW-1:0] data_trk_io_accept_entry;
+  logic [NumPipes-1:0] pipe_io_accept;
+  txn_t io_accept_txn;
 
   // initialisation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -530,6 +534,32 @@ module alq_bank
       .data_ctrl_err_valid_o      (data_ctrl_err_valid),
       .data_ctrl_err_o            (data_ctrl_err)
   );
+
+  // i/o write acceptance: the write has taken its tracker entry at P3, allocated or chained
+  always_comb begin
+    io_accept_txn = pipe_trk_cmd[0].txn;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      pipe_io_accept[pipe] = pipe_trk_cmd[pipe].valid && pipe_trk_cmd[pipe].alloc
+          && pipe_trk_cmd[pipe].opcode == OpIoWrite;
+      if (pipe_io_accept[pipe]) begin
+        io_accept_txn = pipe_trk_cmd[pipe].txn;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_io_accept_valid_o <= 1'b0;
+    end else begin
+      bank_io_accept_valid_o <= pipe_io_accept != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_io_accept != '0) begin
+      bank_io_accept_txn_o <= io_accept_txn;
+    end
+  end
 
   // event pulses
   always_comb begin

@@ -61,7 +61,12 @@ module alq_io_port
     output bank_req_t [NumBanks-1:0][NumPipes-1:0] io_bank_req_o,
     input  logic      [NumBanks-1:0][NumPipes-1:0] bank_io_req_pop_i,
 
-    // write ready and commit
+    // write acceptance, ready and commit
+    input  logic       [NumBanks-1:0] bank_io_accept_valid_i,
+    // the tag is read by the checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  txn_t       [NumBanks-1:0] bank_io_accept_txn_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [NumBanks-1:0] bank_io_ready_valid_i,
     input  io_ready_t  [NumBanks-1:0] bank_io_ready_i,
     output logic       [NumBanks-1:0] io_bank_commit_valid_o,
@@ -121,6 +126,7 @@ module alq_io_port
       .wr_req_valid_o        (wr_req_valid),
       .wr_req_o              (wr_req),
       .wr_req_pop_i          (wr_req_pop),
+      .bank_io_accept_valid_i(bank_io_accept_valid_i),
       .bank_io_ready_valid_i (bank_io_ready_valid_i),
       .bank_io_ready_i       (bank_io_ready_i),
       .io_bank_commit_valid_o(io_bank_commit_valid_o),

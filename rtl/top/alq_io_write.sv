@@ -28,7 +28,8 @@ module alq_io_write
     output io_line_req_t wr_req_o,
     input  logic         wr_req_pop_i,
 
-    // ready and commit
+    // acceptance, ready and commit
+    input  logic       [NumBanks-1:0] bank_io_accept_valid_i,
     input  logic       [NumBanks-1:0] bank_io_ready_valid_i,
     input  io_ready_t  [NumBanks-1:0] bank_io_ready_i,
     output logic       [NumBanks-1:0] io_bank_commit_valid_o,
@@ -256,7 +257,29 @@ module alq_io_write
     end
   end
 
-  assign wr_req_valid_o = send_valid && send_fresh_q && !send_hazard_q;
+  // A write popped by a bank is accepted there when it takes its tracker entry, and the next
+  // write to that bank waits for it. Younger writes then never hold the entries that the oldest
+  // uncommitted write needs.
+  logic [NumBanks-1:0] accept_wait_q;
+  logic [BankW-1:0] send_bank;
+
+  assign send_bank = bank_of(record_q[send_tag].line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_wait_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (wr_req_pop_i && send_bank == BankW'(bank)) begin
+          accept_wait_q[bank] <= 1'b1;
+        end else if (bank_io_accept_valid_i[bank]) begin
+          accept_wait_q[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign wr_req_valid_o = send_valid && send_fresh_q && !send_hazard_q && !accept_wait_q[send_bank];
   assign wr_req_o = '{
           line: record_q[send_tag].line,
           tag: send_tag,

@@ -321,6 +321,8 @@ module alq_top
   logic         [    NumBanks-1:0][NumPipes-1:0] io_bank_req_valid;
   bank_req_t    [    NumBanks-1:0][NumPipes-1:0] io_bank_req;
   logic         [    NumBanks-1:0][NumPipes-1:0] bank_io_req_pop;
+  logic         [    NumBanks-1:0]               bank_io_accept_valid;
+  txn_t         [    NumBanks-1:0]               bank_io_accept_txn;
   logic         [    NumBanks-1:0]               bank_io_ready_valid;
   io_ready_t    [    NumBanks-1:0]               bank_io_ready;
   logic         [    NumBanks-1:0]               io_bank_commit_valid;
@@ -384,6 +386,8 @@ module alq_top
         .bank_egr_snp_valid_o    (bank_egr_snp_valid[bank]),
         .bank_egr_snp_o          (bank_egr_snp[bank]),
         .egr_bank_snp_ready_i    (egr_bank_snp_ready[bank]),
+        .bank_io_accept_valid_o  (bank_io_accept_valid[bank]),
+        .bank_io_accept_txn_o    (bank_io_accept_txn[bank]),
         .bank_io_ready_valid_o   (bank_io_ready_valid[bank]),
         .bank_io_ready_o         (bank_io_ready[bank]),
         .io_bank_commit_valid_i  (io_bank_commit_valid[bank]),
@@ -801,6 +805,8 @@ module alq_top
       .io_bank_req_valid_o   (io_bank_req_valid),
       .io_bank_req_o         (io_bank_req),
       .bank_io_req_pop_i     (bank_io_req_pop),
+      .bank_io_accept_valid_i(bank_io_accept_valid),
+      .bank_io_accept_txn_i  (bank_io_accept_txn),
       .bank_io_ready_valid_i (bank_io_ready_valid),
       .bank_io_ready_i       (bank_io_ready),
       .io_bank_commit_valid_o(io_bank_commit_valid),

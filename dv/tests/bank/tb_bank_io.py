@@ -631,3 +631,57 @@ async def io_full_write_over_victim_no_way(dut):
         await env.release(other)
     await env.release(line)
     await env.finish()
+
+
+@cocotb.test()
+async def io_write_accepted_with_entry(dut):
+    """An I/O write is accepted when it takes its tracker entry: a write retried for lack of a tracker only
+    after an entry is freed, and a write chained behind an open transaction at once, well before its ready."""
+    env = await started(dut)
+    io = IoPort(env)
+    adapter = env.adapter
+    assert adapter.trackers == 8, f"the case needs 8 trackers, not {adapter.trackers}"
+
+    # every tracker entry is held by a grant whose acknowledgment is held back
+    held = [env.fresh_line(index % adapter.sets) for index in range(adapter.trackers)]
+    for agent in env.agents:
+        agent.hold_acks = True
+    await env.run(*[env.agents[index % adapter.ports].issue(RS, line) for index, line in enumerate(held)])
+
+    replays = env.replays(PKG.ReplayNoTracker)
+    line = env.fresh_line(0)
+    tag = io.send_write(line, FULL)
+    await env.wait_for(lambda: any(src == adapter.ports for _, src, _ in adapter.popped), 500, "pop of the write")
+    await env.cycles(200)
+    assert env.replays(PKG.ReplayNoTracker) > replays, "the write never lacked a tracker"
+    assert not adapter.io_accepts, f"write accepted without an entry: {adapter.io_accepts}"
+
+    # an entry is freed, and the write is accepted after that and ready after its acceptance
+    freed = env.cycle
+    env.agents[0].release_acks()
+    await env.wait_for(lambda: any(item[1] == tag for item in adapter.io_readies), 2000, "ready of the write")
+    ready = next(item[0] for item in adapter.io_readies if item[1] == tag)
+    entry, status = await io.ready(tag)
+    accepted = [cycle for cycle, txn in adapter.io_accepts if txn == tag]
+    assert len(accepted) == 1 and freed < accepted[0] < ready, f"freed {freed}, accepted {accepted}, ready {ready}"
+    await io.commit(line, entry, status, FULL, random_words(env))
+    for agent in env.agents[1:]:
+        agent.release_acks()
+    for other in held + [line]:
+        await env.release(other)
+
+    # a write to a line with an open transaction chains, and is accepted before it can be ready
+    target = env.fresh_line(1)
+    env.agents[2].hold_acks = True
+    await env.access(2, RS, target)
+    start = env.cycle
+    tag = io.send_write(target, 0xFF00)
+    await env.wait_for(lambda: any(txn == tag for cycle, txn in adapter.io_accepts if cycle > start), 200,
+                       "acceptance of the chained write")
+    await env.cycles(100)
+    assert not any(item[1] == tag for item in adapter.io_readies), "the chained write was ready before its turn"
+    env.agents[2].release_acks()
+    entry, status = await io.ready(tag)
+    await io.commit(target, entry, status, 0xFF00, random_words(env))
+    await env.release(target)
+    await env.finish()

@@ -134,6 +134,7 @@ IO_DIRECTED = [
     "io_write_over_victim",
     "io_full_write_over_victim_no_way",
     "io_way_masks",
+    "io_write_accepted_with_entry",
 ]
 
 

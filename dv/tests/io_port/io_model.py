@@ -119,6 +119,11 @@ class BankModel:
         self.commits = []
         self.on_commit = None
         self.check_class = True
+        # a write is accepted when it takes its tracker entry, a few cycles after its pop, and a bank that
+        # pops slowly is also short of entries now and then, so it accepts some writes much later
+        self.accept_latency = (4, 8)
+        self.accept_late = (0.05 if pop_rate < 1.0 else 0.0, (40, 200))
+        self.next_write_line = None
         self.reset_state()
 
     def reset_state(self):
@@ -132,7 +137,9 @@ class BankModel:
         self.read_tags = set()
         self.write_tags = set()
         self.commit_open = [None] * NUM_BANKS
-        self.stats = {"reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0}
+        self.unaccepted = [None] * NUM_BANKS
+        self.stats = {"reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0, "accepted": 0,
+                      "late_accepts": 0, "held": 0}
 
     def fail(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -143,6 +150,13 @@ class BankModel:
     def _latency(self):
         low, high = self.latency
         return self.rng.randint(low, high)
+
+    def _accept_due(self):
+        rate, (low, high) = self.accept_late
+        if self.rng.random() < rate:
+            self.stats["late_accepts"] += 1
+            return self.cycle + self.rng.randint(low, high)
+        return self.cycle + self.rng.randint(*self.accept_latency)
 
     # requests
     def _pop(self, queue, req):
@@ -171,6 +185,12 @@ class BankModel:
             if not self.free_entries[bank]:
                 self.fail("bank out of entries")
                 return
+            if self.unaccepted[bank] is not None:
+                self.fail(f"write to line {req.line:#x} popped by bank {bank} before the acceptance of tag "
+                          f"{self.unaccepted[bank][1]}")
+            accept_due = self._accept_due()
+            self.unaccepted[bank] = (accept_due, req.txn)
+            due = max(due, accept_due + 1)
             entry = self.free_entries[bank].pop(0)
             status = STATUS_BUS_ERROR if (req.line in self.fill_fail and not req.io_full) else STATUS_OK
             self.entries[bank][entry] = SimpleNamespace(
@@ -244,6 +264,10 @@ class BankModel:
             valid = int(dut.io_bank_req_valid_o.value)
             heads = int(dut.io_bank_req_o.value)
             pop_bits = 0
+            if self.next_write_line is not None:
+                line = self.next_write_line()
+                if line is not None and self.unaccepted[bank_of(line)] is not None:
+                    self.stats["held"] += 1
             for queue in range(NUM_BANKS * NUM_PIPES):
                 if not (valid >> queue) & 1:
                     if queue in self.shown:
@@ -256,6 +280,9 @@ class BankModel:
                 req = BANK_REQ.unpack(raw)
                 if req.opcode == OP_IO_WRITE and req.line in self.write_lines:
                     self.fail(f"write to line {req.line:#x} shown with an older write in flight")
+                if req.opcode == OP_IO_WRITE and self.unaccepted[queue // NUM_PIPES] is not None:
+                    self.fail(f"write to line {req.line:#x} shown to bank {queue // NUM_PIPES} before the "
+                              f"acceptance of tag {self.unaccepted[queue // NUM_PIPES][1]}")
                 if self.rng.random() < self.pop_rate:
                     pop_bits |= 1 << queue
                     self.shown.pop(queue, None)
@@ -273,6 +300,15 @@ class BankModel:
                 commit_ready |= int(ready) << bank
                 if (commit_valid >> bank) & 1 and ready:
                     self._commit(bank, IO_COMMIT.unpack(int(dut.io_bank_commit_o.value)))
+
+            # acceptance of the write waiting for its entry
+            accept_out = [None] * NUM_BANKS
+            for bank in range(NUM_BANKS):
+                waiting = self.unaccepted[bank]
+                if waiting is not None and waiting[0] <= self.cycle:
+                    accept_out[bank] = waiting[1]
+                    self.unaccepted[bank] = None
+                    self.stats["accepted"] += 1
 
             # write ready, one per bank a cycle
             ready_out = [None] * NUM_BANKS
@@ -302,10 +338,18 @@ class BankModel:
                     self.stats["dat_beats"] += 1
                     if not any(pending[1] == txn for pending in self.dat_pending):
                         self.read_tags.discard(txn)
-            self._drive(pop_bits, commit_ready, ready_out, dat)
+            self._drive(pop_bits, commit_ready, ready_out, dat, accept_out)
 
-    def _drive(self, pop_bits, commit_ready, ready_out, dat):
+    def _drive(self, pop_bits, commit_ready, ready_out, dat, accept_out=None):
         dut = self.dut
+        accept_valid = 0
+        accept_txn = 0
+        for bank, txn in enumerate(accept_out or []):
+            if txn is not None:
+                accept_valid |= 1 << bank
+                accept_txn |= txn << (bank * 5)
+        dut.bank_io_accept_valid_i.value = accept_valid
+        dut.bank_io_accept_txn_i.value = accept_txn
         dut.bank_io_req_pop_i.value = pop_bits
         dut.bank_io_commit_ready_i.value = commit_ready
         valid = 0

@@ -3,7 +3,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotbext.axi import AxiBurstType, AxiLockType, AxiResp
 
 from io_env import FIXED, INCR, INIT_CYCLES, SLVERR, WRAP, IoEnv
-from io_model import STATUS_OK
+from io_model import STATUS_OK, bank_of
 
 WRAP_BEATS = (2, 4, 8, 16)
 
@@ -306,3 +306,36 @@ async def random_mixed_traffic(dut):
         previous = current
     env.check()
     dut._log.info(f"bank model {env.model.stats}, stimulus {dict(env.stats)}")
+
+
+# acceptance of writes by the banks
+
+
+@cocotb.test()
+async def write_held_until_accepted(dut):
+    env = IoEnv(dut, 111, latency=(2, 30))
+    model = env.model
+    model.accept_late = (0.3, (30, 150))
+    await env.start()
+
+    def next_write_line():
+        index = model.stats["writes"]
+        if index < len(env.records) and env.records[index].last_beat < env.w_accepted:
+            return env.records[index].line
+        return None
+
+    model.next_write_line = next_write_line
+    # mostly lines of bank 0, so that each write meets the one before it there
+    lines = [line for line in range(0x4000, 0x4400) if bank_of(line) == 0][:48]
+    others = [line for line in range(0x4400, 0x4800) if bank_of(line) == 2][:16]
+    for index, line in enumerate(lines):
+        env.write_burst(index % 4, line << 6, 4, 4, INCR, strobe="all" if index % 3 else "random")
+        if index % 3 == 0:
+            env.write_burst(4 + index % 2, others[index // 3] << 6, 2, 4, INCR)
+    await env.drain(limit=60_000)
+    env.compare_memory()
+    env.check()
+    dut._log.info(f"bank model {model.stats}")
+    assert model.stats["accepted"] == model.stats["writes"] == len(env.records), model.stats
+    assert model.stats["late_accepts"] >= 10, model.stats
+    assert model.stats["held"] >= 200, f"writes were held for only {model.stats['held']} cycles"

@@ -18,7 +18,8 @@ module alq_bank_chk
     input logic [Trackers-1:0] snoop_back_invalidate,
     input logic bank_egr_rsp_valid_o,
     input bank_rsp_t bank_egr_rsp_o,
-    input logic egr_bank_rsp_ready_i
+    input logic egr_bank_rsp_ready_i,
+    input logic [NumPipes-1:0] pipe_io_accept
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -70,6 +71,10 @@ module alq_bank_chk
   assert property (@(posedge clk_i) disable iff (idle)
       bank_ing_req_pop_o != '0 |-> bank_init_done_o);
 
+  // the i/o port sends a bank no write while another is waiting for its entry
+  one_io_write_accepted :
+  assert property (@(posedge clk_i) disable iff (idle) $onehot0(pipe_io_accept));
+
 endmodule
 
 bind alq_bank alq_bank_chk #(
@@ -89,5 +94,6 @@ bind alq_bank alq_bank_chk #(
     .snoop_back_invalidate(u_snoop.back_invalidate_q),
     .bank_egr_rsp_valid_o (bank_egr_rsp_valid_o),
     .bank_egr_rsp_o       (bank_egr_rsp_o),
-    .egr_bank_rsp_ready_i (egr_bank_rsp_ready_i)
+    .egr_bank_rsp_ready_i (egr_bank_rsp_ready_i),
+    .pipe_io_accept       (pipe_io_accept)
 );
