@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work began. Each finding below was
 shown with a concrete failing case and fixed in the architecture, and the
-second group settles cases that the first review left open. Findings N1 to N3
+second group settles cases that the first review left open. Findings N1 to N4
 were found by the protocol models. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
@@ -184,6 +184,18 @@ and must fail with the counterexample whose length is given there.
        the L2, which the L2 sends after its reset and initialisation.
      - ``dv/tests/bank`` ``reset_under_traffic``; not in the models, which
        start after reset
+   * - C6
+     - The first write of an ID is popped by a bank and retried for lack of
+       a tracker entry. Younger writes of other IDs, popped by the same bank,
+       take its free entries and core requests chained behind them take the
+       rest, so the first write never gets an entry and no younger write can
+       commit before it.
+     - high
+     - A write is accepted when it takes its tracker entry, allocated or
+       chained, and the I/O port sends no write to a bank while an earlier
+       write popped there has not been accepted.
+     - ``dv/tests/io_port`` ``write_held_until_accepted``,
+       ``dv/tests/bank`` ``io_write_accepted_with_entry``
    * - N1
      - A full I/O write to a line that is not in the L2 but still in a
        matching victim entry commits to memory without allocating, and a
@@ -212,15 +224,14 @@ and must fail with the counterexample whose length is given there.
        still the recorded owner.
      - ``alq_msg`` (``FIX_EVICT_BEFORE_RESPONSE``), ``dv/tests/bank``
        ``evict_overtakes_snoop_response``
-   * - C6
-     - The first write of an ID is popped by a bank and retried for lack of
-       a tracker entry. Younger writes of other IDs, popped by the same bank,
-       take its free entries and core requests chained behind them take the
-       rest, so the first write never gets an entry and no younger write can
-       commit before it.
+   * - N4
+     - A full-line I/O write that misses allocates a way while a victim entry
+       of its line still matches, and takes no data from the entry. Once it
+       commits, the L2 and the entry both hold the line, and after the line
+       is evicted again a later miss can refill the entry's older data.
      - high
-     - A write is accepted when it takes its tracker entry, allocated or
-       chained, and the I/O port sends no write to a bank while an earlier
-       write popped there has not been accepted.
-     - ``dv/tests/io_port`` ``write_held_until_accepted``,
-       ``dv/tests/bank`` ``io_write_accepted_with_entry``
+     - A full-line I/O write that misses makes every matchable victim entry
+       of its line drain-only when it is decided, whether it allocates or
+       not.
+     - ``alq_msg`` (``FIX_IO_WRITE_UNMATCH``), ``dv/tests/bank``
+       ``io_write_over_victim``

@@ -74,15 +74,18 @@ async def backpressure_every_channel(dut):
         elif burst == INCR:
             beats = min(beats, (0x1000 - (base & 0xFFF)) >> size)
         env.write_burst(awid, base, max(beats, 1), size, burst)
-    await env.drain(limit=60_000)
+    await env.drain()
     env.compare_memory()
     for round_index in range(40):
         base = regions[round_index % 4] + ((round_index * 0x140) & 0xFFF)
         base -= base % 64
         env.read_burst(round_index % 3, base, min(12, (0x1000 - (base & 0xFFF)) // 16), 4, INCR)
-    await env.drain(limit=60_000)
+    await env.drain()
     env.check()
     assert env.model.stats["commits"] > 0
+    held = {name: env.held[name] for name in ("aw", "w", "b", "ar", "r")}
+    held.update({name: env.model.stats[name] for name in ("pops_held", "commits_held")})
+    assert all(held.values()), f"a channel was never held: {held}"
 
 
 @cocotb.test()
@@ -129,6 +132,7 @@ async def read_error_and_poison(dut):
     await env.drain()
     env.check()
     assert env.r_beats == 16 + 16 + 1 + 8
+    assert env.r_errors > 0 and env.r_errors < env.r_beats, env.r_errors
     # a partial write clears the poison of whole words it writes and keeps the rest
     env.write_burst(4, 0x50110, 1, 3, INCR, strobe="all")
     env.write_burst(4, 0x50128, 1, 2, INCR, strobe="all")
@@ -170,6 +174,9 @@ async def exclusive_and_class(dut):
         assert read.data == payload
     env.check()
     assert env.model.stats["writes"] == 4 and env.model.stats["reads"] == 4
+    for page in range(4):
+        line = (0x70000 + (page << 12)) >> 6
+        assert env.model.classes.get(line) == page, f"page {page} class {env.model.classes.get(line)}"
 
 
 async def stream(env, write, ids, lines, base):
@@ -301,7 +308,7 @@ async def random_mixed_traffic(dut):
             if previous:
                 read_addr, read_beats, read_size, read_burst = env.rng.choice(previous)
                 env.read_burst(env.rng.randrange(8), read_addr, read_beats, read_size, read_burst)
-        await env.drain(limit=100_000)
+        await env.drain()
         env.compare_memory()
         previous = current
     env.check()
