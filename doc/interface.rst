@@ -1076,7 +1076,7 @@ cycles from the line's first beat to its commit or to its last R beat. Read
 misses that take about 175 cycles of memory round trip are therefore limited to
 about 0.7 beats a cycle by the 32 read lines.
 
-.. list-table:: Throughput of the port with the banks answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
+.. list-table:: Throughput of the port with the banks accepting a write 4 to 8 cycles after its pop and answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
    :header-rows: 1
 
    * - Traffic
@@ -1095,8 +1095,9 @@ about 0.7 beats a cycle by the 32 read lines.
      - 1.000
      - 1.000
 
-The figures at the top level, through the banks and memory, are not measured
-yet.
+At the top level, through the banks and with the reads hitting in the L2, the
+same full-line bursts move 1.000 W beat and 1.000 R beat a cycle at once, from
+one ID and from eight (``dv/tests/top``, case ``io_throughput``).
 
 Errors
 ------
