@@ -259,8 +259,8 @@ Protocol decision
 
 P3 decides a request or a wake in this order.
 
-#. An Atomic is answered with ``RspAtomicResult`` and ``StatusUnsupported``
-   and has no effect.
+#. An Atomic with a misaligned address or an unknown operation is answered
+   with ``StatusUnsupported`` and reported as a protocol error.
 #. A same-set tag write in the previous four cycles replays the operation.
 #. An Evict is answered with ``RspEvictAck`` and removes the requester from
    the directory entry on a hit. It never chains.
@@ -276,9 +276,12 @@ P3 decides a request or a wake in this order.
    dropped.
 #. A line locked as a back-invalidation victim replays the operation.
 #. A demand from a port that finds a prefetch of its line still waiting for
-   data takes over that entry, and an Upgrade becomes a ReadUnique.
+   data takes over that entry, and an Upgrade becomes a ReadUnique. An
+   Atomic chains behind the prefetch instead.
 #. A request whose line has an active transaction takes a new entry chained
    behind the line's tail.
+#. An Atomic that hits at the head of the line invalidates every holder, or
+   goes to the atomic unit when there is none (see Atomic unit).
 #. A hit at the head of the line either snoops (below) or is granted from
    the array. A miss allocates the victim way, as described under Tracker.
 
@@ -335,9 +338,10 @@ active while it holds its line.
        the memory interface at a time, round robin, and held until
        accepted.
    * - Drain
-     - After a prefetch fill or a writeback install the line is released at
-       once, but the entry is kept until its sub-bank command has started
-       and eight cycles more, so that its slot has been read before reuse.
+     - After a prefetch fill, a writeback install or the DaAtomic of an
+       atomic the line is released at once, but the entry is kept until its
+       sub-bank command has started and eight cycles more, so that its slot
+       has been read before reuse.
    * - Prefetch
      - A prefetch entry fills with no L1 holder and is released from Drain.
        A demand takes it over only before its data has arrived.
@@ -467,13 +471,19 @@ when the lane or fill buffer has room for both beats.
      - Sends the slot as a grant without writing the array.
    * - DaReadSlot
      - Reads both rows into a tracker slot. No P3 decision issues it yet.
+   * - DaAtomic
+     - Reads the row of the atomic's word, or takes it from the atomic unit,
+       and writes it back with the result (see Atomic unit).
 
 A read driven at the start of a command returns three cycles later. The ECC
 stage decodes the row in that cycle and corrects single-bit errors, and the
 beat is written into the lane buffer or the fill buffer. A beat with an
 uncorrectable word carries poison for that word. A single-bit error queues a
-re-read and rewrite of the line in its sub-bank ahead of the queue, which is
-dropped when a write of the same line is queued or running. Rows written from
+re-read and rewrite of the line in the four-entry write-back queue of its
+sub-bank, which runs ahead of the command queue. The request is dropped when
+a write of the same line is queued or running or the line already waits.
+While a write-back waits no command starts, so only reads already started can
+add to the queue, three at most. Rows written from
 a slot get fresh check bits, and a poisoned word is written with its check
 bits XORed with ``PoisonCheckFlip``. The decoder reports that syndrome as
 poison rather than as an ECC error, so a double-bit error with the same
@@ -560,6 +570,100 @@ entry number. Its beats leave only after that request has been accepted. An
 entry is freed, one a cycle, once its last beat has been taken by the memory
 interface and no copy is pending. A refill that arrives in the cycle the
 entry would be freed keeps it.
+
+Atomic unit
+~~~~~~~~~~~
+
+Each pipe's data path has its own atomic unit (``alq_atomic``) beside the
+ECC stage. An atomic is decided at P3 like a request, and the pipe sends the
+unit a DaAtomic command that carries the operation, the word offset, the
+operand and the compare value. A line maps to one pipe, so the atomics of one
+line always meet in one unit. Chained, snooped and missing atomics come back
+to P3 from the tracker without their operands, so each lookup pipe keeps them
+in a register file of 48 entries by 139 bits, indexed by tracker entry. It is
+written at the P3 where the request takes its entry and read at issue, and
+returns the operands in P2 like the state row.
+
+.. list-table:: Atomic at P3
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - hit, no holder
+     - row marked dirty, DaAtomic, line released; a request at the head
+       takes no tracker entry, a woken one drains its entry
+   * - hit, holders
+     - SnpInv to every sharer and the owner, the requester included; the
+       entry waits in Snoop
+   * - resume after the snoops
+     - holders cleared, row dirty; DaAtomic, or DaWriteSlot of the owner's
+       dirty data followed by a re-entry (``KindAtomic``) that sends DaAtomic
+   * - miss
+     - as a ReadUnique miss; at the fill install the row is written valid and
+       dirty with no holder, DaWriteSlot, then the re-entry sends DaAtomic
+   * - failed fill
+     - ``StatusBusError`` on rsp at P3, nothing installed, entry drained
+   * - misaligned address, unknown operation
+     - ``StatusUnsupported`` at P3, protocol error report, no other effect
+
+The line is released at the P3 that sends DaAtomic, before the operation is
+done. This is safe because every later operation on the line sends its
+sub-bank command after it, and the sub-bank keeps the DaAtomic running from
+its read until its write.
+
+.. list-table:: DaAtomic started in cycle s
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Work
+   * - s
+     - row read driven (skipped when the row is forwarded)
+   * - s+3
+     - ECC stage corrects the row; the unit registers it with the command
+   * - s+4
+     - word select, 32-bit operations moved to bits 31:0, low-half sum,
+       low and high unsigned compares, compare-value equality
+   * - s+5
+     - high-half sum with the low carry, signed and unsigned order, result,
+       merge into the row
+   * - s+6
+     - check bits encoded and the row written through the sub-bank, which
+       ends the command; old value and status into the result queue
+
+Each stage holds at most one 32-bit add or compare behind a word
+multiplexer, for 480 MHz. Synthesized alone (``make synth`` with
+``SYNTH_BUILDS=alq_atomic:alq_atomic:``), the unit takes 10,608 cells and
+has a worst setup slack of 1,111 ps at the slow corner before placement, on
+the path from stage 1 through the word select to the low-half sum.
+
+The result queue has four entries, and a pipe starts a DaAtomic only while
+the unit's atomics in flight and queued number fewer than four. A result enters the pipe's rsp queue in a cycle in which P3
+pushes nothing and every operation in the pipe keeps its rsp space. While a
+result waits, issue also counts its space.
+
+The unit keeps the row it wrote last (set, way, beat and data), unless the
+atomic was refused or the row has a poisoned word. A DaAtomic to that row
+skips the array read and enters the ALU in the cycle it starts, so its row is
+written three cycles later and its sub-bank is busy for four cycles instead
+of seven. Any other command that starts in the pipe's sub-banks on the same
+set and way clears the kept row first. That covers fill, WriteBack and snoop
+data installs, grant reads (before a GrantM can be written by its L1),
+victim reads and the corrected write-back. A forwarded DaAtomic waits one
+cycle when a row read for another atomic reaches the unit in that cycle.
+
+An atomic whose word carries poison, from the ECC stage or from its row, is
+not performed. The row is not written, and the result is
+``StatusPoisoned``. The ECC stage reports a word written poisoned earlier as
+an uncorrectable error for an atomic, and a fresh double-bit error is
+reported as for any read.
+
+The atomic rates in the interface specification follow from this. A chain of
+atomics to one row is bound by its sub-bank, which each forwarded atomic keeps
+for four cycles, because a request at the head of its line is decided at P3
+without chaining. Atomics to different lines are bound by the bank's single
+rsp output.
 
 Ports
 -----
@@ -814,6 +918,12 @@ Queues and other small storage are flip-flops.
      - register file
      - ``fakeregfile_32x46``, 6 wide
      - 24
+   * - Atomic operands
+     - 8, one per pipe
+     - 48 by 139
+     - register file
+     - ``fakeregfile_64x64``, 3 wide
+     - 24
    * - Read error lines
      - 2, one per memory interface
      - 128 by 42
@@ -821,7 +931,7 @@ Queues and other small storage are flip-flops.
      - ``fakeregfile_128x64``
      - 2
 
-The block uses 272 ``fakeram7`` macros and 110 ``fakeregfile`` macros. A state
+The block uses 272 ``fakeram7`` macros and 134 ``fakeregfile`` macros. A state
 row holds the 14-bit directory entry of each of the 16 ways and the 15
 pseudo-LRU bits of the set. A slot or victim row holds a 256-bit beat and its
 four poison bits.
@@ -887,6 +997,88 @@ rsp channel about 0.33 messages and its req channel about 0.67. The egress
 must not block at the head of a lane, which is why each port's dat buffer
 takes two beats a cycle from different lanes.
 
+Synthesis
+---------
+
+``make synth`` synthesizes each unit at full size with the OpenROAD flow on
+ASAP7 and times it at the slow corner (WC) before placement, with a quarter
+of the 2,083 ps cycle taken by the neighbouring unit on every port. The
+figures below are from that target. Cells exclude the macros.
+
+.. list-table:: ``make synth``, full size, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst setup slack (ps)
+   * - port ingress
+     - 8
+     - 40,314
+     - 4,170
+     - 0
+     - +834
+   * - port egress
+     - 8
+     - 10,934
+     - 1,303
+     - 0
+     - +532
+   * - memory interface
+     - 2
+     - 49,195
+     - 7,002
+     - 1
+     - +847
+   * - control
+     - 1
+     - 18,460
+     - 3,017
+     - 0
+     - +802
+   * - bank
+     - 4
+     - 296,619
+     - 40,737
+     - 95
+     - −465
+
+The bank misses the clock. Its worst path runs from a tracker entry's phase
+through the tracker's free-entry and wake logic into its own wait state, and
+the same logic feeds the replay wake events of the bank arbiters.
+
+At these sizes the whole block would hold about 1.7 million cells, which
+is why ``make synth`` runs the units one by one. The four banks account for
+about 69% of them, the eight port ingresses for 19%, the two memory
+interfaces for 6%, the eight port egresses for 5% and the control unit for
+1%. Every array above 4,096 bits is in macros. The largest flip-flop array
+is the tracker's pair of 42-bit line addresses per entry (4,032 bits), which
+the same-line compare reads in parallel.
+
+A bank holds about 40,700 flip-flops. About 40% are in the data path (the
+registered inputs and outputs of the eight sub-bank wrappers alone take
+4,608), 24% in the two lookup pipes, 17% in the tracker, 11% in the snoop
+engine and 9% in the two bank arbiters. Each arbiter synthesizes alone to
+about 17,300 cells (``make synth SYNTH_BUILDS=alq_bank_arb:alq_bank_arb:``),
+most of them in the 153 age compares, the eight replay slots and the 18-way
+choice of a 214-bit request. The atomic operand and compare value are 128 of
+those 214 bits, and they ride in every ingress entry, every queue head, every
+replay slot and every pipe stage, although only atomics use them. In the
+ingress the eight 214-bit queue-head selects and the 1,712 entry bits are
+most of its 40,314 cells.
+
+The following reductions are proposed. The operand and compare value can be
+held once per port in a small store beside the ingress and read by the
+atomic unit when an atomic executes, which removes about 60% of the
+request-wide selects and storage in the ingress, the arbiters and the pipes.
+The bank arbiter's compares can become an age matrix once the ingress offers
+the age of the entry behind each queue head, because the row of the next
+head must be known in the cycle it shows to keep the order exact. The snoop
+engine keeps its own copy of the line address of each tracker entry (2,016
+bits a bank), which it could read from the tracker instead.
+
 Not built yet
 -------------
 
@@ -902,9 +1094,6 @@ The following units are not built yet.
      - The I/O-coherent port is connected to every bank, but the banks do
        not yet send write ready or take commits, so I/O traffic is verified
        on the port's own testbench only.
-   * - Atomic unit
-     - Atomic requests are answered with ``StatusUnsupported`` and have no
-       effect.
    * - Maintenance operations
      - Clean, invalidate, clean-and-invalidate and the whole-cache flush have
        no engine. Their opcodes would be reported as protocol errors by the

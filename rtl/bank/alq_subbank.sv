@@ -29,11 +29,19 @@ module alq_subbank
     input logic scrub_write_i,
     input logic [RowW-1:0] scrub_wdata_i,
     output logic rvalid_o,
-    output logic [RowW-1:0] rdata_o
+    output logic [RowW-1:0] rdata_o,
+
+    // atomics: a held row skips the read, and the atomic unit ends the command
+    input logic atomic_forward_i,
+    input logic atomic_done_i,
+    input logic atomic_write_i,
+    input logic [RowW-1:0] atomic_wdata_i
 );
 
   localparam int unsigned Depth = SubbankQueueDepth;
   localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned ScrubDepth = 4;
+  localparam int unsigned ScrubPtrW = $clog2(ScrubDepth);
   localparam int unsigned WayIdxW = $clog2(Ways);
   localparam int unsigned SetsPerSubbank = (Sets > NumSubbanks) ? Sets / NumSubbanks : 1;
   localparam int unsigned Rows = SetsPerSubbank * Ways * BeatsPerLine;
@@ -68,16 +76,24 @@ module alq_subbank
   darr_cmd_t head;
   row_kind_e head_kind;
 
-  logic scrub_pending_q;
-  logic [SetW-1:0] scrub_set_q;
-  logic [WayW-1:0] scrub_way_q;
+  logic [ScrubDepth-1:0] scrub_pending_q;
+  logic [ScrubDepth-1:0][SetW-1:0] scrub_set_q;
+  logic [ScrubDepth-1:0][WayW-1:0] scrub_way_q;
+  logic [ScrubPtrW-1:0] scrub_head_q;
+  logic [ScrubPtrW-1:0] scrub_tail_q;
+  logic scrub_next;
+  logic scrub_push;
+  logic scrub_pop;
   logic queued_write_hit;
+  logic queued_scrub_hit;
 
   logic active_q;
   logic [2:0] phase_q;
   row_kind_e kind_q;
   logic [SetW-1:0] set_q;
   logic [WayW-1:0] way_q;
+  logic beat_q;
+  logic running;
   logic credit_q;
 
   logic sram_req;
@@ -87,7 +103,7 @@ module alq_subbank
 
   // command queue
   assign push = cmd_valid_i;
-  assign pop  = start_i && !scrub_pending_q;
+  assign pop  = start_i && !scrub_next;
   assign head = queue_q[head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,11 +145,15 @@ module alq_subbank
       DaReadSlot: head_kind = KindReadSlot;
       DaWriteSlot: head_kind = KindWriteSlot;
       DaSlotGrant: head_kind = KindSlotGrant;
+      DaAtomic: head_kind = KindAtomicRmw;
       default: head_kind = KindReadGrant;
     endcase
   end
 
-  // pending write-back, dropped when a write of the line is queued or already running
+  // pending write-backs, one per line. A request is dropped when a write of the
+  // line is queued or already running, or its line already waits. Once one
+  // waits no command starts, so only the reads already started can add to it
+  // (three at most, a read every other cycle over the four-cycle ecc latency).
   always_comb begin
     queued_write_hit = active_q && (kind_q == KindWriteSlot) && (set_q == scrub_set_i)
         && (way_q == scrub_way_i);
@@ -143,42 +163,64 @@ module alq_subbank
         queued_write_hit = 1'b1;
       end
     end
+    queued_scrub_hit = 1'b0;
+    for (int unsigned slot = 0; slot < ScrubDepth; slot++) begin
+      if (scrub_pending_q[slot] && (scrub_set_q[slot] == scrub_set_i)
+          && (scrub_way_q[slot] == scrub_way_i)) begin
+        queued_scrub_hit = 1'b1;
+      end
+    end
   end
+
+  assign scrub_next = scrub_pending_q[scrub_head_q];
+  assign scrub_push = scrub_valid_i && !queued_write_hit && !queued_scrub_hit;
+  assign scrub_pop  = start_i && scrub_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_pending_q <= 1'b0;
-    end else if (start_i || scrub_valid_i) begin
-      scrub_pending_q <= scrub_pending_q ? !start_i : (scrub_valid_i && !queued_write_hit);
+      scrub_pending_q <= '0;
+      scrub_head_q <= '0;
+      scrub_tail_q <= '0;
+    end else if (scrub_push || scrub_pop) begin
+      if (scrub_push) begin
+        scrub_pending_q[scrub_tail_q] <= 1'b1;
+        scrub_tail_q <= scrub_tail_q + 1'b1;
+      end
+      if (scrub_pop) begin
+        scrub_pending_q[scrub_head_q] <= 1'b0;
+        scrub_head_q <= scrub_head_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (scrub_valid_i && !scrub_pending_q) begin
-      scrub_set_q <= scrub_set_i;
-      scrub_way_q <= scrub_way_i;
+    if (scrub_push) begin
+      scrub_set_q[scrub_tail_q] <= scrub_set_i;
+      scrub_way_q[scrub_tail_q] <= scrub_way_i;
     end
   end
 
   // issue
-  assign issue_valid_o = !active_q && (scrub_pending_q || queue_valid_q[head_q]);
-  assign issue_kind_o  = scrub_pending_q ? KindScrub : head_kind;
+  assign issue_valid_o = !active_q && (scrub_next || queue_valid_q[head_q]);
+  assign issue_kind_o  = scrub_next ? KindScrub : head_kind;
 
   always_comb begin
     issue_cmd_o = head;
-    if (scrub_pending_q) begin
-      issue_cmd_o.set = scrub_set_q;
-      issue_cmd_o.way = scrub_way_q;
+    if (scrub_next) begin
+      issue_cmd_o.set = scrub_set_q[scrub_head_q];
+      issue_cmd_o.way = scrub_way_q[scrub_head_q];
     end
   end
 
-  // phases of the running command
+  // phases of the running command, an atomic's ended by the atomic unit
+  assign running = (kind_q == KindAtomicRmw) ? !atomic_done_i : (phase_q != last_phase(kind_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       phase_q  <= '0;
     end else if (start_i || active_q) begin
-      active_q <= start_i || (phase_q != last_phase(kind_q));
+      active_q <= start_i || running;
       phase_q  <= start_i ? 3'd1 : phase_q + 1'b1;
     end
   end
@@ -188,6 +230,7 @@ module alq_subbank
       kind_q <= issue_kind_o;
       set_q  <= issue_cmd_o.set;
       way_q  <= issue_cmd_o.way;
+      beat_q <= issue_cmd_o.amo.offset[LineOffW-1];
     end
   end
 
@@ -200,6 +243,10 @@ module alq_subbank
     if (start_i) begin
       sram_req  = is_read_kind(issue_kind_o);
       sram_addr = row_of(issue_cmd_o.set, issue_cmd_o.way, 1'b0);
+      if (issue_kind_o == KindAtomicRmw) begin
+        sram_req  = !atomic_forward_i;
+        sram_addr = row_of(issue_cmd_o.set, issue_cmd_o.way, issue_cmd_o.amo.offset[LineOffW-1]);
+      end
     end else if (active_q) begin
       case (kind_q)
         KindWriteSlot: begin
@@ -214,6 +261,12 @@ module alq_subbank
           sram_wdata = scrub_wdata_i;
         end
         KindSlotGrant: ;
+        KindAtomicRmw: begin
+          sram_req   = atomic_done_i && atomic_write_i;
+          sram_write = 1'b1;
+          sram_addr  = row_of(set_q, way_q, beat_q);
+          sram_wdata = atomic_wdata_i;
+        end
         default: begin
           sram_req  = (phase_q == 3'd1);
           sram_addr = row_of(set_q, way_q, 1'b1);
