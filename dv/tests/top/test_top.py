@@ -25,6 +25,10 @@ GROUPS = {
         "modules": ["tb_top_use_case2"],
         "seed": 13,
     },
+    "use_case3": {
+        "modules": ["tb_top_use_case3"],
+        "seed": 14,
+    },
     "bringup": {
         "modules": ["tb_top_bringup"],
         "seed": 61,
@@ -45,7 +49,7 @@ CASES = {
         "three_processor_sequence",
         "first_access_after_reset",
         "io_port_held_during_initialisation",
-        "atomic_answered_unsupported",
+        "atomic_result",
         "lr_sc_counter_exact",
         "upgrade_loses_race",
         "snoop_meets_writeback",
@@ -70,6 +74,15 @@ CASES = {
     "use_case2": [
         "use_case2_streaming",
         "use_case2_streaming_prefetch",
+    ],
+    "use_case3": [
+        "use_case3_test_and_set",
+        "use_case3_test_and_test_and_set",
+        "use_case3_lr_sc_lock",
+        "use_case3_ticket_lock",
+        "use_case3_array_lock",
+        "use_case3_fetch_add",
+        "use_case3_barrier",
     ],
     "bringup": [
         "ports_open_and_hit_latency",
