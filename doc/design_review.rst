@@ -184,6 +184,18 @@ and must fail with the counterexample whose length is given there.
        the L2, which the L2 sends after its reset and initialisation.
      - ``dv/tests/bank`` ``reset_under_traffic``; not in the models, which
        start after reset
+   * - C6
+     - The first write of an ID is popped by a bank and retried for lack of
+       a tracker entry. Younger writes of other IDs, popped by the same bank,
+       take its free entries and core requests chained behind them take the
+       rest, so the first write never gets an entry and no younger write can
+       commit before it.
+     - high
+     - A write is accepted when it takes its tracker entry, allocated or
+       chained, and the I/O port sends no write to a bank while an earlier
+       write popped there has not been accepted.
+     - ``dv/tests/io_port`` ``write_held_until_accepted``,
+       ``dv/tests/bank`` ``io_write_accepted_with_entry``
    * - N1
      - A full I/O write to a line that is not in the L2 but still in a
        matching victim entry commits to memory without allocating, and a

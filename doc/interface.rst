@@ -758,6 +758,12 @@ returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
 data returned by SnpDown is installed dirty.
 
+An I/O write is accepted by the bank when it takes its tracker entry, either
+as the line's active transaction or chained behind the line's last one. The
+bank reports the acceptance in the next cycle (``bank_io_accept_valid_o`` with
+the write tag). A write that finds no free entry is retried and stays
+unaccepted until it takes one.
+
 An I/O write holds its line from its decision until its commit. The bank
 sends the write ready (``bank_io_ready_o`` with the write tag and the tracker
 entry) once every holder has answered its SnpInv and the merge source is in the
@@ -1042,8 +1048,9 @@ A DMA engine that writes a buffer and then a flag with one ID therefore never
 lets a core see the flag before the buffer, whatever banks they fall in.
 
 The following rules between the port and the banks avoid deadlock and are fixed.
-A write is sent to its bank only after the previous write of its ID has been
-accepted there. A write to a line with an older I/O write in flight waits in the
+Writes are sent to the banks one at a time in the order of their last W beats,
+and a write is sent to a bank only when every earlier write sent to that bank
+has been accepted there. A write to a line with an older I/O write in flight waits in the
 port. An I/O write never waits for a way or a victim entry. A non-allocating I/O
 write that commits makes every older victim entry of its line drain-only, so
 that a later miss cannot refill the older data. When a woken request is retried
@@ -1093,7 +1100,7 @@ cycles from the line's first beat to its commit or to its last R beat. Read
 misses that take about 175 cycles of memory round trip are therefore limited to
 about 0.7 beats a cycle by the 32 read lines.
 
-.. list-table:: Throughput of the port with the banks answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
+.. list-table:: Throughput of the port with the banks accepting a write 4 to 8 cycles after its pop and answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
    :header-rows: 1
 
    * - Traffic
@@ -1104,7 +1111,7 @@ about 0.7 beats a cycle by the 32 read lines.
      -
    * - reads alone, one ID
      -
-     - 0.999
+     - 1.000
    * - writes and reads at once, one ID each
      - 1.000
      - 0.999
@@ -1112,8 +1119,9 @@ about 0.7 beats a cycle by the 32 read lines.
      - 1.000
      - 1.000
 
-The figures at the top level, through the banks and memory, are not measured
-yet.
+At the top level, through the banks and with the reads hitting in the L2, the
+same full-line bursts move 1.000 W beat and 1.000 R beat a cycle at once, from
+one ID and from eight (``dv/tests/top``, case ``io_throughput``).
 
 Errors
 ------
