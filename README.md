@@ -132,6 +132,7 @@ The lock waits of every kind (cycles) are written to
 | I/O read misses stream at about 0.7 beats a cycle | The 32 read lines of the I/O slave cover a 128-cycle round trip, and a read miss takes about 175 cycles. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. The prefetcher has not been synthesized. |
+| Two full-size bank atomic tests are expected failures | `atomic_dirty_line_written` and `atomic_victim_hit` need the atomic's line to be the victim of as many concurrent fills as the set has ways. At full size another line is chosen, so the eviction they check does not occur. Both pass at the reduced size. The cause has not been analysed further. |
 | There is no event for a forwarded atomic | Tests can only show that same-line atomics were issued close together at the bank's ports. The atomic unit's own test counts forwarding inside the unit. |
 | A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. ECC injection applies to slot writes only, never to an atomic's row write. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
