@@ -115,9 +115,7 @@ requirements.
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
 | Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
-
-The lock waits of every kind (cycles) are written to
-`build/top/use_case3/use_case3_figures.txt` by the use case 3 group.
+| Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 
 ## Known issues
 
@@ -141,4 +139,4 @@ The lock waits of every kind (cycles) are written to
 | The arm-at-reset block is repeated in the checkers | About 25 checker modules arm their assertions with their own copy of one of two variants. |
 | Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than ten minutes | CITIME |
+| CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
