@@ -3,6 +3,7 @@ from collections import deque
 from types import SimpleNamespace
 
 from cocotb.triggers import FallingEdge
+from tb.bank_pkg import PKG
 
 NUM_BANKS = 4
 NUM_PIPES = 2
@@ -17,54 +18,11 @@ ENTRIES = 48
 AGE_SPAN = 0x4000
 
 
-class Layout:
-    """A packed struct, first field most significant."""
-
-    def __init__(self, *fields):
-        self.fields = []
-        offset = sum(width for _, width in fields)
-        self.width = offset
-        for name, width in fields:
-            offset -= width
-            self.fields.append((name, offset, width))
-
-    def pack(self, **values):
-        packed = 0
-        for name, offset, width in self.fields:
-            packed |= (values.get(name, 0) & ((1 << width) - 1)) << offset
-        return packed
-
-    def unpack(self, packed):
-        return SimpleNamespace(
-            **{name: (packed >> offset) & ((1 << width) - 1) for name, offset, width in self.fields}
-        )
-
-
-BANK_REQ = Layout(
-    ("opcode", 4),
-    ("src", 4),
-    ("line", LINE_BITS),
-    ("offset", 6),
-    ("txn", 5),
-    ("amo_op", 4),
-    ("amo_size64", 1),
-    ("operand", 64),
-    ("compare", 64),
-    ("mask_index", 3),
-    ("io_full", 1),
-    ("age", 16),
-)
-IO_READY = Layout(("txn", 5), ("entry", 6), ("status", 2))
-IO_COMMIT = Layout(("entry", 6), ("beat", 1), ("strobe", 32), ("data", 256))
-DAT_MSG = Layout(
-    ("opcode", 2),
-    ("txn", 5),
-    ("id", 8),
-    ("beat", 1),
-    ("status", 2),
-    ("poison", 4),
-    ("data", 256),
-)
+# message layouts as the package declares them
+BANK_REQ = PKG.bank_req_t
+IO_READY = PKG.io_ready_t
+IO_COMMIT = PKG.io_commit_t
+DAT_MSG = PKG.dat_msg_t
 
 
 def bank_of(line):
