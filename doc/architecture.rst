@@ -58,7 +58,7 @@ Units
      - Job
    * - Port ingress (``alq_port_ingress``)
      - 8
-     - req and srsp credits, eight request entries, one queue per bank and
+     - req and srsp credits, sixteen request entries, one queue per bank and
        pipe, routing of srsp flits to the bank named in their id
    * - Bank arbiter (``alq_bank_arb``)
      - 8, one per pipe
@@ -135,7 +135,7 @@ In the issue cycle the pipe takes a tracker re-entry if one is offered and
 otherwise the arbiter's choice. It issues nothing while the state walk runs,
 in the cycle after a miss at P3 (that cycle writes the tag array), or
 while the pipe's rsp queue and the operations in the pipe together fill the
-eight rsp entries, because every operation in flight may add one rsp message.
+sixteen rsp entries, because every operation in flight may add one rsp message.
 The arbiter offers a new request only while the requests in the pipe and the
 occupied replay slots number fewer than eight, so any request in flight can
 be replayed.
@@ -259,8 +259,8 @@ Protocol decision
 
 P3 decides a request or a wake in this order.
 
-#. An Atomic is answered with ``RspAtomicResult`` and ``StatusUnsupported``
-   and has no effect.
+#. An Atomic with a misaligned address or an unknown operation is answered
+   with ``StatusUnsupported`` and reported as a protocol error.
 #. A same-set tag write in the previous four cycles replays the operation.
 #. An Evict is answered with ``RspEvictAck`` and removes the requester from
    the directory entry on a hit. It never chains.
@@ -275,9 +275,12 @@ P3 decides a request or a wake in this order.
    dropped.
 #. A line locked as a back-invalidation victim replays the operation.
 #. A demand from a port that finds a prefetch of its line still waiting for
-   data takes over that entry, and an Upgrade becomes a ReadUnique.
+   data takes over that entry, and an Upgrade becomes a ReadUnique. An
+   Atomic chains behind the prefetch instead.
 #. A request whose line has an active transaction takes a new entry chained
    behind the line's tail.
+#. An Atomic that hits at the head of the line invalidates every holder, or
+   goes to the atomic unit when there is none (see Atomic unit).
 #. A hit at the head of the line either snoops (below) or is granted from
    the array. A miss allocates the victim way, as described under Tracker.
 
@@ -334,9 +337,10 @@ active while it holds its line.
        the memory interface at a time, round robin, and held until
        accepted.
    * - Drain
-     - After a prefetch fill or a writeback install the line is released at
-       once, but the entry is kept until its sub-bank command has started
-       and eight cycles more, so that its slot has been read before reuse.
+     - After a prefetch fill, a writeback install or the DaAtomic of an
+       atomic the line is released at once, but the entry is kept until its
+       sub-bank command has started and eight cycles more, so that its slot
+       has been read before reuse.
    * - Prefetch
      - A prefetch entry fills with no L1 holder and is released from Drain.
        A demand takes it over only before its data has arrived.
@@ -380,6 +384,12 @@ entry, or not at all when full. A full write turns a matchable victim entry
 drain-only without a copy. A miss with no allowed way free, or with a victim
 that needs a victim entry when none is offered, takes the same path with no
 way and no tag write.
+
+An I/O write is accepted when it takes its tracker entry at P3, allocated as
+the line's head or chained behind its tail, and the acceptance is sent to the
+I/O port from a register in the next cycle with the write tag. A write
+replayed at P3 is not accepted. The port keeps at most one write awaiting its
+entry in each bank, so at most one pipe accepts a write in a cycle.
 
 A ready write waits in WbData. The tracker sends one ready a cycle from a
 register, lowest entry first, with ``StatusBusError`` after a failed fill.
@@ -460,13 +470,19 @@ when the lane or fill buffer has room for both beats.
      - Sends the slot as a grant without writing the array.
    * - DaReadSlot
      - Reads both rows into a tracker slot. No P3 decision issues it yet.
+   * - DaAtomic
+     - Reads the row of the atomic's word, or takes it from the atomic unit,
+       and writes it back with the result (see Atomic unit).
 
 A read driven at the start of a command returns three cycles later. The ECC
 stage decodes the row in that cycle and corrects single-bit errors, and the
 beat is written into the lane buffer or the fill buffer. A beat with an
 uncorrectable word carries poison for that word. A single-bit error queues a
-re-read and rewrite of the line in its sub-bank ahead of the queue, which is
-dropped when a write of the same line is queued or running. Rows written from
+re-read and rewrite of the line in the four-entry write-back queue of its
+sub-bank, which runs ahead of the command queue. The request is dropped when
+a write of the same line is queued or running or the line already waits.
+While a write-back waits no command starts, so only reads already started can
+add to the queue, three at most. Rows written from
 a slot get fresh check bits, and a poisoned word is written with its check
 bits XORed with ``PoisonCheckFlip``. The decoder reports that syndrome as
 poison rather than as an ECC error, so a double-bit error with the same
@@ -509,8 +525,8 @@ Buffers
      - 2 requests, 4 beats
      - memory writes toward the memory interface
    * - rsp queue
-     - 8
-     - one per pipe, merged one message a cycle toward the egresses
+     - 16
+     - one per pipe, each with its own output toward the egresses
 
 Each pipe has one response lane, and a line takes the ECC stage for two
 cycles, so a pipe can send a line every other cycle.
@@ -554,17 +570,114 @@ entry is freed, one a cycle, once its last beat has been taken by the memory
 interface and no copy is pending. A refill that arrives in the cycle the
 entry would be freed keeps it.
 
+Atomic unit
+~~~~~~~~~~~
+
+Each pipe's data path has its own atomic unit (``alq_atomic``) beside the
+ECC stage. An atomic is decided at P3 like a request, and the pipe sends the
+unit a DaAtomic command that carries the operation, the word offset, the
+operand and the compare value. A line maps to one pipe, so the atomics of one
+line always meet in one unit. Chained, snooped and missing atomics come back
+to P3 from the tracker without their operands, so each lookup pipe keeps them
+in a register file of 48 entries by 139 bits, indexed by tracker entry. It is
+written at the P3 where the request takes its entry and read at issue, and
+returns the operands in P2 like the state row.
+
+.. list-table:: Atomic at P3
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - hit, no holder
+     - row marked dirty, DaAtomic, line released; a request at the head
+       takes no tracker entry, a woken one drains its entry
+   * - hit, holders
+     - SnpInv to every sharer and the owner, the requester included; the
+       entry waits in Snoop
+   * - resume after the snoops
+     - holders cleared, row dirty; DaAtomic, or DaWriteSlot of the owner's
+       dirty data followed by a re-entry (``KindAtomic``) that sends DaAtomic
+   * - miss
+     - as a ReadUnique miss; at the fill install the row is written valid and
+       dirty with no holder, DaWriteSlot, then the re-entry sends DaAtomic
+   * - failed fill
+     - ``StatusBusError`` on rsp at P3, nothing installed, entry drained
+   * - misaligned address, unknown operation
+     - ``StatusUnsupported`` at P3, protocol error report, no other effect
+
+The line is released at the P3 that sends DaAtomic, before the operation is
+done. This is safe because every later operation on the line sends its
+sub-bank command after it, and the sub-bank keeps the DaAtomic running from
+its read until its write.
+
+.. list-table:: DaAtomic started in cycle s
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Work
+   * - s
+     - row read driven (skipped when the row is forwarded)
+   * - s+3
+     - ECC stage corrects the row; the unit registers it with the command
+   * - s+4
+     - word select, 32-bit operations moved to bits 31:0, low-half sum,
+       low and high unsigned compares, compare-value equality
+   * - s+5
+     - high-half sum with the low carry, signed and unsigned order, result,
+       merge into the row
+   * - s+6
+     - check bits encoded and the row written through the sub-bank, which
+       ends the command; old value and status into the result queue
+
+Each stage holds at most one 32-bit add or compare behind a word
+multiplexer, for 480 MHz. Synthesized alone (``make synth`` with
+``SYNTH_BUILDS=alq_atomic:alq_atomic:``), the unit takes 10,608 cells and
+has a worst setup slack of 1,111 ps at the slow corner before placement, on
+the path from stage 1 through the word select to the low-half sum.
+
+The result queue has four entries, and a pipe starts a DaAtomic only while
+the unit's atomics in flight and queued number fewer than four. A result enters the pipe's rsp queue in a cycle in which P3
+pushes nothing and every operation in the pipe keeps its rsp space. While a
+result waits, issue also counts its space.
+
+The unit keeps the row it wrote last (set, way, beat and data), unless the
+atomic was refused or the row has a poisoned word. A DaAtomic to that row
+skips the array read and enters the ALU in the cycle it starts, so its row is
+written three cycles later and its sub-bank is busy for four cycles instead
+of seven. Any other command that starts in the pipe's sub-banks on the same
+set and way clears the kept row first. That covers fill, WriteBack and snoop
+data installs, grant reads (before a GrantM can be written by its L1),
+victim reads and the corrected write-back. A forwarded DaAtomic waits one
+cycle when a row read for another atomic reaches the unit in that cycle.
+
+An atomic whose word carries poison, from the ECC stage or from its row, is
+not performed. The row is not written, and the result is
+``StatusPoisoned``. The ECC stage reports a word written poisoned earlier as
+an uncorrectable error for an atomic, and a fresh double-bit error is
+reported as for any read.
+
+The atomic rates in the interface specification follow from this. A chain of
+atomics to one row is bound by its sub-bank, which each forwarded atomic keeps
+for four cycles, because a request at the head of its line is decided at P3
+without chaining. Atomics to different lines are bound by the bank's single
+rsp output.
+
 Ports
 -----
 
 Ingress
 ~~~~~~~
 
-Each port ingress holds eight request entries, matching the eight req credits
-that the L2 grants. An accepted request is stored in the lowest free entry,
+Each port ingress holds sixteen request entries, matching the sixteen req
+credits that the L2 grants. An accepted request is stored in the lowest free entry,
 and the entry index is pushed into one of eight queues, chosen by the bank
 hash and the line's pipe. The head of each queue is presented to its bank's
-arbiter, and a credit is returned when the bank takes the request. A request
+arbiter, and a credit is returned when the bank takes the request. The entries
+are shared by the eight queues, and there are twice as many as one queue needs
+at full rate, so that an L1 whose requests wait for a busy pipe still holds
+credits for the idle ones. A request
 with an unknown opcode is dropped, returns its credit and is reported as a
 protocol error. A request that arrives with no entry free has no credit
 behind it, and it is dropped and reported as well. The initial credits leave
@@ -581,11 +694,15 @@ Egress
 
 Each egress sees the eight response lanes (four banks by two pipes) and takes
 the beats addressed to its port. Every cycle it writes up to two beats from
-different lanes, least recently served lane first, into a four-entry dat
-buffer, and sends one beat a cycle while it holds an L1 credit. rsp and snp
-each pass through a one-entry register, filled round robin from the four
-banks, and leave while an L1 credit is held. A ninth egress takes the beats marked for the I/O port and sends them to it
-against the I/O port's credits.
+different lanes, least recently served lane first, into a twelve-entry dat
+buffer, and sends one beat a cycle while it holds an L1 credit. A lane whose
+head is bound for a port with a full dat buffer holds back the beats behind
+it for every other port, so the buffer is sized to keep that rare at the
+port's use case 1 load of 0.8 beats a cycle. rsp passes through a one-entry
+register, filled round robin from the eight rsp outputs (four banks by two
+pipes), and snp through another, filled round robin from the four banks. Both
+leave while an L1 credit is held. A ninth egress takes the beats marked for
+the I/O port and sends them to it against the I/O port's credits.
 
 I/O-coherent port
 -----------------
@@ -611,11 +728,15 @@ strobe buffer and a record of the line (address, I/O class, full flag, last
 line of the burst, ID, age) is kept for the tag.
 
 Lines are sent in ring order, one at a time. The next line is shown to its
-bank only after the previous one has been popped, and only when no sent and
-uncommitted write has the same line. That compare covers all 32 records and is
-registered, so a line waits at least one cycle after the previous pop. Every
-write is therefore sent after the previous write of its ID has been taken,
-and two writes to one line are never in a bank together.
+bank only after the previous one has been popped, only when no sent and
+uncommitted write has the same line, and only when the last write popped by
+that bank has been accepted. That compare covers all 32 records and is
+registered, so a line waits at least one cycle after the previous pop. A flag
+per bank is set by the pop of a write and cleared by the bank's acceptance,
+about five cycles later when an entry is free. Every write is therefore sent
+after the previous write of its ID has been taken, two writes to one line are
+never in a bank together, and a bank never holds a write younger than one
+still waiting there for its entry.
 
 Write ready from the four banks is recorded per tag, with the tracker entry
 and the fill status. Commits are also made in ring order. A commit reader
@@ -785,6 +906,22 @@ and a completion never needs a new tracker or victim entry, because a miss
 takes its victim entry at P3. New requests wait in their queues or replay
 slots and are chosen oldest first.
 
+I/O writes commit in the order the port received them, so the oldest
+uncommitted write must always be able to complete. That write is never held
+by the port, because every older write has committed and released the bank's
+acceptance flag. In its bank it finds no younger I/O write, since the port sent
+that bank nothing after it while it waited for its entry. Every other holder of
+an entry there completes without it: an older write has committed and only
+installs its line or writes memory, an I/O read needs only the port's read
+buffer, which it owns from its request, and a core request or prefetch
+completes under the L1 obligations of the interface specification, also when
+chained behind one of these. Entries are therefore freed, and the write, retried
+in age order, takes one. From then on it waits only for snoops, a fill and its
+own commit, none of which depends on a younger write. Accepting a write at its
+pop instead would let younger writes of other IDs take the free entries of the
+bank while the oldest is being retried, and core requests chained behind them
+take the rest, and then no write could ever commit.
+
 Arrays and macros
 -----------------
 
@@ -833,6 +970,12 @@ Queues and other small storage are flip-flops.
      - register file
      - ``fakeregfile_32x46``, 6 wide
      - 24
+   * - Atomic operands
+     - 8, one per pipe
+     - 48 by 139
+     - register file
+     - ``fakeregfile_64x64``, 3 wide
+     - 24
    * - Read error lines
      - 2, one per memory interface
      - 128 by 42
@@ -840,7 +983,7 @@ Queues and other small storage are flip-flops.
      - ``fakeregfile_128x64``
      - 2
 
-The block uses 272 ``fakeram7`` macros and 110 ``fakeregfile`` macros. A state
+The block uses 272 ``fakeram7`` macros and 134 ``fakeregfile`` macros. A state
 row holds the 14-bit directory entry of each of the 16 ways and the 15
 pseudo-LRU bits of the set. A slot or victim row holds a 256-bit beat and its
 four poison bits.
@@ -901,29 +1044,308 @@ to the first beat on its response lane.
      -
      - about 64 with every victim dirty
 
-Each port's dat channel carries about 0.67 beats a cycle in use case 1, its
-rsp channel about 0.33 messages and its req channel about 0.67. The egress
+Each port's dat channel carries about 0.8 beats a cycle in use case 1, its
+rsp channel about 0.4 messages and its req channel about 0.8. The egress
 must not block at the head of a lane, which is why each port's dat buffer
 takes two beats a cycle from different lanes.
+
+Performance
+-----------
+
+In use case 1 nearly every L1 access misses the small L1 models, so each line
+delivered costs a read and an Evict or WriteBack, and the L1 holds at most 20
+reads and 12 Evicts or WriteBacks open. Throughput is therefore set by how
+long each of them lives, and the block must keep both lives short while its
+lookup pipes run above 90% of their issue slots.
+
+``make profile`` runs ``use_case1_bandwidth`` (group ``use_case1_profile`` of
+the top-level tests) on a second build of the block that exposes the internal
+queues to the testbench. The latency probe of the testbench splits the life
+of every request of the 20,000-cycle window at the points below and samples
+every queue each cycle. Port-side times come from the L1 models, the rest
+from internal signals. The build and the figures are for measurement only,
+and the same test on the normal build gives the same traffic.
+
+.. list-table:: Points of a request's life
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Segment
+     - From, to
+   * - req credit at the L1
+     - request made by the L1, sent on req
+   * - ingress queue and bank arbiter
+     - sent, first issue into a pipe
+   * - replays and pipe
+     - first issue, P3 that decides it (four cycles plus any replay)
+   * - sub-bank queue and array read
+     - command into the sub-bank queue, beat 0 written into the lane
+   * - response lane
+     - beat 0 written into the lane, taken by the egress
+   * - egress buffer
+     - taken by the egress, received by the L1
+   * - bank rsp queue, output
+     - rsp pushed at P3, offered at the queue head, taken by the egress
+   * - egress rsp register
+     - taken by the egress, received by the L1
+   * - grant to acknowledgment
+     - beat 0 received, ``SrspCompAck`` sent
+   * - acknowledgment to tracker
+     - ``SrspCompAck`` sent, taken by the tracker
+
+The design before the changes of this section (eight req credits, a
+four-beat dat buffer, one rsp output per bank) and the design as built were
+measured with the same seeds. Means are in cycles over every request of the
+window (about 50,000 reads and 60,000 Evicts and WriteBacks).
+
+.. list-table:: Read (ReadShared), mean cycles
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Segment
+     - Before
+     - As built
+   * - req credit at the L1
+     - 15.0
+     - 6.4
+   * - ingress queue and bank arbiter
+     - 8.1
+     - 13.4
+   * - replays and pipe
+     - 4.7
+     - 4.3
+   * - tracker (snoop or chain)
+     - 0.8
+     - 0.8
+   * - sub-bank queue and array read
+     - 13.1
+     - 10.2
+   * - response lane
+     - 2.2
+     - 1.4
+   * - egress buffer
+     - 2.0
+     - 3.2
+   * - first beat at the L1, total
+     - 45.9
+     - 39.6
+   * - grant to acknowledgment
+     - 3.5
+     - 3.7
+   * - acknowledgment to tracker
+     - 2.3
+     - 2.5
+   * - ReplaySubbankFull per read
+     - 0.14
+     - 0.06
+
+.. list-table:: Evict, mean cycles (WriteBack within 0.3)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Segment
+     - Before
+     - As built
+   * - req credit at the L1
+     - 14.0
+     - 5.4
+   * - ingress queue and bank arbiter
+     - 8.3
+     - 13.6
+   * - pipe
+     - 4.0
+     - 4.0
+   * - bank rsp queue
+     - 2.6
+     - 1.2
+   * - bank rsp output
+     - 0.1
+     - 0.2
+   * - egress rsp register
+     - 1.0
+     - 1.0
+   * - response at the L1, total
+     - 30.0
+     - 25.5
+
+No other replay cause reached 0.01 per request.
+
+.. list-table:: Occupancy, mean and peak
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Queue
+     - Before
+     - As built
+   * - requests open (all ports)
+     - 218.5, 253
+     - 218.4, 250
+   * - requests waiting for a req credit (all ports)
+     - 76.2, 120
+     - 32.4, 80
+   * - ingress entries per port
+     - 5.7, 8 (of 8)
+     - 10.9, 16 (of 16)
+   * - longest bank and pipe queue of a port
+     - 3.0, 8
+     - 4.8, 15
+   * - replay slots per pipe (of 8)
+     - 0.06, 3
+     - 0.03, 2
+   * - trackers per bank (of 48)
+     - 21.1, 42
+     - 22.5, 41
+   * - sub-bank queue (of 4)
+     - 0.99, 4
+     - 0.83, 4
+   * - response lane (of 6)
+     - 1.70, 6
+     - 1.22, 5
+   * - rsp queue per pipe
+     - 0.94, 7 (of 8)
+     - 0.87, 12 (of 16)
+   * - egress dat buffer
+     - 1.61, 4 (of 4)
+     - 2.98, 12 (of 12)
+   * - egress rsp register
+     - 0.35, 1
+     - 0.40, 1
+   * - lane head offered and not taken, fraction of cycles
+     - 0.21
+     - 0.09
+   * - bank rsp output offered and not taken, fraction of cycles
+     - 0.10
+     - 0.09
+
+.. list-table:: Pipe issue slots, fraction of cycles
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Slot
+     - Before
+     - As built
+   * - new request or replay
+     - 0.74
+     - 0.83
+   * - tracker re-entry
+     - 0.10
+     - 0.10
+   * - nothing offered
+     - 0.15
+     - 0.07
+   * - held by the rsp count
+     - 0.01
+     - 0.00
+
+Before the changes the pipes stood idle in 15% of their slots while 76
+requests waited at the L1s for credits. Eight credits were shared by the
+eight queues of a port, and each was held about 11 cycles, so an L1 whose
+credits sat in the queues of busy pipes could not reach an idle one. Sixteen
+credits halve the idle slots, and the waiting moves from the L1 into the
+ingress queues, where the arbiter can see it. The single rsp output of a bank
+carried about 0.7 messages a cycle for both pipes, and its queue added 2.6
+cycles to every Evict and WriteBack. With one output per pipe that falls to
+1.2 cycles, and the sixteen-entry rsp queues no longer hold the pipe. A
+four-beat dat buffer filled often enough at 0.8 beats a cycle to block a lane
+head in a fifth of all cycles, and the blocked lane backed up its sub-bank
+queues into ReplaySubbankFull. Twelve beats cut both by more than half.
+
+The lookup pipes are now the limit. They are busy in 93% of their slots, the
+remaining idle slots fall on pipes whose requests wait in other queues, and
+every request spends 19 to 20 cycles between the L1 and its first issue. The
+figure is 3.242 line transfers a cycle against the requirement of 3.2, so the
+margin is small. The uncontended hit still returns its first beat 11 cycles
+after acceptance. Use case 2, which is bound by the trackers, reads 0.839
+lines a cycle from memory with these changes against 0.840 before.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each unit at full size with the OpenROAD flow on
+ASAP7 and times it at the slow corner (WC) before placement, with a quarter
+of the 2,083 ps cycle taken by the neighbouring unit on every port. The
+figures below are from that target. Cells exclude the macros.
+
+.. list-table:: ``make synth``, full size, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst setup slack (ps)
+   * - port ingress
+     - 8
+     - 40,314
+     - 4,170
+     - 0
+     - +834
+   * - port egress
+     - 8
+     - 10,934
+     - 1,303
+     - 0
+     - +532
+   * - memory interface
+     - 2
+     - 49,195
+     - 7,002
+     - 1
+     - +847
+   * - control
+     - 1
+     - 18,460
+     - 3,017
+     - 0
+     - +802
+   * - bank
+     - 4
+     - 296,619
+     - 40,737
+     - 95
+     - −465
+
+The bank misses the clock. Its worst path runs from a tracker entry's phase
+through the tracker's free-entry and wake logic into its own wait state, and
+the same logic feeds the replay wake events of the bank arbiters.
+
+At these sizes the whole block would hold about 1.7 million cells, which
+is why ``make synth`` runs the units one by one. The four banks account for
+about 69% of them, the eight port ingresses for 19%, the two memory
+interfaces for 6%, the eight port egresses for 5% and the control unit for
+1%. Every array above 4,096 bits is in macros. The largest flip-flop array
+is the tracker's pair of 42-bit line addresses per entry (4,032 bits), which
+the same-line compare reads in parallel.
+
+A bank holds about 40,700 flip-flops. About 40% are in the data path (the
+registered inputs and outputs of the eight sub-bank wrappers alone take
+4,608), 24% in the two lookup pipes, 17% in the tracker, 11% in the snoop
+engine and 9% in the two bank arbiters. Each arbiter synthesizes alone to
+about 17,300 cells (``make synth SYNTH_BUILDS=alq_bank_arb:alq_bank_arb:``),
+most of them in the 153 age compares, the eight replay slots and the 18-way
+choice of a 214-bit request. The atomic operand and compare value are 128 of
+those 214 bits, and they ride in every ingress entry, every queue head, every
+replay slot and every pipe stage, although only atomics use them. In the
+ingress the eight 214-bit queue-head selects and the 1,712 entry bits are
+most of its 40,314 cells.
+
+The following reductions are proposed. The operand and compare value can be
+held once per port in a small store beside the ingress and read by the
+atomic unit when an atomic executes, which removes about 60% of the
+request-wide selects and storage in the ingress, the arbiters and the pipes.
+The bank arbiter's compares can become an age matrix once the ingress offers
+the age of the entry behind each queue head, because the row of the next
+head must be known in the cycle it shows to keep the order exact. The snoop
+engine keeps its own copy of the line address of each tracker entry (2,016
+bits a bank), which it could read from the tracker instead.
 
 Not built yet
 -------------
 
-The following units are not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Unit
-     - State of the RTL
-   * - I/O reads and writes in the bank
-     - The I/O-coherent port is connected to every bank, but the banks do
-       not yet send write ready or take commits, so I/O traffic is verified
-       on the port's own testbench only.
-   * - Atomic unit
-     - Atomic requests are answered with ``StatusUnsupported`` and have no
-       effect.
+The maintenance operations are built as described under Maintenance, but
+the whole-cache flush of a dirty cache and maintenance operations alternating
+with requests in one pipe have known faults, so they are not yet complete.
 
 Protocol models
 ---------------

@@ -6,7 +6,8 @@ module alq_bank_arb
     parameter int unsigned ReplayDepth = 8,
     localparam int unsigned Sources = Ports + 2,
     localparam int unsigned Candidates = Sources + ReplayDepth,
-    localparam int unsigned ReplayCountW = $clog2(ReplayDepth + 1)
+    localparam int unsigned ReplayCountW = $clog2(ReplayDepth + 1),
+    localparam int unsigned PipeCounts = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,10 +31,13 @@ module alq_bank_arb
 
   logic [ReplayDepth-1:0] replay_valid_q;
   logic [ReplayDepth-1:0] replay_seen_q;
+  wait_vec_t wait_events_q;
+  wait_vec_t wait_recent_q;
   replay_t [ReplayDepth-1:0] replay_q;
   logic [ReplayDepth-1:0] replay_free;
   logic [ReplayDepth-1:0] replay_insert;
   logic [ReplayCountW-1:0] replay_count;
+  logic [PipeCounts-1:0] room_for_count;
   logic room;
   logic [Candidates-1:0] request;
   age_t [Candidates-1:0] age;
@@ -57,8 +61,16 @@ module alq_bank_arb
 
   assign replay_insert = pipe_arb_replay_valid_i ? replay_free : '0;
 
-  // a new request is issued only while every request in flight could still be replayed
-  assign room = (32'(replay_count) + 32'(pipe_request_count_i)) < ReplayDepth;
+  // a new request is issued only while every request in flight could still be replayed.
+  // the test is decoded from the slots for every count the pipe can report, so the
+  // late count only selects it.
+  always_comb begin
+    for (int unsigned count = 0; count < PipeCounts; count++) begin
+      room_for_count[count] = (32'(replay_count) + count) < ReplayDepth;
+    end
+  end
+
+  assign room = room_for_count[pipe_request_count_i];
 
   // candidates
   always_comb begin
@@ -105,6 +117,20 @@ module alq_bank_arb
   assign arb_pipe_valid_o   = request != '0;
   assign bank_ing_req_pop_o = pipe_arb_take_i ? grant[Sources-1:0] : '0;
 
+  // The wake events arrive late in the cycle, so they are registered first. A
+  // slot then sees an event a cycle later, and a new slot takes the events up
+  // to the cycle before plus the one registered now, which covers the same
+  // window one cycle earlier.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_events_q <= '0;
+      wait_recent_q <= '0;
+    end else begin
+      wait_events_q <= wait_events_i;
+      wait_recent_q <= wait_recent_i;
+    end
+  end
+
   // replay slots
   for (genvar slot = 0; slot < ReplayDepth; slot++) begin : g_slot
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -113,12 +139,12 @@ module alq_bank_arb
         replay_seen_q[slot]  <= 1'b0;
       end else if (replay_insert[slot]) begin
         replay_valid_q[slot] <= 1'b1;
-        replay_seen_q[slot]  <= wait_recent_i[pipe_arb_replay_i.wait_on];
+        replay_seen_q[slot]  <= wait_recent_q[pipe_arb_replay_i.wait_on];
       end else begin
         if (pipe_arb_take_i && grant[Sources+slot]) begin
           replay_valid_q[slot] <= 1'b0;
         end
-        if (wait_events_i[replay_q[slot].wait_on]) begin
+        if (wait_events_q[replay_q[slot].wait_on]) begin
           replay_seen_q[slot] <= 1'b1;
         end
       end

@@ -134,6 +134,7 @@ IO_DIRECTED = [
     "io_write_over_victim",
     "io_full_write_over_victim_no_way",
     "io_way_masks",
+    "io_write_accepted_with_entry",
 ]
 
 
@@ -151,3 +152,38 @@ def test_bank_io_four_trackers(case, monkeypatch):
 @pytest.mark.parametrize("seed", [15, 16])
 def test_bank_io_random(seed, monkeypatch):
     bank_sim("tb_bank_io", "io", "io_random_traffic", seed, monkeypatch)
+
+
+# atomic unit, at the directed size and at full size
+ATOMIC = [
+    "atomic_arithmetic",
+    "atomic_compare_and_swap",
+    "atomic_meets_holders",
+    "atomic_dirty_line_written",
+    "atomic_victim_hit",
+    "atomic_meets_writeback",
+    "atomic_poisoned_word",
+    "atomic_errors",
+    "atomic_memory_read_error",
+    "atomic_chains",
+    "atomic_release_by_store",
+    "atomic_random",
+]
+
+# known failures of the atomic tests, by case and size, each with its reason
+EVICTION_NOT_SEEN = (
+    "the test needs the atomic's line to be the victim of as many concurrent fills as the set "
+    "has ways; at full size another line is chosen, so the eviction it checks does not occur"
+)
+ATOMIC_FAILURES = {
+    ("atomic_dirty_line_written", "full"): EVICTION_NOT_SEEN,
+    ("atomic_victim_hit", "full"): EVICTION_NOT_SEEN,
+}
+
+
+@pytest.mark.parametrize("size", ["small4", "full"])
+@pytest.mark.parametrize("case", ATOMIC)
+def test_bank_atomic(case, size, monkeypatch, request):
+    if (case, size) in ATOMIC_FAILURES:
+        request.applymarker(pytest.mark.xfail(strict=False, reason=ATOMIC_FAILURES[(case, size)]))
+    bank_sim("tb_bank_far_atomic", size, case, 4, monkeypatch)

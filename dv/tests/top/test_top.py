@@ -6,6 +6,7 @@ from xml.etree import ElementTree
 
 import pytest
 from sim_util import REPO_ROOT, SimFailure, build_sim, run_sim
+from tb.latency_probe import verilator_config
 
 # The block is built once per session and every group runs its own simulation of
 # that build, since the seed is a run-time plusarg. Every cocotb test in a group is
@@ -24,9 +25,13 @@ GROUPS = {
         "modules": ["tb_top_use_case2"],
         "seed": 13,
     },
+    "use_case3": {
+        "modules": ["tb_top_use_case3"],
+        "seed": 14,
+    },
     "maint": {
         "modules": ["tb_top_maint"],
-        "seed": 14,
+        "seed": 15,
     },
     "bringup": {
         "modules": ["tb_top_bringup"],
@@ -35,13 +40,20 @@ GROUPS = {
     },
 }
 
+# The use case 1 profile runs the bandwidth test on a second build that exposes the
+# internal signals read by the latency probe. It takes a build of its own, so it runs
+# only when ALQ_PROFILE is set (make profile).
+PROFILE = bool(os.environ.get("ALQ_PROFILE"))
+if PROFILE:
+    GROUPS["use_case1_profile"] = {"modules": ["tb_top_use_case1"], "seed": 12, "build": "profile"}
+
 CASES = {
     "directed": [
         "smoke",
         "three_processor_sequence",
         "first_access_after_reset",
         "io_port_held_during_initialisation",
-        "atomic_answered_unsupported",
+        "atomic_result",
         "lr_sc_counter_exact",
         "upgrade_loses_race",
         "snoop_meets_writeback",
@@ -67,6 +79,15 @@ CASES = {
         "use_case2_streaming",
         "use_case2_streaming_prefetch",
     ],
+    "use_case3": [
+        "use_case3_test_and_set",
+        "use_case3_test_and_test_and_set",
+        "use_case3_lr_sc_lock",
+        "use_case3_ticket_lock",
+        "use_case3_array_lock",
+        "use_case3_fetch_add",
+        "use_case3_barrier",
+    ],
     "maint": [
         "flush_after_traffic",
         "flush_refused_while_busy",
@@ -84,8 +105,7 @@ EXPECTED_FAILURES = {
     "flush_refused_while_busy": "a maintenance command written during a flush was not seen refused in IRQ_STATUS "
     "when read at once; not yet rerun with the wait before the read",
     "flush_time_full_cache": "the flush of a full dirty cache does not complete within 400,000 cycles",
-    "use_case1_bandwidth": "the block delivers 2.79 line transfers per cycle against a target of 3.2",
-    "use_case2_streaming": "memory reads reach 0.840 lines per cycle against a target of 0.85",
+    "use_case2_streaming": "memory reads reach 0.839 lines per cycle against a target of 0.85",
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
     "reach 0.836 lines per cycle against a target of 0.85",
 }
@@ -111,9 +131,12 @@ CASES["dma"] = [
     "io_reset_under_traffic",
 ]
 
+if PROFILE:
+    CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
+
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
-BUILD_DIR = TOP / "alq_top"
+BUILD_DIRS = {"ports": TOP / "alq_top", "profile": TOP / "alq_top_profile"}
 
 # -O1 compiles the model about three times faster than the default -Os and runs about as fast
 OPT_FAST = "-O1"
@@ -132,12 +155,21 @@ def _once(lock_name, marker_dir, action):
         return (marker_path / "error").read_text()
 
 
-def _build():
+def _build(kind):
+    extra = []
+    if kind == "profile":
+        visible = REPO_ROOT / BUILD_DIRS[kind] / "probe.vlt"
+        visible.parent.mkdir(parents=True, exist_ok=True)
+        text = verilator_config()
+        if not visible.is_file() or visible.read_text() != text:
+            visible.write_text(text)
+        extra.append(str(visible))
     try:
         build_sim(
             toplevel="alq_top",
-            build_dir=str(BUILD_DIR),
+            build_dir=str(BUILD_DIRS[kind]),
             filelists=["rtl/bank.f", "rtl/top.f"],
+            extra_build_args=extra,
             ports_only=True,
             opt_fast=OPT_FAST,
         )
@@ -150,8 +182,11 @@ def _run_group(group):
     run_dir = TOP / group
     results = REPO_ROOT / run_dir / "results.xml"
 
+    kind = GROUPS[group].get("build", "ports")
+    build_dir = BUILD_DIRS[kind]
+
     def simulate():
-        error = _once("build.lock", BUILD_DIR, _build)
+        error = _once(f"{kind}.lock", build_dir, lambda: _build(kind))
         if error:
             if results.exists():
                 results.unlink()
@@ -160,7 +195,7 @@ def _run_group(group):
             run_sim(
                 toplevel="alq_top",
                 test_module=",".join(GROUPS[group]["modules"]),
-                build_dir=str(BUILD_DIR),
+                build_dir=str(build_dir),
                 run_dir=str(run_dir),
                 seed=GROUPS[group]["seed"],
                 test_dir=GROUPS[group].get("test_dir", "dv/tests/top"),
