@@ -232,8 +232,12 @@ before P3. Each cause has an event counter.
      - the victim is dirty or has an owner and no victim entry is offered
      - a victim entry freed
    * - ReplayWaysBusy
-     - no allowed way is free
+     - no allowed way is free, and tracker entries hold every allowed way
      - a tracker entry freed, a line released or an I/O write chained
+   * - ReplayWaysBusy
+     - no allowed way is free, but some allowed way is held only by the
+       operation in P3 or the one that left P3 in the previous cycle
+     - at once
    * - ReplayWaysBusy
      - the line is locked as the victim of a back-invalidation
      - a back-invalidation completed
@@ -854,12 +858,15 @@ into line operations. An operation by address goes to the pipe of its line in
 its bank. An operation by set and way, or each step of a whole-cache walk,
 goes to the pipe of its set and carries the set in its line field and the way
 in its way field. The walk runs a counter per bank over sets and ways and
-offers each pipe one operation a cycle. A pipe issues re-entries first, then a
-maintenance operation, then new requests. An operation
-that P3 cannot decide yet (same-set tag write, no tracker entry, no victim
-entry, full sub-bank queue) is returned to the engine, which keeps up to four
-operations per pipe in flight or waiting for reissue and holds a returned one
-for eight cycles.
+offers each pipe one operation a cycle. A pipe issues re-entries first. When
+a maintenance operation and a new request are both offered, the pipe issues
+them in turn, so that traffic keeps half of the pipe during a walk and a
+request at the head of its queue waits at most one slot per older request.
+An operation that P3 cannot decide yet (same-set tag write, no tracker entry,
+no victim entry, full sub-bank queue) is returned to the engine. The engine
+keeps up to six operations per pipe in flight or waiting for reissue, which
+covers the five cycles from a take to the count of its result, and holds a
+returned one for eight cycles while the walk goes on past it.
 
 At P2 an operation by set and way takes its line address from the tag of its
 way, and from then on it is an operation by address on that line. P3 decides
@@ -880,17 +887,22 @@ it in this order.
    made clean or invalid. An invalidate only makes the line invalid.
 
 A clean's victim entry is drain-only, because the line stays in the L2 and a
-later eviction of it may create a second entry. Each victim entry counts its
-memory writes between AW and B. Every P3 decision of a maintenance operation
-takes a snapshot of the victim buffer: each entry that is valid or has a write
-open is held in the snapshot until it has been freed and its writes have been
-answered, and a freed entry in the snapshot is not reused before that. A line
-whose dirty copy has left the L2 is therefore covered without a line match,
-at the cost of also waiting for unrelated victim writes of that moment. The
-bank reports itself busy while it holds a maintenance tracker entry or a
-victim entry in the snapshot. The engine completes an operation when every
-line operation has been decided and every bank has stayed idle for four
-cycles.
+later eviction of it may create a second entry. A victim entry is freed when
+its data has been accepted on W, as for any victim, and not held until B, so
+a walk over dirty lines can reuse the 16 entries of a bank as fast as the
+memory interface takes their data.
+
+Completion takes two steps. Once every lane of the engine is empty and no bank
+holds a maintenance tracker entry, which every bank reports as busy, the
+engine waits four idle cycles and then sends a drain to every bank. Each
+victim entry counts its memory writes between AW and B. At the drain, every
+entry that is valid or has a write open is held until it has been freed and
+its writes have been answered, and a held entry is not reused before that, so
+the writes counted on its tag are its own. Every write that an operation
+caused or found was in flight or waiting in the buffer at that moment, so a
+line whose dirty copy has left the L2 is covered without a line match. The
+bank is busy while it holds such an entry, and the engine completes the
+operation once every bank has again stayed idle for four cycles.
 
 Ordering and forward progress
 -----------------------------
@@ -1339,13 +1351,6 @@ the age of the entry behind each queue head, because the row of the next
 head must be known in the cycle it shows to keep the order exact. The snoop
 engine keeps its own copy of the line address of each tracker entry (2,016
 bits a bank), which it could read from the tracker instead.
-
-Not built yet
--------------
-
-The maintenance operations are built as described under Maintenance, but
-the whole-cache flush of a dirty cache and maintenance operations alternating
-with requests in one pipe have known faults, so they are not yet complete.
 
 Protocol models
 ---------------

@@ -970,10 +970,12 @@ during reset or state-array initialisation is held and starts when the banks
 are ready.
 
 A whole-cache operation issues up to one line operation per lookup pipe and
-cycle, eight a cycle in the block. Completions in the banks go first, then
-line operations, then new requests, so an operation proceeds under traffic. Lines allocated after the operation has
-visited their way are not affected. After a flush during which no request is
-sent, no line is valid and memory holds the latest data of every line.
+cycle, eight a cycle in the block. Completions in the banks go first. A pipe
+that has both a line operation and a new request to issue takes them in turn,
+so an operation proceeds under traffic and requests keep half of the pipe.
+Lines allocated after the operation has visited their way are not affected.
+After a flush during which no request is sent, no line is valid and memory
+holds the latest data of every line.
 
 .. list-table:: Maintenance meeting other operations on one line
    :header-rows: 1
@@ -1009,9 +1011,9 @@ sent, no line is valid and memory holds the latest data of every line.
    * - two commands in a row
      - the second is refused while the first is busy
    * - new requests and line operations competing for a lookup pipe
-     - line operations first; a request at the head of its queue waits while
-       its pipe has a line operation to issue, so the issue bound of the
-       arbitration row holds only outside maintenance operations
+     - issued in turn, so at most one line operation is issued ahead of each
+       request; the count of older requests in the arbitration row still
+       bounds the wait of a request at the head of its queue
 
 Memory masters
 --------------

@@ -378,8 +378,7 @@ package alq_pkg;
     logic       l2_dirty;
     logic       read_array;
     logic       back_invalidate;
-    // maintenance: the entry waits for its write answers, and a clean's entry never refills
-    logic       maint;
+    // a clean's entry only drains, since the line stays in the l2
     logic       drain_only;
   } vb_alloc_t;
 

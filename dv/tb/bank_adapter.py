@@ -343,6 +343,7 @@ class BankAdapter:
         dut.io_bank_commit_i.value = 0
         dut.maint_bank_valid_i.value = 0
         dut.maint_bank_op_i.value = 0
+        dut.maint_bank_drain_i.value = 0
 
     # traffic entry points used by the L1 side
 
@@ -803,7 +804,8 @@ class BankAdapter:
 
 class MaintLanes:
     """The engine side of the bank's maintenance lanes: one operation offered per pipe, returned ones
-    offered again, and the bank's busy flag watched until it has stayed low a few cycles."""
+    offered again, then the drain of the victim writes, each step ended once the bank's busy flag has
+    stayed low a few cycles."""
 
     IDLE_CYCLES = 4
 
@@ -815,12 +817,18 @@ class MaintLanes:
         self.retries = 0
         self.idle_cycles = 0
         self.busy_seen = 0
+        self.drained = True
+        self.drain_now = False
+        self.requests_passed = [0] * PIPES
+        self.taken_over_requests = [0] * PIPES
 
     def clear(self):
         for queue in self.queues:
             queue.clear()
         self.in_flight = [0] * PIPES
         self.idle_cycles = 0
+        self.drained = True
+        self.drain_now = False
 
     def issue(self, opcode, line=None, set_index=None, way=None):
         if line is not None:
@@ -831,10 +839,13 @@ class MaintLanes:
             pipe = set_index & 1
         self.queues[pipe].append(op)
         self.idle_cycles = 0
+        self.drained = False
+
+    def _quiet(self):
+        return not any(self.queues) and not any(self.in_flight) and self.idle_cycles >= self.IDLE_CYCLES
 
     def idle(self):
-        return (not any(self.queues) and not any(self.in_flight)
-                and self.idle_cycles >= self.IDLE_CYCLES)
+        return self.drained and self._quiet()
 
     def drive(self):
         valid = 0
@@ -845,6 +856,8 @@ class MaintLanes:
                 ops |= MAINT_OP.pack(self.queues[pipe][0]) << (pipe * MAINT_OP.width)
         self.adapter._write("maint_bank_valid_i", valid)
         self.adapter._write("maint_bank_op_i", ops)
+        self.drain_now = not self.drained and self._quiet()
+        self.adapter._write("maint_bank_drain_i", int(self.drain_now))
 
     def sample(self, cycle):
         adapter = self.adapter
@@ -852,10 +865,18 @@ class MaintLanes:
         valid = adapter.written["maint_bank_valid_i"]
         if taken & ~valid:
             adapter.error(f"maintenance take {taken:#x} without an operation offered ({valid:#x})")
+        pops = adapter._read("bank_ing_req_pop_o")
+        heads = adapter.written.get("ing_bank_req_valid_i", 0)
         results = adapter._read("bank_maint_rsp_valid_o")
         retries = adapter._read("bank_maint_retry_o")
         returned = adapter._read("bank_maint_rsp_op_o") if results else 0
         for pipe in range(PIPES):
+            pipe_pops = any((pops >> (src * PIPES + pipe)) & 1 for src in range(adapter.sources))
+            pipe_heads = any((heads >> (src * PIPES + pipe)) & 1 for src in range(adapter.sources))
+            if (valid >> pipe) & 1 and not (taken >> pipe) & 1 and pipe_pops:
+                self.requests_passed[pipe] += 1
+            if (taken >> pipe) & 1 and pipe_heads:
+                self.taken_over_requests[pipe] += 1
             if (taken >> pipe) & 1 and self.queues[pipe]:
                 self.queues[pipe].popleft()
                 self.in_flight[pipe] += 1
@@ -872,7 +893,10 @@ class MaintLanes:
                     self.queues[pipe].append(vars(op))
         busy = adapter._read("bank_maint_busy_o")
         self.busy_seen += busy
-        if busy or taken or any(self.in_flight):
+        if self.drain_now:
+            self.drained = True
+            self.idle_cycles = 0
+        elif busy or taken or any(self.in_flight):
             self.idle_cycles = 0
         else:
             self.idle_cycles += 1

@@ -76,6 +76,7 @@ module alq_bank
     output logic [NumPipes-1:0] bank_maint_rsp_valid_o,
     output logic [NumPipes-1:0] bank_maint_retry_o,
     output maint_op_t [NumPipes-1:0] bank_maint_rsp_op_o,
+    input logic maint_bank_drain_i,
     output logic bank_maint_busy_o
 );
 
@@ -86,7 +87,6 @@ module alq_bank
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
 
   // maintenance
-  logic [NumPipes-1:0] pipe_data_vb_snap;
   logic trk_maint_busy;
   logic data_maint_busy;
   logic data_maint_released;
@@ -365,8 +365,7 @@ module alq_bank
         .pipe_maint_take_o           (bank_maint_take_o[pipe]),
         .pipe_maint_result_valid_o   (bank_maint_rsp_valid_o[pipe]),
         .pipe_maint_retry_o          (bank_maint_retry_o[pipe]),
-        .pipe_maint_op_o             (bank_maint_rsp_op_o[pipe]),
-        .pipe_data_vb_snap_o         (pipe_data_vb_snap[pipe])
+        .pipe_maint_op_o             (bank_maint_rsp_op_o[pipe])
     );
 
     // rsp messages, sized for every operation in flight
@@ -553,7 +552,7 @@ module alq_bank
       .data_pipe_amo_rsp_valid_o  (data_atomic_rsp_valid),
       .data_pipe_amo_rsp_o        (data_atomic_rsp),
       .pipe_data_amo_rsp_ready_i  (atomic_rsp_take),
-      .pipe_data_vb_snap_i        (pipe_data_vb_snap),
+      .maint_data_drain_i         (maint_bank_drain_i),
       .data_maint_busy_o          (data_maint_busy),
       .data_maint_released_o      (data_maint_released)
   );

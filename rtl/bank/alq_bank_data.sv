@@ -83,7 +83,7 @@ module alq_bank_data
     input logic [NumPipes-1:0] pipe_data_amo_rsp_ready_i,
 
     // maintenance
-    input logic [NumPipes-1:0] pipe_data_vb_snap_i,
+    input  logic maint_data_drain_i,
     output logic data_maint_busy_o,
     output logic data_maint_released_o
 );
@@ -426,7 +426,7 @@ module alq_bank_data
       .io_slot_entry_o(io_slot_entry),
       .io_slot_beat_o(io_slot_beat),
       .io_slot_rdata_i(slot_rdata),
-      .maint_snap_i(pipe_data_vb_snap_i),
+      .maint_drain_i(maint_data_drain_i),
       .mem_wr_done_valid_i(mem_bank_wr_done_valid_i),
       .mem_wr_done_i(mem_bank_wr_done_i),
       .maint_busy_o(data_maint_busy_o),

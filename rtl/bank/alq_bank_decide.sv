@@ -18,6 +18,7 @@ module alq_bank_decide
     input dir_entry_t hit_dir_i,
     input dir_entry_t op_way_dir_i,
     input logic victim_valid_i,
+    input logic victim_ahead_i,
     input logic [WayW-1:0] victim_way_i,
     input dir_entry_t victim_dir_i,
     input line_addr_t victim_line_i,
@@ -73,10 +74,7 @@ module alq_bank_decide
     output logic writeback_o,
     output logic back_invalidate_o,
     output logic victim_hit_o,
-    output logic protocol_error_o,
-
-    // maintenance
-    output logic vb_snap_o
+    output logic protocol_error_o
 );
 
   logic from_port;
@@ -546,9 +544,11 @@ module alq_bank_decide
             victim_hit_o = vb_refill_i;
           end
         end else if (!victim_valid_i) begin
+          // Ways held only by the operations just ahead are freed without a tracker event,
+          // since a line operation ahead may take no entry, so the request then waits for none.
           retry = 1'b1;
           retry_cause = ReplayWaysBusy;
-          retry_wait = WaitTracker;
+          retry_wait = victim_ahead_i ? WaitNone : WaitTracker;
           way_wait = 1'b1;
         end else if (victim_needs_buffer && !vb_free_valid_i) begin
           retry = 1'b1;
@@ -838,7 +838,6 @@ module alq_bank_decide
     endcase
 
     // maintenance
-    vb_snap_o = maint_op;
     if (maint_op) begin
       row_write_o = 1'b0;
       row_way_o = maint_way;
@@ -948,7 +947,6 @@ module alq_bank_decide
           vb_alloc_o.line = op_i.req.line;
           vb_alloc_o.l2_dirty = 1'b1;
           vb_alloc_o.read_array = 1'b1;
-          vb_alloc_o.maint = 1'b1;
           vb_alloc_o.drain_only = (op_i.req.opcode == OpClean);
           data_valid_o = 1'b1;
           data_o.opcode = DaReadVictim;

@@ -94,8 +94,7 @@ module alq_bank_pipe
     output logic pipe_maint_take_o,
     output logic pipe_maint_result_valid_o,
     output logic pipe_maint_retry_o,
-    output maint_op_t pipe_maint_op_o,
-    output logic pipe_data_vb_snap_o
+    output maint_op_t pipe_maint_op_o
 );
 
   // state rows written at P3 reach reads issued four or more cycles later, and
@@ -141,9 +140,9 @@ module alq_bank_pipe
   logic can_issue;
   logic issue_valid;
   pipe_op_t issue_op;
+  logic maint_turn_q;
   bank_req_t maint_issue_req;
   logic p3_maint_request;
-  logic decide_vb_snap;
   logic p2_by_way;
   line_addr_t p2_line;
   pipe_op_t p2_op_next;
@@ -194,6 +193,7 @@ module alq_bank_pipe
   state_row_t p3_state_row_q;
   logic [Ways-1:0] p3_tag_match_q;
   logic p3_victim_valid_q;
+  logic p3_victim_ahead_q;
   logic [WayBits-1:0] p3_victim_way_q;
   logic p3_tail_valid_q;
   logic [EntryW-1:0] p3_tail_entry_q;
@@ -270,8 +270,8 @@ module alq_bank_pipe
   // issue, completions first
   assign can_issue = init_done && !tag_write_q && issue_allow_i;
   assign pipe_trk_take_o = can_issue && trk_pipe_valid_i;
-  assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && !maint_pipe_valid_i
-      && arb_pipe_valid_i;
+  assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && arb_pipe_valid_i
+      && (!maint_pipe_valid_i || !maint_turn_q);
   assign issue_valid = pipe_trk_take_o || pipe_maint_take_o || pipe_arb_take_o;
 
   always_comb begin
@@ -288,8 +288,17 @@ module alq_bank_pipe
     end
   end
 
-  // maintenance, after re-entries and ahead of new requests
-  assign pipe_maint_take_o = can_issue && !trk_pipe_valid_i && maint_pipe_valid_i;
+  // maintenance and new requests in turn, after re-entries
+  assign pipe_maint_take_o = can_issue && !trk_pipe_valid_i && maint_pipe_valid_i
+      && (maint_turn_q || !arb_pipe_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_turn_q <= 1'b0;
+    end else if (pipe_maint_take_o || pipe_arb_take_o) begin
+      maint_turn_q <= pipe_arb_take_o;
+    end
+  end
 
   always_comb begin
     maint_issue_req = '0;
@@ -480,6 +489,7 @@ module alq_bank_pipe
       p3_state_row_q <= state_row;
       p3_tag_match_q <= p2_tag_match;
       p3_victim_valid_q <= !p2_victim_none && p2_victim_onehot != '0;
+      p3_victim_ahead_q <= (p2_mask[Ways-1:0] & ~p2_busy_q) != '0;
       p3_victim_way_q <= p2_victim_way;
       p3_tail_valid_q <= p2_tail_match != '0;
       p3_tail_entry_q <= p2_tail_entry;
@@ -612,6 +622,7 @@ module alq_bank_pipe
       .hit_dir_i         (p3_hit_dir),
       .op_way_dir_i      (p3_op_dir),
       .victim_valid_i    (p3_victim_valid_q),
+      .victim_ahead_i    (p3_victim_ahead_q),
       .victim_way_i      (WayW'(p3_victim_way_q)),
       .victim_dir_i      (p3_victim_dir),
       .victim_line_i     (p3_victim_line),
@@ -659,8 +670,7 @@ module alq_bank_pipe
       .writeback_o       (decide_writeback),
       .back_invalidate_o (decide_back_invalidate),
       .victim_hit_o      (decide_victim_hit),
-      .protocol_error_o  (protocol_error),
-      .vb_snap_o         (decide_vb_snap)
+      .protocol_error_o  (protocol_error)
   );
 
   // P3: row write with the replacement touch
@@ -779,7 +789,6 @@ module alq_bank_pipe
   assign pipe_maint_op_o.by_way = p3_op_q.way_valid;
   assign pipe_maint_op_o.line = p3_op_q.req.line;
   assign pipe_maint_op_o.way = p3_op_q.way;
-  assign pipe_data_vb_snap_o = p3_valid_q && decide_vb_snap;
 
   logic unused;
   assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,

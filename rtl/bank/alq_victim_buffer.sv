@@ -59,7 +59,7 @@ module alq_victim_buffer
     input stored_beat_t io_slot_rdata_i,
 
     // maintenance
-    input logic [NumPipes-1:0] maint_snap_i,
+    input logic maint_drain_i,
     input logic mem_wr_done_valid_i,
     input mem_wr_done_t mem_wr_done_i,
     output logic maint_busy_o,
@@ -550,9 +550,9 @@ module alq_victim_buffer
     end
   end
 
-  // maintenance: every entry that is valid, or still has a write open, when a maintenance
-  // operation is decided is waited for until its writes have been answered. A freed entry
-  // is not reused meanwhile, so the writes counted on its tag are its own.
+  // maintenance: every entry that is valid, or still has a write open, when the engine has
+  // no more lines to decide is waited for until its writes have been answered. A freed
+  // entry is not reused meanwhile, so the writes counted on its tag are its own.
   assign maint_busy_o = maint_q != '0;
   assign maint_released_o = (maint_blocked_q & ~maint_blocked) != '0;
 
@@ -569,13 +569,8 @@ module alq_victim_buffer
   end
 
   for (genvar victim = 0; victim < Victims; victim++) begin : g_maint
-    logic [NumPipes-1:0] alloc_hit;
     logic write_open;
     logic write_close;
-
-    for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
-      assign alloc_hit[pipe] = alloc_valid_i[pipe] && (alloc_i[pipe].victim == 4'(victim));
-    end
 
     assign write_open = aw_accept && mem_wr_o.tag == EntryW'(VictimIdBase + victim);
     assign write_close = mem_wr_done_valid_i && mem_wr_done_i.tag == EntryW'(VictimIdBase + victim);
@@ -584,9 +579,7 @@ module alq_victim_buffer
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         maint_q[victim] <= 1'b0;
-      end else if (alloc_hit != '0) begin
-        maint_q[victim] <= alloc_hit[0] ? alloc_i[0].maint : alloc_i[1].maint;
-      end else if (maint_snap_i != '0 && (valid_q[victim] || writes_open_q[victim] != '0)) begin
+      end else if (maint_drain_i && (valid_q[victim] || writes_open_q[victim] != '0)) begin
         maint_q[victim] <= 1'b1;
       end else if (!valid_q[victim] && writes_open_q[victim] == '0) begin
         maint_q[victim] <= 1'b0;

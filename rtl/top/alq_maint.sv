@@ -28,14 +28,16 @@ module alq_maint
     input logic [Banks-1:0][NumPipes-1:0] bank_maint_retry_i,
     input maint_op_t [Banks-1:0][NumPipes-1:0] bank_maint_rsp_op_i,
     input logic [Banks-1:0] bank_maint_busy_i,
+    output logic [Banks-1:0] maint_bank_drain_o,
 
     // memory write answers
     input logic [Banks-1:0] mem_maint_wr_done_valid_i,
     input mem_wr_done_t [Banks-1:0] mem_maint_wr_done_i
 );
 
-  // up to four operations per lane in a pipe or waiting for reissue, one per pipe stage
-  localparam int unsigned LaneDepth = 4;
+  // a result arrives four cycles after its take and is counted out a cycle later, so six
+  // operations in a pipe or waiting for reissue keep a lane issuing every cycle
+  localparam int unsigned LaneDepth = 6;
   localparam int unsigned CountW = $clog2(LaneDepth + 1);
   localparam int unsigned Backoff = 8;
   localparam int unsigned BackoffW = $clog2(Backoff + 1);
@@ -50,6 +52,8 @@ module alq_maint
   logic [Banks-1:0] bank_busy_q;
   logic [IdleW-1:0] idle_count_q;
   logic finish;
+  logic quiet;
+  logic drain_q;
   logic write_error_q;
 
   assign opcode = (cmd_q.kind == MaintClean) ? OpClean :
@@ -86,6 +90,7 @@ module alq_maint
       logic retry_valid;
       maint_op_t retry_op;
       logic retry_pop;
+      logic retry_ready_now;
       logic [$clog2(LaneDepth+1)-1:0] retry_count;
       logic room;
       logic take_new;
@@ -120,13 +125,16 @@ module alq_maint
         walk_op.way = WayW'(walk_index_q[WayBits-1:0]);
       end
 
-      // returned operations first, then the single operation or the walk
+      // A returned operation goes first once its backoff has run out. The walk goes on during
+      // the backoff, so that one line waiting for a victim entry does not hold up the others.
+      assign retry_ready_now = retry_valid && backoff_q == '0;
       assign room = (32'(count_q) < LaneDepth);
-      assign maint_bank_valid_o[bank][pipe] = busy_q && init_done_i && backoff_q == '0
-          && (retry_valid || ((single_q || walk_q) && room));
-      assign maint_bank_op_o[bank][pipe] = retry_valid ? retry_op : (single_q ? single_op : walk_op);
-      assign retry_pop = bank_maint_take_i[bank][pipe] && retry_valid;
-      assign take_new = bank_maint_take_i[bank][pipe] && !retry_valid;
+      assign maint_bank_valid_o[bank][pipe] = busy_q && init_done_i
+          && (retry_ready_now || ((single_q || walk_q) && room));
+      assign maint_bank_op_o[bank][pipe] = retry_ready_now ? retry_op
+          : (single_q ? single_op : walk_op);
+      assign retry_pop = bank_maint_take_i[bank][pipe] && retry_ready_now;
+      assign take_new = bank_maint_take_i[bank][pipe] && !retry_ready_now;
       assign retry_push = bank_maint_rsp_valid_i[bank][pipe] && bank_maint_retry_i[bank][pipe];
       assign done = bank_maint_rsp_valid_i[bank][pipe] && !bank_maint_retry_i[bank][pipe];
 
@@ -189,23 +197,34 @@ module alq_maint
     end
   end
 
-  // complete once every lane is empty and the banks have stayed idle a few cycles, which
-  // covers the cycle between a decision and the busy flag of the entry it created
+  // Once every lane is empty and no bank holds a maintenance entry, the banks are told to
+  // wait for the victim writes they have open. The operation completes when those are
+  // answered. The banks must stay idle a few cycles each time, which covers the cycle
+  // between a decision and the busy flag of the entry or the wait it started.
+  assign quiet = busy_q && !ctrl_maint_start_i && lane_idle == '1 && bank_busy_q == '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_busy_q  <= '0;
+      bank_busy_q <= '0;
       idle_count_q <= '0;
+      drain_q <= 1'b0;
     end else begin
       bank_busy_q <= bank_maint_busy_i;
-      if (!busy_q || ctrl_maint_start_i || lane_idle != '1 || bank_busy_q != '0) begin
+      if (!quiet || (32'(idle_count_q) == IdleCycles && !drain_q)) begin
         idle_count_q <= '0;
       end else if (32'(idle_count_q) < IdleCycles) begin
         idle_count_q <= idle_count_q + 1'b1;
       end
+      if (ctrl_maint_start_i || finish) begin
+        drain_q <= 1'b0;
+      end else if (quiet && 32'(idle_count_q) == IdleCycles) begin
+        drain_q <= 1'b1;
+      end
     end
   end
 
-  assign finish = busy_q && !ctrl_maint_start_i && 32'(idle_count_q) == IdleCycles;
+  assign maint_bank_drain_o = {Banks{quiet && !drain_q && 32'(idle_count_q) == IdleCycles}};
+  assign finish = quiet && drain_q && 32'(idle_count_q) == IdleCycles;
 
   // write errors while busy
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -386,6 +386,7 @@ module alq_top
   logic         [    NumBanks-1:0][NumPipes-1:0] bank_maint_retry;
   maint_op_t    [    NumBanks-1:0][NumPipes-1:0] bank_maint_rsp_op;
   logic         [    NumBanks-1:0]               bank_maint_busy;
+  logic         [    NumBanks-1:0]               maint_bank_drain;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic      [Sources-1:0][NumPipes-1:0] src_req_valid;
@@ -474,6 +475,7 @@ module alq_top
         .bank_maint_rsp_valid_o  (bank_maint_rsp_valid[bank]),
         .bank_maint_retry_o      (bank_maint_retry[bank]),
         .bank_maint_rsp_op_o     (bank_maint_rsp_op[bank]),
+        .maint_bank_drain_i      (maint_bank_drain[bank]),
         .bank_maint_busy_o       (bank_maint_busy[bank])
     );
   end
@@ -850,6 +852,7 @@ module alq_top
       .bank_maint_retry_i       (bank_maint_retry),
       .bank_maint_rsp_op_i      (bank_maint_rsp_op),
       .bank_maint_busy_i        (bank_maint_busy),
+      .maint_bank_drain_o       (maint_bank_drain),
       .mem_maint_wr_done_valid_i(mem_bank_wr_done_valid),
       .mem_maint_wr_done_i      (mem_bank_wr_done)
   );

@@ -289,3 +289,99 @@ async def maint_write_error(dut):
     assert not env.memory_reads_since(probe, line), "the clean dropped the line"
     await env.release(line)
     await env.finish()
+
+
+@cocotb.test()
+async def maint_alternates_with_requests(dut):
+    """Line operations and new requests offered to one pipe together are issued in turn."""
+    env = await started(dut)
+    lanes = env.adapter.maint
+    pipe = 0
+    sets = [index for index in range(env.adapter.sets) if index & 1 == pipe]
+    owned = {port: [env.fresh_line(sets[(port + index) % len(sets)]) for index in range(2)]
+             for port in range(env.adapter.ports)}
+    spare = [env.fresh_line(sets[index % len(sets)]) for index in range(4)]
+    targets = [line for lines in owned.values() for line in lines] + spare
+    for round_index in range(16):
+        requests = []
+        for port, lines in owned.items():
+            agent = env.agents[port]
+            for line in lines:
+                if line in agent.busy:
+                    continue
+                state = agent.state.get(line)
+                if state in ("E", "M"):
+                    agent.store(line)
+                    requests.append(agent.drop(line))
+                elif state is None:
+                    requests.append(agent.issue(RU if (round_index + port) % 2 else RS, line))
+        for index, line in enumerate(targets):
+            lanes.issue(CLEAN if (round_index + index) % 2 else CLEAN_INVAL, line=line)
+        await env.run(*requests)
+        await env.wait_for(lanes.idle, LIMIT, "operations alternating with requests")
+    for line in targets:
+        await env.release(line)
+
+    # both kinds must have been issued while the other kind was waiting at the same pipe
+    passed = lanes.requests_passed[pipe]
+    taken = lanes.taken_over_requests[pipe]
+    dut._log.info(f"pipe {pipe}: {passed} requests issued past a waiting operation, "
+                  f"{taken} operations issued past a waiting request")
+    assert passed >= 16, f"only {passed} requests were issued while an operation waited"
+    assert taken >= 16, f"only {taken} operations were issued while a request waited"
+    await env.finish()
+
+
+@cocotb.test()
+async def way_masks_rewritten_under_traffic(dut):
+    """Port masks apply to the allocations decided after a rewrite, also one made while misses are open."""
+    env = await started(dut, read_latency=(60, 80))
+    adapter = env.adapter
+    set_index = 2
+    mover, keeper = 0, 1
+    adapter.set_port_mask(mover, 0b01)
+    adapter.set_port_mask(keeper, 0b10)
+
+    async def kept(line):
+        probe = env.cycle
+        await env.access(keeper, RS, line)
+        await env.release(line)
+        return not env.memory_reads_since(probe, line)
+
+    # the keeper's line stays while the other port misses in its own way
+    held = env.fresh_line(set_index)
+    await env.access(keeper, RS, held)
+    await env.release(held)
+    for _ in range(4):
+        line = env.fresh_line(set_index)
+        await env.access(mover, RU, line)
+        env.agents[mover].store(line)
+        await env.release(line)
+    assert await kept(held), "a miss confined to way 0 evicted the line in way 1"
+
+    # the masks are swapped while misses of the moving port are open
+    lines = [env.fresh_line(set_index) for _ in range(6)]
+    requests = [env.agents[mover].issue(RS, line) for line in lines]
+    await env.cycles(20)
+    open_at_swap = sum(1 for request in requests if request.finished is None)
+    adapter.set_port_mask(mover, 0b10)
+    adapter.set_port_mask(keeper, 0b01)
+    swapped = env.cycle
+    await env.run(*requests)
+    for line in lines:
+        await env.release(line)
+    decided_after = sum(1 for request in requests if request.finished > swapped + 4)
+    dut._log.info(f"{open_at_swap} misses open at the rewrite, {decided_after} finished after it")
+    assert open_at_swap >= 2 and decided_after >= 2, "the rewrite did not meet open misses"
+    assert not await kept(held), "misses after the rewrite did not allocate in way 1"
+
+    # the keeper's new way holds its line against the moving port
+    held = env.fresh_line(set_index)
+    await env.access(keeper, RS, held)
+    await env.release(held)
+    for _ in range(4):
+        line = env.fresh_line(set_index)
+        await env.access(mover, RS, line)
+        await env.release(line)
+    assert await kept(held), "after the rewrite a miss of the moving port evicted the keeper's way"
+    await env.finish()

@@ -10,6 +10,8 @@ CASES = [
     "maint_victim_buffer",
     "maint_meets_traffic",
     "maint_write_error",
+    "maint_alternates_with_requests",
+    "way_masks_rewritten_under_traffic",
 ]
 
 

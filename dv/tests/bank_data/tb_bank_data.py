@@ -25,7 +25,7 @@ SRSP = [
 ]
 MEM_RDAT = [("entry", 6), ("beat", 1), ("error", 1), ("poison", 4), ("data", 256)]
 EVENT = [("src", 2), ("entry", 6), ("error", 1), ("poisoned", 1)]
-ALLOC = [("victim", 4), ("line", 42), ("l2_dirty", 1), ("read_array", 1), ("back_invalidate", 1), ("maint", 1),
+ALLOC = [("victim", 4), ("line", 42), ("l2_dirty", 1), ("read_array", 1), ("back_invalidate", 1),
          ("drain_only", 1)]
 REFILL = [("victim", 4), ("entry", 6)]
 WR_REQ = [("line", 42), ("tag", 6)]
@@ -176,8 +176,8 @@ class Bench:
         dut.mem_bank_wr_done_i.value = 0
         dut.egr_bank_dat_ready_i.value = 0
         dut.ctrl_bank_inject_i.value = 0
-        # maintenance snapshots idle
-        dut.pipe_data_vb_snap_i.value = 0
+        # maintenance drain idle
+        dut.maint_data_drain_i.value = 0
 
         # no I/O write traffic
         dut.io_bank_commit_valid_i.value = 0

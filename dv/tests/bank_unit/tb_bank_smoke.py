@@ -355,6 +355,7 @@ class BankBench:
         # maintenance lanes idle
         dut.maint_bank_valid_i.value = 0
         dut.maint_bank_op_i.value = 0
+        dut.maint_bank_drain_i.value = 0
 
     def send(self, port, kind, line, txn):
         pipe = (line >> 2) & 1

@@ -25,7 +25,8 @@ def bank_of(line):
 
 class Banks:
     """Lookup pipes as the engine sees them: a take when offered, a result four cycles later, some of
-    them returned for reissue, and a busy flag that stays up for a while after some decisions."""
+    them returned for reissue, a busy flag that stays up for a while after some decisions, and after
+    the drain for as long as the victim writes open at that moment."""
 
     def __init__(self, dut, rng, retry_rate=0.2, take_rate=0.7):
         self.dut = dut
@@ -41,6 +42,7 @@ class Banks:
         self.cycle = 0
         self.errors = []
         self.write_errors = set()
+        self.drains = []
 
     def error(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -52,6 +54,15 @@ class Banks:
             self.cycle += 1
             valid = int(dut.maint_bank_valid_o.value)
             ops = int(dut.maint_bank_op_o.value)
+            drain = int(dut.maint_bank_drain_o.value)
+            if drain:
+                if drain != (1 << self.banks) - 1:
+                    self.error(f"drain {drain:#x} not sent to every bank")
+                if valid or self.pending:
+                    self.error("drain while an operation was offered or in a pipe")
+                self.drains.append(self.cycle)
+                for bank in range(self.banks):
+                    self.busy_until[bank] = max(self.busy_until[bank], self.cycle + self.rng.randint(0, 60))
             take = 0
             for lane in range(self.lanes):
                 if (valid >> lane) & 1 and self.rng.random() < self.take_rate:
@@ -129,7 +140,10 @@ async def command(dut, banks, kind, target, line=0, bank=0, set_index=0, way=0, 
     else:
         raise AssertionError(f"command {kind}/{target} not complete within {limit} cycles")
     assert not banks.errors, banks.errors[:5]
-    return banks.decided[first:], banks.cycle - start
+    decided = banks.decided[first:]
+    last = max((cycle for cycle, _, _ in decided), default=start)
+    assert [cycle for cycle in banks.drains if cycle > last], "completed without a drain after the last decision"
+    return decided, banks.cycle - start
 
 
 @cocotb.test()
@@ -165,6 +179,7 @@ async def walk_visits_every_way_once(dut):
         seen.append((bank, set_index, op.way))
     assert sorted(seen) == sorted(expected), "the walk missed or repeated a way"
     assert banks.retries > 0, "no operation was returned for reissue"
+    assert banks.drains and banks.drains[-1] > max(cycle for cycle, _, _ in decided), "no drain after the walk"
     assert not banks.errors, banks.errors[:5]
 
     # every kind on one way and one line
@@ -192,9 +207,11 @@ async def walk_rate_and_write_error(dut):
     dut.init_done_i.value = 1
     sets, ways = int(dut.Sets.value), int(dut.Ways.value)
     banks.write_errors = {0}
-    _, cycles = await command(dut, banks, 1, ALL)
+    began = banks.cycle
+    decided, _ = await command(dut, banks, 1, ALL)
     walk = sets * ways // PIPES
-    assert cycles <= walk + 50, f"walk of {walk} ways a lane took {cycles} cycles"
+    cycles = max(cycle for cycle, _, _ in decided) - began
+    assert cycles <= walk + RESULT_DELAY + 4, f"walk of {walk} ways a lane took {cycles} cycles"
     assert int(dut.maint_ctrl_wr_err_o.value), "write error during the walk not flagged"
     banks.write_errors = set()
     await command(dut, banks, 1, BY_ADDR, line=0x1234)

@@ -7,7 +7,7 @@ def test_alq_maint():
         test_module="tb_alq_maint",
         build_dir="build/maint/engine",
         sources=["rtl/top/alq_maint.sv", "rtl/top/check/alq_maint_chk.sv"],
-        parameters={"Sets": 8, "Ways": 4},
+        parameters={"Sets": 64, "Ways": 4},
         seed=5,
     )
 

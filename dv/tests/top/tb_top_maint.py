@@ -7,9 +7,19 @@ from tb.traffic import ValueSource, shared_traffic
 from top_common import finish, reads_issued, start_env
 
 MAINT_CMD = 0x0300
+MAINT_ADDR_LO = 0x0304
 MAINT_STATUS = 0x0310
+MAINT_BUSY = 1 << 0
+MAINT_WRITE_ERROR = 1 << 1
 IRQ_STATUS = 0x0080
+IRQ_ENABLE = 0x0084
+IRQ_ENABLE_RESET = 0x7E
 IRQ_MAINT_DONE = 1 << 8
+ERR_INFO = 0x0088
+ERR_ADDR_LO = 0x008C
+CNT_MEM_WRITE_ERR = 0x00AC
+KIND_MEM_WRITE = 3
+KIND_MAINT = 6
 FLUSH = 0x23
 CLEAN_BY_ADDR = 0x01
 CAPACITY_LINES = (2 << 20) // LINE_BYTES
@@ -18,6 +28,14 @@ TRAFFIC_BASE = 0x1000_0000
 TRAFFIC_LINES = 512
 FILL_L1 = L1Config(sets=64, ways=2, misses=24, writebacks=8, rsp_credits=8, dat_credits=15, snp_credits=8)
 
+# A walk issues one operation per lookup pipe and cycle, so a clean flush takes at least the 32,768
+# ways over eight pipes. A dirty line leaves over one of the two memory masters at one 32-byte beat a
+# cycle each, which is one line a cycle for the block. Each bound allows a quarter more for snoops,
+# re-entries and returned operations.
+PIPES = 8
+CLEAN_FLUSH_BOUND = CAPACITY_LINES // PIPES * 5 // 4
+DIRTY_FLUSH_BOUND = CAPACITY_LINES * 5 // 4
+
 
 async def run_flush(env, limit=400_000):
     """Start a flush and return its length in cycles, from the write to busy falling."""
@@ -25,7 +43,7 @@ async def run_flush(env, limit=400_000):
     start = env.cycle
     while True:
         status = await env.read_register(MAINT_STATUS)
-        if not status & 1:
+        if not status & MAINT_BUSY:
             break
         assert env.cycle - start < limit, f"flush not complete after {limit} cycles"
         await env.cycles(200)
@@ -36,9 +54,29 @@ async def run_flush(env, limit=400_000):
     return cycles
 
 
-def check_memory_image(env):
+async def timed_command(env, command, limit):
+    """Start a command with the completion interrupt enabled, and return the cycles until irq_o rises."""
+    await env.write_register(IRQ_ENABLE, IRQ_ENABLE_RESET | IRQ_MAINT_DONE)
+    assert int(env.dut.irq_o.value) == 0, "irq_o high before the command"
+    await env.write_register(MAINT_CMD, command)
+    start = env.cycle
+    assert await env.wait_for(lambda: int(env.dut.irq_o.value) == 1, limit), (
+        f"command {command:#x} not complete after {limit} cycles")
+    cycles = env.cycle - start
+    status = await env.read_register(MAINT_STATUS)
+    assert not status & MAINT_BUSY, f"interrupt with MAINT_STATUS {status:#x} still busy"
+    irq = await env.read_register(IRQ_STATUS)
+    assert irq == IRQ_MAINT_DONE, f"IRQ_STATUS {irq:#x}, expected only the maintenance-done bit"
+    await env.write_register(IRQ_STATUS, IRQ_MAINT_DONE)
+    await env.cycles(4)
+    assert int(env.dut.irq_o.value) == 0, "irq_o stays high after the status was cleared"
+    return cycles
+
+
+def check_memory_image(env, skip=()):
     """Every word written by a port is in memory with its latest value."""
-    wrong = [addr for addr, value in env.reference.memory.items() if env.memory.read(addr) != value]
+    wrong = [addr for addr, value in env.reference.memory.items()
+             if env.memory.read(addr) != value and line_of(addr) not in skip]
     assert not wrong, f"{len(wrong)} words differ from the model's image, first at {wrong[0]:#x}"
 
 
@@ -81,16 +119,72 @@ async def flush_refused_while_busy(dut):
     for index in range(64):
         await env.execute(0, Store(TRAFFIC_BASE + index * LINE_BYTES, values.next()))
     await env.write_register(MAINT_CMD, FLUSH)
+    assert (await env.read_register(MAINT_STATUS)) & MAINT_BUSY, "the flush is not busy"
     await env.write_register(MAINT_CMD, CLEAN_BY_ADDR)
     # the refusal reaches IRQ_STATUS two cycles after the access phase
     await env.cycles(4)
     irq = await env.read_register(IRQ_STATUS)
-    assert irq & (1 << 6), f"a command during a flush was not refused (IRQ_STATUS {irq:#x})"
+    assert irq & (1 << KIND_MAINT), f"a command during a flush was not refused (IRQ_STATUS {irq:#x})"
+    info = await env.read_register(ERR_INFO)
+    assert info & 1 and (info >> 4) & 7 == KIND_MAINT, f"ERR_INFO {info:#x} does not hold the refusal"
+    assert await env.read_register(ERR_ADDR_LO) == MAINT_CMD, "the refusal did not capture the MAINT_CMD offset"
     assert await env.read_register(MAINT_CMD) == FLUSH, "the refused command replaced the flush"
-    while (await env.read_register(MAINT_STATUS)) & 1:
+    while (await env.read_register(MAINT_STATUS)) & MAINT_BUSY:
         await env.cycles(100)
     await env.wait_idle()
     check_memory_image(env)
+    await finish(env)
+
+
+@cocotb.test()
+async def maint_done_interrupt(dut):
+    """A clean by address ends with busy clear, the done bit in IRQ_STATUS and irq_o when enabled."""
+    env = await start_env(dut, seed=47)
+    addr = TRAFFIC_BASE + 0x40 * LINE_BYTES
+    await env.execute(3, Store(addr, 0x5A5A))
+    written = sum(model.write_bursts for model in env.axi)
+    await env.write_register(MAINT_ADDR_LO, addr)
+    cycles = await timed_command(env, CLEAN_BY_ADDR, 5_000)
+    dut._log.info(f"clean by address: {cycles} cycles")
+    assert sum(model.write_bursts for model in env.axi) == written + 1, "the clean did not write the dirty line"
+    check_memory_image(env)
+    await finish(env)
+
+
+@cocotb.test()
+async def flush_write_error_completes(dut):
+    """A write error during a flush is logged and flagged, and the flush still completes."""
+    env = await start_env(dut, seed=49)
+    values = ValueSource(1)
+    lines = [line_of(TRAFFIC_BASE) + index for index in range(32)]
+    for line in lines:
+        await env.execute(line % NUM_PORTS, Store(line * LINE_BYTES, values.next()))
+    await env.wait_idle()
+    failed = lines[5]
+    for model in env.axi:
+        model.inject_write_error(failed)
+    await env.write_register(MAINT_CMD, FLUSH)
+    start = env.cycle
+    while (await env.read_register(MAINT_STATUS)) & MAINT_BUSY:
+        assert env.cycle - start < 50_000, "flush with a write error not complete"
+        await env.cycles(50)
+    assert sum(model.errors_injected for model in env.axi) == 1, "the write error was not injected"
+    status = await env.read_register(MAINT_STATUS)
+    assert status & MAINT_WRITE_ERROR, f"MAINT_STATUS {status:#x} lacks the write-error bit"
+    irq = await env.read_register(IRQ_STATUS)
+    assert irq & (1 << KIND_MEM_WRITE) and irq & IRQ_MAINT_DONE, f"IRQ_STATUS {irq:#x}"
+    info = await env.read_register(ERR_INFO)
+    assert info & 1 and (info >> 4) & 7 == KIND_MEM_WRITE, f"ERR_INFO {info:#x} does not hold the write error"
+    assert await env.read_register(ERR_ADDR_LO) == (failed * LINE_BYTES) & 0xFFFF_FFFF
+    assert await env.read_register(CNT_MEM_WRITE_ERR) == 1
+    await env.wait_idle()
+    check_memory_image(env, skip={failed})
+
+    # the next command clears the write-error bit
+    await env.write_register(IRQ_STATUS, 0x1FF)
+    await env.write_register(MAINT_ADDR_LO, lines[0] * LINE_BYTES)
+    await timed_command(env, CLEAN_BY_ADDR, 5_000)
+    assert not (await env.read_register(MAINT_STATUS)) & MAINT_WRITE_ERROR, "write-error bit not cleared"
     await finish(env)
 
 
@@ -118,7 +212,7 @@ async def flush_time_full_cache(dut):
                           seed=45)
     await fill(env, store=True)
     written = sum(model.write_bursts for model in env.axi)
-    dirty_cycles = await run_flush(env)
+    dirty_cycles = await timed_command(env, FLUSH, 400_000)
     lines_written = sum(model.write_bursts for model in env.axi) - written
     await env.wait_idle()
     check_memory_image(env)
@@ -126,13 +220,16 @@ async def flush_time_full_cache(dut):
 
     await fill(env, store=False)
     written = sum(model.write_bursts for model in env.axi)
-    clean_cycles = await run_flush(env)
+    clean_cycles = await timed_command(env, FLUSH, 400_000)
     assert sum(model.write_bursts for model in env.axi) == written, "the flush of a clean cache wrote memory"
     await env.wait_idle()
     check_memory_image(env)
 
-    for name, cycles in (("every line dirty", dirty_cycles), ("every line clean", clean_cycles)):
-        text = f"figure: flush of a full cache, {name} = {cycles} cycles [make test]"
+    for name, cycles, bound in (("every line dirty", dirty_cycles, DIRTY_FLUSH_BOUND),
+                                ("every line clean", clean_cycles, CLEAN_FLUSH_BOUND)):
+        text = f"figure: flush of a full cache, {name} = {cycles} cycles (bound {bound}) [make test]"
         dut._log.info(text)
         print(text, flush=True)
+    assert dirty_cycles <= DIRTY_FLUSH_BOUND, f"dirty flush took {dirty_cycles} cycles, bound {DIRTY_FLUSH_BOUND}"
+    assert clean_cycles <= CLEAN_FLUSH_BOUND, f"clean flush took {clean_cycles} cycles, bound {CLEAN_FLUSH_BOUND}"
     await finish(env, limit=40_000)

@@ -11,7 +11,8 @@ module alq_maint_chk
     input logic maint_ctrl_done_o,
     input logic [Banks-1:0][NumPipes-1:0] maint_bank_valid_o,
     input logic [Banks-1:0][NumPipes-1:0] bank_maint_take_i,
-    input logic [Banks-1:0][NumPipes-1:0] bank_maint_rsp_valid_i
+    input logic [Banks-1:0][NumPipes-1:0] bank_maint_rsp_valid_i,
+    input logic [Banks-1:0] maint_bank_drain_o
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -41,6 +42,11 @@ module alq_maint_chk
   done_with_lanes_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
       maint_ctrl_done_o |-> maint_bank_valid_o == '0 && bank_maint_rsp_valid_i == '0);
+
+  drain_with_lanes_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      maint_bank_drain_o != '0 |-> maint_ctrl_busy_o && maint_bank_valid_o == '0
+      && bank_maint_rsp_valid_i == '0 && !maint_ctrl_done_o);
 
   // lanes: a take is offered, and every result comes four cycles after its take
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
@@ -77,5 +83,6 @@ bind alq_maint alq_maint_chk #(
     .maint_ctrl_done_o(maint_ctrl_done_o),
     .maint_bank_valid_o(maint_bank_valid_o),
     .bank_maint_take_i(bank_maint_take_i),
-    .bank_maint_rsp_valid_i(bank_maint_rsp_valid_i)
+    .bank_maint_rsp_valid_i(bank_maint_rsp_valid_i),
+    .maint_bank_drain_o(maint_bank_drain_o)
 );

@@ -22,7 +22,8 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
    |  tracker (48), snoop engine, atomic unit per pipe,   |     masks, error log,
    |  data array (8 sub-banks, SECDED), tracker slots,    |     counters, ECC
    |  victim buffer (16)                                  |     injection
-   +---^---+----------------------------+-------------^---+
+   |                                                      |<--- alq_maint (line
+   +---^---+----------------------------+-------------^---+     operations)
        |   | banks 0, 1                 | banks 2, 3  |
        |  +v-----------+          +-----v------+  +---+----------+
        |  | alq_mem_if |          | alq_mem_if |  | alq_io_port  |<-- AXI4 I/O
@@ -58,11 +59,13 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
 - Two AXI4 masters with 96 reads outstanding each, out-of-order return by ID,
   a write hazard table, and error mapping.
 - APB registers: identification, way masks, error log, interrupt, ECC
-  injection, prefetcher settings and event counters, with the C header
-  `sw/alq_regs.h`.
-
-Not built yet: the maintenance operations (clean, invalidate and the
-whole-cache flush), see known issues.
+  injection, prefetcher settings, maintenance commands and event counters,
+  with the C header `sw/alq_regs.h`.
+- Maintenance: clean, invalidate and clean-and-invalidate by address, by set
+  and way and over the whole cache, started over APB and run under traffic.
+  A walk issues up to one line operation per lookup pipe and cycle, taking
+  turns with new requests, and completes when the last memory write has been
+  answered, with a status bit and an interrupt.
 
 ## Build and test
 
@@ -106,6 +109,8 @@ requirements.
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.177, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
+| Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
+| Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -465 ps (missed), 296,619, 40,737, 95 | `make synth` (bank as it stood before the atomic unit, the I/O handling and the arbiter changes) |
 | Worst setup slack after synthesis at full size, slow corner: ingress, egress, memory interface, ctrl, I/O port | 0 ps or more | +834, +532, +847, +802, +579 ps | `make synth` (ingress and egress before their deeper buffers) |
@@ -122,11 +127,8 @@ requirements.
 | Issue | Reason |
 |---|---|
 | Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
-| The maintenance operations are not built | Their engine, registers and bank decisions are in the RTL and pass their unit and bank tests, but the faults below remain, so use case 5 is not yet met. |
-| The flush of a full dirty cache does not complete within 400,000 cycles | Seen in the top-level maintenance group, so the flush time of a full cache is not measured. The flush after random traffic passes. The test is an expected failure. |
-| A maintenance command written during a flush was not seen refused at the top level | The test read `IRQ_STATUS` right after the write, probably before the refusal reached it. It now waits first but has not been rerun. The register unit test of the refusal passes. The test is an expected failure. |
-| Line operations issue ahead of new requests in a pipe | A request waits while its pipe has a line operation to issue, so the arbitration bound does not hold during a maintenance operation. Issuing the two in turn made the bank-level test of operations under traffic hang with four ReadUnique requests open, which has not been explained. |
-| A maintenance operation waits for every victim write open when it is decided | The bank matches no line against victim writes in flight, so an operation also waits for unrelated writes of that moment, and freed victim entries are not reused meanwhile. |
+| The flush of a full dirty cache does not complete | `flush_time_full_cache` fills the 2 MiB cache with dirty lines and was still busy 260,000 cycles after the flush command, against a bound of 40,960 cycles (32,768 lines at the one line a cycle of the two memory masters, plus a quarter). The simulation ran several times faster than while lines were moving, which points to a hang rather than a slow walk. The cause has not been found. A flush after random traffic completes, so neither full-cache figure is measured. The test is an expected failure. |
+| A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths run from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | About 1.7 million cells in all, the banks about 69% of them. The 128-bit atomic operand and compare value ride in every request queue entry, replay slot and pipe stage, and the snoop engine keeps its own copy of each entry's line address. Neither shrink is done. |
 | `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
@@ -141,6 +143,6 @@ requirements.
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | Two equivalence proofs of mutants are run by hand | The proofs of rows 12 (eqy) and 31 (SymbiYosys) are not run by any make target. |
 | The arm-at-reset block is repeated in the checkers | About 25 checker modules arm their assertions with their own copy of one of two variants. |
-| Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
+| Coverage, formal proofs and `make pnr` are not part of CI yet | Every unit, the maintenance operations included, now runs at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
