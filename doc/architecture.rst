@@ -140,6 +140,14 @@ The arbiter offers a new request only while the requests in the pipe and the
 occupied replay slots number fewer than eight, so any request in flight can
 be replayed.
 
+When the pipe takes an atomic from a port, the arbiter copies the port's
+operand bus into one of eight operand slots and writes the slot number into
+the request's ``amo_slot``. The slot travels with the request through the
+pipe and the replay slots, and P3 reads the operands from it. The slot is
+freed when the atomic leaves P3 without a replay. The requests in flight
+never number more than eight, so a slot is always free when an atomic is
+granted.
+
 Lookup pipe
 ~~~~~~~~~~~
 
@@ -578,8 +586,9 @@ Each pipe's data path has its own atomic unit (``alq_atomic``) beside the
 ECC stage. An atomic is decided at P3 like a request, and the pipe sends the
 unit a DaAtomic command that carries the operation, the word offset, the
 operand and the compare value. A line maps to one pipe, so the atomics of one
-line always meet in one unit. Chained, snooped and missing atomics come back
-to P3 from the tracker without their operands, so each lookup pipe keeps them
+line always meet in one unit. A request reads its operands at P3 from the
+arbiter's operand slot (see Issue and the bank arbiter). Chained, snooped and
+missing atomics come back to P3 from the tracker without their operands, so each lookup pipe keeps them
 in a register file of 48 entries by 139 bits, indexed by tracker entry. It is
 written at the P3 where the request takes its entry and read at issue, and
 returns the operands in P2 like the state row.
@@ -683,6 +692,15 @@ with an unknown opcode is dropped, returns its credit and is reported as a
 protocol error. A request that arrives with no entry free has no credit
 behind it, and it is dropped and reported as well. The initial credits leave
 one a cycle once initialisation has finished.
+
+The entries hold no atomic operands. The operand and compare value of an
+atomic go into a sixteen-entry operand queue in arrival order, together with
+the atomic's entry index. An atomic at the head of its request queue is shown
+to its bank only while it is also the head of the operand queue, so a port
+offers at most one atomic at a time, and that atomic's operands are on the
+port's single operand bus (``ing_bank_amo_o``) for every bank. A later atomic
+to another bank waits until the older one has been taken. Requests that are
+not atomics are never held by this rule.
 
 Snoop responses, acknowledgments and writeback data enter an eight-entry
 queue in arrival order, matching the eight srsp credits. The head goes to the

@@ -752,7 +752,7 @@ I/O requests come from the I/O port and are never recorded as holders, so
 they need no acknowledgment. An I/O request carries the port's read or write
 tag in ``txn``, the I/O class in ``mask_index``, and ``io_full`` for a write
 whose 64 strobes are all set (zero for a read). Its ``offset`` and its atomic
-fields (``amo_op``, ``amo_size64``, ``operand`` and ``compare``) are zero. An I/O read returns the line on the I/O port's
+fields (``amo_op``, ``amo_size64`` and ``amo_slot``) are zero. An I/O read returns the line on the I/O port's
 read data, two beats with the read tag, ``StatusBusError`` when memory
 returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty

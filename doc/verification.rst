@@ -89,7 +89,9 @@ interface around one bank.
        ``ing_bank_req_valid_i`` and ``ing_bank_req_i``. A request is queued
        with its age stamp when the L1 sends it against a req credit, leaves
        the queue when ``bank_ing_req_pop_o`` is asserted, and returns its
-       credit then.
+       credit then. As in the ingress, a port shows only its oldest atomic,
+       once it heads its queue, and drives its operands on
+       ``ing_bank_amo_i``.
    * - srsp
      - One queue per port with a random valid pattern, each flit costing an
        srsp credit that is returned when the bank accepts it.

@@ -32,6 +32,7 @@ package alq_pkg;
   localparam int unsigned SrcW = 4;
   localparam int unsigned AgeW = 16;
   localparam int unsigned IoClassW = 2;
+  localparam int unsigned AmoSlotW = 3;
 
   // sources of bank requests
   localparam logic [SrcW-1:0] SrcIo = 4'd8;
@@ -202,13 +203,19 @@ package alq_pkg;
     txn_t                txn;
     amo_op_e             amo_op;
     logic                amo_size64;
-    logic [WordW-1:0]    operand;
-    logic [WordW-1:0]    compare;
+    // operand buffer entry of an atomic, set by the bank arbiter
+    logic [AmoSlotW-1:0] amo_slot;
     // way mask of a prefetch's port or of an i/o class
     logic [PortW-1:0]    mask_index;
     logic                io_full;
     age_t                age;
   } bank_req_t;
+
+  // operand and compare value of the atomic that a port offers the banks
+  typedef struct packed {
+    logic [WordW-1:0] operand;
+    logic [WordW-1:0] compare;
+  } amo_value_t;
 
   // i/o port and bank: a write holds its line from ready until its commit
   typedef struct packed {

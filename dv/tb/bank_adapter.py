@@ -27,6 +27,7 @@ from tb.protocol import (
 )
 
 REQ = PKG.bank_req_t
+AMO = PKG.amo_value_t
 SRSP = PKG.srsp_msg_t
 RSP = PKG.bank_rsp_t
 DAT = PKG.bank_dat_t
@@ -233,6 +234,8 @@ class BankAdapter:
         self.links = [CoherentPort(f"port{port}") for port in range(self.ports)]
 
         self.req_queues = [[deque() for _ in range(PIPES)] for _ in range(self.sources)]
+        # atomics of a port in arrival order; like the ingress, a port offers only its oldest
+        self.amo_order = [deque() for _ in range(self.sources)]
         self.srsp_queues = [deque() for _ in range(self.ports)]
         self.srsp_presented = [False] * self.ports
         self.to_l1 = [{channel: DelayPipe(self.rng, egress_delay) for channel in INBOUND}
@@ -301,6 +304,8 @@ class BankAdapter:
         for queues in self.req_queues:
             for queue in queues:
                 queue.clear()
+        for queue in self.amo_order:
+            queue.clear()
         for queue in self.srsp_queues:
             queue.clear()
         self.srsp_presented = [False] * self.ports
@@ -321,6 +326,7 @@ class BankAdapter:
         dut.rst_ni.value = 0
         dut.ing_bank_req_valid_i.value = 0
         dut.ing_bank_req_i.value = 0
+        dut.ing_bank_amo_i.value = 0
         dut.ing_bank_srsp_valid_i.value = 0
         dut.ing_bank_srsp_i.value = 0
         dut.egr_bank_rsp_ready_i.value = 0
@@ -345,10 +351,12 @@ class BankAdapter:
         line = msg.addr >> 6
         if bank_of(line) != self.bank:
             self.error(f"port {port} sent line {line:#x} of bank {bank_of(line)} to bank {self.bank}")
-        packed = REQ.pack(opcode=int(msg.opcode), src=port if src is None else src, line=line,
-                          offset=msg.addr & 63, txn=msg.txn, amo_op=msg.amo_op, amo_size64=msg.amo_size64,
-                          operand=msg.operand, compare=msg.compare, age=self.cycle & 0xFFFF)
-        self.req_queues[port if src is None else src][pipe_of(line)].append((packed, msg, self.cycle & 0xFFFF))
+        source = port if src is None else src
+        packed = REQ.pack(opcode=int(msg.opcode), src=source, line=line, offset=msg.addr & 63, txn=msg.txn,
+                          amo_op=msg.amo_op, amo_size64=msg.amo_size64, age=self.cycle & 0xFFFF)
+        self.req_queues[source][pipe_of(line)].append((packed, msg, self.cycle & 0xFFFF))
+        if int(msg.opcode) == PKG.OpAtomic:
+            self.amo_order[source].append(msg)
 
     # I/O port: source Ports of every pipe, write ready and commit, and to_io beats on the dat lanes
 
@@ -388,6 +396,11 @@ class BankAdapter:
         for beat in (0, 1):
             self.io_commits.append(IO_COMMIT.pack(entry=entry, beat=beat, strobe=(strobe >> (32 * beat)) & (2**32 - 1),
                                                   data=pack_beat(words, beat)))
+
+    def _amo_held(self, src, queue):
+        msg = queue[0][1]
+        return (int(msg.opcode) == PKG.OpAtomic and src < self.ports
+                and not (self.amo_order[src] and self.amo_order[src][0] is msg))
 
     def _io_held(self, src, queue):
         return (src == self.ports and self.io_unaccepted is not None
@@ -499,12 +512,18 @@ class BankAdapter:
         for src in range(self.sources):
             for pipe in range(PIPES):
                 queue = self.req_queues[src][pipe]
-                if queue and not self._io_held(src, queue):
+                if queue and not self._io_held(src, queue) and not self._amo_held(src, queue):
                     index = src * PIPES + pipe
                     valid |= 1 << index
                     heads |= queue[0][0] << (index * width)
         self._write("ing_bank_req_valid_i", valid)
         self._write("ing_bank_req_i", heads)
+        offers = 0
+        for port in range(self.ports):
+            if self.amo_order[port]:
+                msg = self.amo_order[port][0]
+                offers |= AMO.pack(operand=msg.operand, compare=msg.compare) << (port * AMO.width)
+        self._write("ing_bank_amo_i", offers)
 
         srsp_valid = 0
         srsp_data = 0
@@ -573,6 +592,11 @@ class BankAdapter:
                             continue
                         _, msg, _ = queue.popleft()
                         self.popped.append((cycle, src, msg))
+                        if src < self.ports and int(msg.opcode) == PKG.OpAtomic:
+                            if not (self.amo_order[src] and self.amo_order[src][0] is msg):
+                                self.error(f"port {src} atomic txn {msg.txn} popped while not offered")
+                            else:
+                                self.amo_order[src].popleft()
                         if src == self.ports:
                             self._io_popped(cycle, msg)
                         if src < self.ports:

@@ -58,7 +58,7 @@ def _layout(fields):
 
 BANK_REQ, BANK_REQ_W = _layout(
     [("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4), ("amo_size64", 1),
-     ("operand", 64), ("compare", 64), ("mask_index", 3), ("io_full", 1), ("age", 16)]
+     ("amo_slot", 3), ("mask_index", 3), ("io_full", 1), ("age", 16)]
 )
 REPLAY_W = BANK_REQ_W + 6
 BANK_RSP, BANK_RSP_W = _layout([("dst", 3), ("opcode", 3), ("txn", 5), ("id", 8), ("status", 2), ("data", 64)])

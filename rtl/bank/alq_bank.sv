@@ -17,6 +17,7 @@ module alq_bank
     input logic [Ports+1:0][NumPipes-1:0] ing_bank_req_valid_i,
     input bank_req_t [Ports+1:0][NumPipes-1:0] ing_bank_req_i,
     output logic [Ports+1:0][NumPipes-1:0] bank_ing_req_pop_o,
+    input amo_value_t [Ports-1:0] ing_bank_amo_i,
 
     // snoop responses, acknowledgments and writeback data
     input logic [Ports-1:0] ing_bank_srsp_valid_i,
@@ -88,6 +89,9 @@ module alq_bank
   logic [NumPipes-1:0][2:0] pipe_request_count;
   logic [NumPipes-1:0][2:0] pipe_op_count;
   logic [NumPipes-1:0] pipe_init_done;
+  logic [NumPipes-1:0][AmoSlotW-1:0] pipe_arb_amo_slot;
+  amo_value_t [NumPipes-1:0] arb_pipe_amo;
+  logic [NumPipes-1:0] pipe_arb_amo_release;
   logic [NumPipes-1:0] issue_allow;
   logic init_done_q;
 
@@ -265,6 +269,7 @@ module alq_bank
         .ing_bank_req_valid_i   (arb_req_valid[pipe]),
         .ing_bank_req_i         (arb_req[pipe]),
         .bank_ing_req_pop_o     (arb_pop[pipe]),
+        .ing_bank_amo_i         (ing_bank_amo_i),
         .pipe_arb_replay_valid_i(pipe_arb_replay_valid[pipe]),
         .pipe_arb_replay_i      (pipe_arb_replay[pipe]),
         .wait_events_i          (wait_events),
@@ -272,7 +277,10 @@ module alq_bank
         .pipe_request_count_i   (pipe_request_count[pipe]),
         .arb_pipe_valid_o       (arb_pipe_valid[pipe]),
         .arb_pipe_req_o         (arb_pipe_req[pipe]),
-        .pipe_arb_take_i        (pipe_arb_take[pipe])
+        .pipe_arb_take_i        (pipe_arb_take[pipe]),
+        .pipe_arb_amo_slot_i    (pipe_arb_amo_slot[pipe]),
+        .arb_pipe_amo_o         (arb_pipe_amo[pipe]),
+        .pipe_arb_amo_release_i (pipe_arb_amo_release[pipe])
     );
 
     alq_bank_pipe #(
@@ -332,6 +340,9 @@ module alq_bank
         .pipe_data_slot_clear_entry_o(pipe_data_slot_clear_entry[pipe]),
         .pipe_arb_replay_valid_o     (pipe_arb_replay_valid[pipe]),
         .pipe_arb_replay_o           (pipe_arb_replay[pipe]),
+        .pipe_arb_amo_slot_o         (pipe_arb_amo_slot[pipe]),
+        .arb_pipe_amo_i              (arb_pipe_amo[pipe]),
+        .pipe_arb_amo_release_o      (pipe_arb_amo_release[pipe]),
         .pipe_rsp_valid_o            (pipe_rsp_valid[pipe]),
         .pipe_rsp_o                  (pipe_rsp[pipe]),
         .pipe_lookup_o               (pipe_lookup[pipe]),

@@ -74,6 +74,9 @@ module alq_bank_pipe
     output logic [EntryW-1:0] pipe_data_slot_clear_entry_o,
     output logic pipe_arb_replay_valid_o,
     output replay_t pipe_arb_replay_o,
+    output logic [AmoSlotW-1:0] pipe_arb_amo_slot_o,
+    input amo_value_t arb_pipe_amo_i,
+    output logic pipe_arb_amo_release_o,
     output logic pipe_rsp_valid_o,
     output bank_rsp_t pipe_rsp_o,
 
@@ -448,13 +451,17 @@ module alq_bank_pipe
     end
   end
 
-  // atomic operands: a request carries its own, a tracker re-entry reads them from the store
-  // at issue, which returns them in P2 like the state row
+  // atomic operands: a request reads its own from the arbiter's slot at P3, and a
+  // tracker re-entry reads them from the store at issue, which returns them in P2
+  // like the state row
+  assign pipe_arb_amo_slot_o = p3_op_q.req.amo_slot;
+  assign pipe_arb_amo_release_o = p3_valid_q && !replay_valid && p3_op_q.kind == KindRequest
+      && p3_op_q.req.opcode == OpAtomic && p3_op_q.req.src < SrcW'(Ports);
   assign amo_request.op = p3_op_q.req.amo_op;
   assign amo_request.size64 = p3_op_q.req.amo_size64;
   assign amo_request.offset = p3_op_q.req.offset;
-  assign amo_request.operand = p3_op_q.req.operand;
-  assign amo_request.compare = p3_op_q.req.compare;
+  assign amo_request.operand = arb_pipe_amo_i.operand;
+  assign amo_request.compare = arb_pipe_amo_i.compare;
   assign amo_store_write = p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.alloc
       && p3_op_q.kind == KindRequest && p3_op_q.req.opcode == OpAtomic;
 

@@ -243,8 +243,7 @@ module alq_io_port
             txn: head.tag,
             amo_op: AmoSwap,
             amo_size64: 1'b0,
-            operand: '0,
-            compare: '0,
+            amo_slot: '0,
             mask_index: PortW'(head.io_class),
             io_full: show_write && head.full,
             age: head.age

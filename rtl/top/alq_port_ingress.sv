@@ -23,6 +23,9 @@ module alq_port_ingress
     output bank_req_t [NumBanks-1:0][NumPipes-1:0] ing_bank_req_o,
     input  logic      [NumBanks-1:0][NumPipes-1:0] bank_ing_req_pop_i,
 
+    // operands of the one atomic head on offer
+    output amo_value_t ing_bank_amo_o,
+
     // srsp flits toward the bank named by the id
     output logic      [NumBanks-1:0] ing_bank_srsp_valid_o,
     output srsp_msg_t                ing_bank_srsp_o,
@@ -78,8 +81,6 @@ module alq_port_ingress
     req_entry.txn = l1_ing_req_i.txn;
     req_entry.amo_op = l1_ing_req_i.amo_op;
     req_entry.amo_size64 = l1_ing_req_i.amo_size64;
-    req_entry.operand = l1_ing_req_i.operand;
-    req_entry.compare = l1_ing_req_i.compare;
     req_entry.age = age_i;
   end
 
@@ -129,6 +130,46 @@ module alq_port_ingress
   logic [Queues-1:0]                  queue_pop;
   logic [Queues-1:0][EntryIndexW-1:0] queue_head;
   logic [Queues-1:0][QueueCountW-1:0] queue_count;
+  logic [Queues-1:0]                  queue_atomic;
+
+  // Atomic operands wait in arrival order beside the entries, and only the
+  // oldest atomic is offered, once it heads its queue. The banks then read one
+  // operand bus per port instead of a copy in every queue head.
+  typedef struct packed {
+    logic [EntryIndexW-1:0] entry;
+    amo_value_t             value;
+  } amo_entry_t;
+
+  logic                         amo_push;
+  logic                         amo_push_ready;
+  logic                         amo_valid;
+  logic                         amo_pop;
+  amo_entry_t                   amo_arrival;
+  amo_entry_t                   amo_head;
+  logic       [QueueCountW-1:0] amo_count;
+
+  assign amo_push = req_store && (req_op == OpAtomic);
+  assign amo_arrival.entry = alloc_entry;
+  assign amo_arrival.value.operand = l1_ing_req_i.operand;
+  assign amo_arrival.value.compare = l1_ing_req_i.compare;
+  assign amo_pop = (queue_pop & queue_atomic) != '0;
+
+  alq_fifo #(
+      .DEPTH(Entries),
+      .WIDTH($bits(amo_entry_t))
+  ) u_amo_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(amo_push),
+      .push_ready_o(amo_push_ready),
+      .push_data_i (amo_arrival),
+      .pop_valid_o (amo_valid),
+      .pop_ready_i (amo_pop),
+      .pop_data_o  (amo_head),
+      .count_o     (amo_count)
+  );
+
+  assign ing_bank_amo_o = amo_head.value;
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
     localparam int unsigned Bank = queue / NumPipes;
@@ -152,8 +193,10 @@ module alq_port_ingress
         .count_o     (queue_count[queue])
     );
 
-    assign ing_bank_req_valid_o[Bank][Pipe] = queue_valid[queue];
     assign ing_bank_req_o[Bank][Pipe] = entry_q[queue_head[queue]];
+    assign queue_atomic[queue] = ing_bank_req_o[Bank][Pipe].opcode == OpAtomic;
+    assign ing_bank_req_valid_o[Bank][Pipe] = queue_valid[queue]
+        && (!queue_atomic[queue] || (amo_valid && amo_head.entry == queue_head[queue]));
   end
 
   always_comb begin

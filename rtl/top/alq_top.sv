@@ -233,6 +233,7 @@ module alq_top
   logic        [Ports-1:0][NumBanks-1:0][NumPipes-1:0] ing_bank_req_valid;
   bank_req_t   [Ports-1:0][NumBanks-1:0][NumPipes-1:0] ing_bank_req;
   logic        [Ports-1:0][NumBanks-1:0][NumPipes-1:0] bank_ing_req_pop;
+  amo_value_t  [Ports-1:0]                             ing_bank_amo;
   logic        [Ports-1:0][NumBanks-1:0]               ing_bank_srsp_valid;
   srsp_msg_t   [Ports-1:0]                             ing_bank_srsp;
   logic        [Ports-1:0][NumBanks-1:0]               bank_ing_srsp_ready;
@@ -277,6 +278,7 @@ module alq_top
         .ing_bank_req_valid_o (ing_bank_req_valid[port]),
         .ing_bank_req_o       (ing_bank_req[port]),
         .bank_ing_req_pop_i   (bank_ing_req_pop[port]),
+        .ing_bank_amo_o       (ing_bank_amo[port]),
         .ing_bank_srsp_valid_o(ing_bank_srsp_valid[port]),
         .ing_bank_srsp_o      (ing_bank_srsp[port]),
         .bank_ing_srsp_ready_i(bank_ing_srsp_ready[port]),
@@ -415,6 +417,7 @@ module alq_top
         .ing_bank_req_valid_i    (src_req_valid),
         .ing_bank_req_i          (src_req),
         .bank_ing_req_pop_o      (src_req_pop),
+        .ing_bank_amo_i          (ing_bank_amo),
         .ing_bank_srsp_valid_i   (port_srsp_valid),
         .ing_bank_srsp_i         (ing_bank_srsp),
         .bank_ing_srsp_ready_o   (port_srsp_ready),

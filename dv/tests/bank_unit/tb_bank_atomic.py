@@ -66,10 +66,9 @@ class AtomicBench(BankBench):
         _, txn = l1.request(line, OP_ATOMIC)
         if offset is None:
             offset = 8 * word + 4 * half
-        pipe = (line >> 2) & 1
-        self.queues[port][pipe].append(BANK_REQ.pack(
-            opcode=OP_ATOMIC, src=port, line=line, offset=offset, txn=txn, amo_op=op,
-            amo_size64=int(size64), operand=operand, compare=compare, age=self.age))
+        request = BANK_REQ.pack(opcode=OP_ATOMIC, src=port, line=line, offset=offset, txn=txn, amo_op=op,
+                                amo_size64=int(size64), age=self.age)
+        self.send_atomic(port, request, operand, compare)
         self.atomics[(port, txn)] = dict(port=port, line=line, op=op, operand=operand,
                                          compare=compare, word=word, size64=size64, half=half,
                                          issued=self.cycle)

@@ -44,9 +44,9 @@ class Struct:
 
 BANK_REQ = Struct(
     ("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4),
-    ("amo_size64", 1), ("operand", 64), ("compare", 64), ("mask_index", 3), ("io_full", 1),
-    ("age", 16),
+    ("amo_size64", 1), ("amo_slot", 3), ("mask_index", 3), ("io_full", 1), ("age", 16),
 )
+AMO_VALUE = Struct(("operand", 64), ("compare", 64))
 SRSP = Struct(
     ("opcode", 2), ("id", 8), ("beat", 1), ("dirty", 1), ("keep_shared", 1), ("poison", 4),
     ("data", 256),
@@ -302,6 +302,8 @@ class BankBench:
         self.l1s = [L1(port, self.rng, self.checker) for port in range(self.ports)]
         self.checker.l1s = self.l1s
         self.queues = [[deque() for _ in range(NUM_PIPES)] for _ in range(self.sources)]
+        # atomics of each port in arrival order, as (request, operands); a port offers only its oldest
+        self.amo_order = [deque() for _ in range(self.ports)]
         self.lines = lines
         self.age = 0
         self.cycle = 0
@@ -335,6 +337,7 @@ class BankBench:
         dut = self.dut
         dut.ing_bank_req_valid_i.value = 0
         dut.ing_bank_req_i.value = 0
+        dut.ing_bank_amo_i.value = 0
         dut.ing_bank_srsp_valid_i.value = 0
         dut.ing_bank_srsp_i.value = 0
         dut.egr_bank_rsp_ready_i.value = (1 << NUM_PIPES) - 1
@@ -358,6 +361,16 @@ class BankBench:
         request = BANK_REQ.pack(opcode=kind, src=port, line=line, txn=txn, age=self.age)
         self.log(line, f"port {port} request {kind} txn {txn}")
         self.queues[port][pipe].append(request)
+
+    def send_atomic(self, port, request, operand, compare):
+        pipe = (BANK_REQ.unpack(request)["line"] >> 2) & 1
+        self.queues[port][pipe].append(request)
+        self.amo_order[port].append((request, AMO_VALUE.pack(operand=operand, compare=compare)))
+
+    def offered(self, source, request):
+        if source >= self.ports or BANK_REQ.unpack(request)["opcode"] != OP_ATOMIC:
+            return True
+        return bool(self.amo_order[source]) and self.amo_order[source][0][0] == request
 
     def issue(self, port, line, kind=None):
         l1 = self.l1s[port]
@@ -384,11 +397,13 @@ class BankBench:
         for source in range(self.sources):
             for pipe in range(NUM_PIPES):
                 queue = self.queues[source][pipe]
-                if queue:
+                if queue and self.offered(source, queue[0]):
                     valid |= 1 << (source * NUM_PIPES + pipe)
                 heads.append(queue[0] if queue else 0)
         dut.ing_bank_req_valid_i.value = valid
         dut.ing_bank_req_i.value = pack_array(BANK_REQ, heads)
+        offers = [order[0][1] if order else 0 for order in self.amo_order]
+        dut.ing_bank_amo_i.value = pack_array(AMO_VALUE, offers)
 
         # srsp from each l1
         srsp_valid = 0
@@ -439,7 +454,10 @@ class BankBench:
             for pipe in range(NUM_PIPES):
                 if (pops >> (source * NUM_PIPES + pipe)) & 1:
                     assert self.queues[source][pipe], "pop of an empty queue"
-                    self.queues[source][pipe].popleft()
+                    request = self.queues[source][pipe].popleft()
+                    if source < self.ports and BANK_REQ.unpack(request)["opcode"] == OP_ATOMIC:
+                        assert self.amo_order[source][0][0] == request, "pop of an atomic not offered"
+                        self.amo_order[source].popleft()
 
         srsp_ready = int(dut.bank_ing_srsp_ready_o.value)
         for l1 in self.l1s:

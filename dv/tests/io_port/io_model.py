@@ -130,8 +130,8 @@ class BankModel:
         self.classes[req.line] = req.mask_index
         if self.check_class and req.mask_index != io_class_of(req.line):
             self.fail(f"line {req.line:#x} class {req.mask_index}")
-        atomic = (req.amo_op, req.amo_size64, req.operand, req.compare)
-        if atomic != (0, 0, 0, 0):
+        atomic = (req.amo_op, req.amo_size64, req.amo_slot)
+        if atomic != (0, 0, 0):
             self.fail(f"line {req.line:#x} atomic fields {atomic}, all zero expected")
         if req.opcode == OP_IO_READ and req.io_full:
             self.fail(f"read of line {req.line:#x} marked full")

@@ -54,12 +54,12 @@ BANK_REQ = Layout(
     ("txn", 5),
     ("amo_op", 4),
     ("amo_size64", 1),
-    ("operand", 64),
-    ("compare", 64),
+    ("amo_slot", 3),
     ("mask_index", 3),
     ("io_full", 1),
     ("age", 16),
 )
+AMO_VALUE = Layout(("operand", 64), ("compare", 64))
 SRSP_MSG = Layout(
     ("opcode", 2),
     ("id", 8),

@@ -1,5 +1,6 @@
 import random
 from collections import deque
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.handle import Immediate
@@ -7,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from messages import (
+    AMO_VALUE,
     BANK_OP_OF_REQ,
     BANK_REQ,
     ERR_PROTOCOL,
@@ -23,6 +25,7 @@ from messages import (
 )
 
 QUEUES = NUM_BANKS * NUM_PIPES
+ATOMIC = 5
 ERR_COUNT_LIMIT = 15
 IDLE = {
     "init_done_i": 0,
@@ -51,28 +54,45 @@ class IngressModel:
         self.errors_made = 0
         self.errors_seen = 0
         self.accepted = 0
+        # atomics in arrival order; only the oldest is offered, once it heads its queue
+        self.atomics = deque()
+        self.atomics_offered = 0
+        self.atomics_held = 0
 
     def request(self, msg, age):
         if msg["opcode"] not in BANK_OP_OF_REQ:
             return None
         line = msg["addr"] >> 6
-        return (
-            bank_of(line) * NUM_PIPES + pipe_of(line),
-            dict(
-                opcode=BANK_OP_OF_REQ[msg["opcode"]],
-                src=self.port,
-                line=line,
-                offset=msg["addr"] & 63,
-                txn=msg["txn"],
-                amo_op=msg["amo_op"],
-                amo_size64=msg["amo_size64"],
-                operand=msg["operand"],
-                compare=msg["compare"],
-                mask_index=0,
-                io_full=0,
-                age=age,
-            ),
+        head = dict(
+            opcode=BANK_OP_OF_REQ[msg["opcode"]],
+            src=self.port,
+            line=line,
+            offset=msg["addr"] & 63,
+            txn=msg["txn"],
+            amo_op=msg["amo_op"],
+            amo_size64=msg["amo_size64"],
+            amo_slot=0,
+            mask_index=0,
+            io_full=0,
+            age=age,
         )
+        amo = None
+        if msg["opcode"] == ATOMIC:
+            amo = AMO_VALUE.pack(operand=msg["operand"], compare=msg["compare"])
+        return bank_of(line) * NUM_PIPES + pipe_of(line), SimpleNamespace(head=head, amo=amo)
+
+    def queue(self, queue, entry):
+        self.queues[queue].append(entry)
+        if entry.amo is not None:
+            self.atomics.append(entry)
+
+    def offered(self, entry):
+        return entry.amo is None or (bool(self.atomics) and self.atomics[0] is entry)
+
+    def pop(self, queue):
+        entry = self.queues[queue].popleft()
+        if entry.amo is not None:
+            assert self.atomics.popleft() is entry
 
 
 def random_request(rng, hot_lines, bad_rate):
@@ -136,10 +156,16 @@ async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, 
         pops = 0
         for queue in range(QUEUES):
             expect = model.queues[queue]
-            assert (valid >> queue) & 1 == (len(expect) > 0), f"queue {queue} valid, cycle {cycle}"
-            if expect:
+            shown = bool(expect) and model.offered(expect[0])
+            assert (valid >> queue) & 1 == shown, f"queue {queue} valid, cycle {cycle}"
+            model.atomics_held += int(bool(expect) and not shown)
+            if shown:
                 seen = vars(BANK_REQ.unpack(field(heads, queue, BANK_REQ.width)))
-                assert seen == expect[0], f"queue {queue} head {seen} != {expect[0]}"
+                assert seen == expect[0].head, f"queue {queue} head {seen} != {expect[0].head}"
+                if expect[0].amo is not None:
+                    amo = int(dut.ing_bank_amo_o.value)
+                    assert amo == expect[0].amo, f"queue {queue} operands {amo:#x} != {expect[0].amo:#x}"
+                    model.atomics_offered += 1
                 if rng.random() < pop_rate:
                     pops |= 1 << queue
         dut.bank_ing_req_pop_i.value = pops
@@ -219,11 +245,11 @@ async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, 
                 new_error = dict(kind=ERR_PROTOCOL, line=send_req["addr"] >> 6, word=model.port,
                                  syndrome=0)
             else:
-                model.queues[entry[0]].append(entry[1])
+                model.queue(*entry)
                 model.accepted += 1
         for queue in range(QUEUES):
             if (pops >> queue) & 1:
-                model.queues[queue].popleft()
+                model.pop(queue)
         if send_srsp is not None:
             model.srsp.append(send_srsp)
         model.err_count -= err_take
@@ -255,6 +281,8 @@ async def random_traffic(dut):
     await run_traffic(dut, rng, 1500, model, 0, 1.0, 1.0, 0.9, 0.1)
     await drain(dut, rng, model)
     assert model.errors_seen > 10, "too few protocol errors seen"
+    assert model.atomics_offered > 100, "too few atomic operands checked"
+    assert model.atomics_held > 100, "too few atomics held behind an older one"
 
 
 @cocotb.test()
@@ -280,7 +308,7 @@ async def single_queue_fill(dut):
         assert int(dut.ing_ctrl_req_o.value), "no request pulse toward control"
         model.req_credits -= 1
         queue = bank_of(line) * NUM_PIPES + pipe_of(line)
-        model.queues[queue].append(model.request(msg, int(dut.age_i.value))[1])
+        model.queue(queue, model.request(msg, int(dut.age_i.value))[1])
 
     # the last request reaches its own queue head although the busy queue is never popped
     await FallingEdge(dut.clk_i)

@@ -1,4 +1,6 @@
-module alq_bank_arb_chk #(
+module alq_bank_arb_chk
+  import alq_pkg::*;
+#(
     parameter int unsigned Sources = 10,
     parameter int unsigned ReplayDepth = 8,
     localparam int unsigned Candidates = Sources + ReplayDepth
@@ -11,7 +13,11 @@ module alq_bank_arb_chk #(
     input logic [ReplayDepth-1:0] replay_free,
     input logic [Candidates-1:0] grant,
     input logic arb_pipe_valid_o,
-    input logic pipe_arb_take_i
+    input logic pipe_arb_take_i,
+    input logic amo_take,
+    input logic [ReplayDepth-1:0] amo_busy_q,
+    input logic [AmoSlotW-1:0] pipe_arb_amo_slot_i,
+    input logic pipe_arb_amo_release_i
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -45,6 +51,13 @@ module alq_bank_arb_chk #(
   take_only_when_valid :
   assert property (@(posedge clk_i) disable iff (idle) pipe_arb_take_i |-> arb_pipe_valid_o);
 
+  amo_slot_on_take :
+  assert property (@(posedge clk_i) disable iff (idle) amo_take |-> amo_busy_q != '1);
+
+  amo_release_busy :
+  assert property (@(posedge clk_i) disable iff (idle)
+      pipe_arb_amo_release_i |-> amo_busy_q[pipe_arb_amo_slot_i]);
+
 endmodule
 
 bind alq_bank_arb alq_bank_arb_chk #(
@@ -59,5 +72,9 @@ bind alq_bank_arb alq_bank_arb_chk #(
     .replay_free            (replay_free),
     .grant                  (grant),
     .arb_pipe_valid_o       (arb_pipe_valid_o),
-    .pipe_arb_take_i        (pipe_arb_take_i)
+    .pipe_arb_take_i        (pipe_arb_take_i),
+    .amo_take               (amo_take),
+    .amo_busy_q             (amo_busy_q),
+    .pipe_arb_amo_slot_i    (pipe_arb_amo_slot_i),
+    .pipe_arb_amo_release_i (pipe_arb_amo_release_i)
 );

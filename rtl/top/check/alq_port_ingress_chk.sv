@@ -26,6 +26,13 @@ module alq_port_ingress_chk
     input bank_req_t [NumBanks-1:0][NumPipes-1:0] ing_bank_req_o,
     input logic      [NumBanks-1:0][NumPipes-1:0] bank_ing_req_pop_i,
 
+    input amo_value_t ing_bank_amo_o,
+    input logic amo_push,
+    input logic amo_push_ready,
+    input logic amo_pop,
+    input logic [QueueCountW-1:0] amo_count,
+    input bank_req_t entry_q[Entries],
+
     input logic l1_ing_srsp_valid_i,
     input logic ing_l1_srsp_credit_o,
     input logic srsp_push,
@@ -137,6 +144,40 @@ module alq_port_ingress_chk
     end
   end
 
+  // atomic operands
+  logic [NumBanks-1:0][NumPipes-1:0] atomic_offered;
+  logic [Entries-1:0] entry_atomic;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_atomic[entry] = entry_q[entry].opcode == OpAtomic;
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_offer_bank
+    for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_offer_pipe
+      assign atomic_offered[bank][pipe] = ing_bank_req_valid_o[bank][pipe]
+          && ing_bank_req_o[bank][pipe].opcode == OpAtomic;
+    end
+  end
+
+  a_amo_push_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) amo_push |-> amo_push_ready);
+  a_amo_one_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(atomic_offered));
+  a_amo_pop_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      amo_pop == ((atomic_offered & bank_ing_req_pop_i) != '0));
+  a_amo_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) int'(amo_count) == $countones(
+      entry_atomic & ~entry_free_q
+  ));
+  a_amo_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      atomic_offered != '0 && !amo_pop |=> $stable(
+      ing_bank_amo_o
+  ));
+
   // srsp handshake
   a_srsp_one_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(
@@ -182,6 +223,12 @@ bind alq_port_ingress alq_port_ingress_chk u_alq_port_ingress_chk (
     .ing_bank_req_valid_o (ing_bank_req_valid_o),
     .ing_bank_req_o       (ing_bank_req_o),
     .bank_ing_req_pop_i   (bank_ing_req_pop_i),
+    .ing_bank_amo_o       (ing_bank_amo_o),
+    .amo_push             (amo_push),
+    .amo_push_ready       (amo_push_ready),
+    .amo_pop              (amo_pop),
+    .amo_count            (amo_count),
+    .entry_q              (entry_q),
     .l1_ing_srsp_valid_i  (l1_ing_srsp_valid_i),
     .ing_l1_srsp_credit_o (ing_l1_srsp_credit_o),
     .srsp_push            (srsp_push),
