@@ -587,11 +587,11 @@ ECC stage. An atomic is decided at P3 like a request, and the pipe sends the
 unit a DaAtomic command that carries the operation, the word offset, the
 operand and the compare value. A line maps to one pipe, so the atomics of one
 line always meet in one unit. A request reads its operands at P3 from the
-arbiter's operand slot (see Issue and the bank arbiter). Chained, snooped and
-missing atomics come back to P3 from the tracker without their operands, so each lookup pipe keeps them
-in a register file of 48 entries by 139 bits, indexed by tracker entry. It is
-written at the P3 where the request takes its entry and read at issue, and
-returns the operands in P2 like the state row.
+arbiter's operand slot (see Issue and the bank arbiter). Chained, snooped
+and missing atomics come back to P3 from the tracker without their operands,
+so each lookup pipe keeps them in a register file of 48 entries by 139 bits,
+indexed by tracker entry. It is written at the P3 where the request takes its
+entry and read at issue, and returns the operands in P2 like the state row.
 
 .. list-table:: Atomic at P3
    :header-rows: 1
@@ -1250,16 +1250,22 @@ figures below are from that target. Cells exclude the macros.
      - Worst setup slack (ps)
    * - port ingress
      - 8
-     - 40,314
-     - 4,170
+     - 49,955
+     - 6,240
      - 0
-     - +834
+     - +589
    * - port egress
      - 8
-     - 10,934
-     - 1,303
+     - 26,277
+     - 3,536
      - 0
-     - +532
+     - +471
+   * - I/O port
+     - 1
+     - 56,655
+     - 9,518
+     - 10
+     - +528
    * - memory interface
      - 2
      - 49,195
@@ -1268,10 +1274,16 @@ figures below are from that target. Cells exclude the macros.
      - +847
    * - control
      - 1
-     - 18,460
-     - 3,017
+     - 18,916
+     - 3,128
      - 0
-     - +802
+     - +818
+   * - prefetcher
+     - 1
+     - 23,871
+     - 3,168
+     - 0
+     - +557
    * - bank
      - 4
      - 296,619
@@ -1279,39 +1291,86 @@ figures below are from that target. Cells exclude the macros.
      - 95
      - −465
 
+The bank figures are from an earlier version of the bank. The parts below are
+synthesized alone at the parameters the bank passes them. The data path
+contains the victim buffer and the two atomic units.
+
+.. list-table:: ``make synth``, parts of one bank, slow corner
+   :header-rows: 1
+
+   * - Part
+     - Per bank
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst setup slack (ps)
+   * - bank arbiter
+     - 2
+     - 17,413
+     - 1,794
+     - 0
+     - +17
+   * - lookup pipe
+     - 2
+     - 33,456
+     - 4,788
+     - 13
+     - +34
+   * - data path
+     - 1
+     - 168,386
+     - 29,763
+     - 75
+     - +168
+   * - victim buffer
+     - 1
+     - 21,871
+     - 3,448
+     - 6
+     - +276
+   * - atomic unit
+     - 2
+     - 10,608
+     - 1,867
+     - 0
+     - +1,111
+
 The bank misses the clock. Its worst path runs from a tracker entry's phase
 through the tracker's free-entry and wake logic into its own wait state, and
-the same logic feeds the replay wake events of the bank arbiters.
+the same logic feeds the replay wake events of the bank arbiters. Every other
+unit and part meets 480 MHz. The tracker and the snoop engine have not been
+synthesized alone.
 
-At these sizes the whole block would hold about 1.7 million cells, which
-is why ``make synth`` runs the units one by one. The four banks account for
-about 69% of them, the eight port ingresses for 19%, the two memory
-interfaces for 6%, the eight port egresses for 5% and the control unit for
-1%. Every array above 4,096 bits is in macros. The largest flip-flop array
-is the tracker's pair of 42-bit line addresses per entry (4,032 bits), which
-the same-line compare reads in parallel.
+The units add up to about 1.9 million cells for the whole block before the
+four trackers and snoop engines are counted, which is why ``make synth``
+runs them one by one. The bank parts account for about 57% of that, the
+eight port ingresses for 21%, the eight port egresses for 11%, the two memory
+interfaces for 5%, and the I/O port, the prefetcher and the control unit for
+the rest. Within a bank the data path is the largest part, and the registered
+inputs and outputs of its eight sub-bank wrappers alone take 4,608
+flip-flops. Every array above 4,096 bits is in macros. The largest flip-flop
+arrays are the tracker's pair of 42-bit line addresses per entry (4,032 bits)
+and the operand queue of an ingress (2,112 bits).
 
-A bank holds about 40,700 flip-flops. About 40% are in the data path (the
-registered inputs and outputs of the eight sub-bank wrappers alone take
-4,608), 24% in the two lookup pipes, 17% in the tracker, 11% in the snoop
-engine and 9% in the two bank arbiters. Each arbiter synthesizes alone to
-about 17,300 cells (``make synth SYNTH_BUILDS=alq_bank_arb:alq_bank_arb:``),
-most of them in the 153 age compares, the eight replay slots and the 18-way
-choice of a 214-bit request. The atomic operand and compare value are 128 of
-those 214 bits, and they ride in every ingress entry, every queue head, every
-replay slot and every pipe stage, although only atomics use them. In the
-ingress the eight 214-bit queue-head selects and the 1,712 entry bits are
-most of its 40,314 cells.
+The atomic operand and compare value (128 bits) used to ride in every
+ingress entry, queue head, replay slot and pipe stage. They now wait in the
+ingress's operand queue and then in one of the arbiter's operand slots (see
+Ingress, and Issue and the bank arbiter), and a request carries a 3-bit slot
+number instead. The flip-flops stayed nearly the same, because sixteen entries
+and eight replay slots of operands became a sixteen-entry queue and eight
+slots. The saving is in the selects. An ingress now reads one operand queue
+head instead of eight 217-bit queue heads, and fell from 66,829 to 49,955
+cells. The arbiter fell from 18,108 to 17,413 cells and the lookup pipe from
+35,488 to 33,456, which saves about 157,000 cells over the block.
 
-The following reductions are proposed. The operand and compare value can be
-held once per port in a small store beside the ingress and read by the
-atomic unit when an atomic executes, which removes about 60% of the
-request-wide selects and storage in the ingress, the arbiters and the pipes.
-The bank arbiter's compares can become an age matrix once the ingress offers
-the age of the entry behind each queue head, because the row of the next
-head must be known in the cycle it shows to keep the order exact. The snoop
-engine keeps its own copy of the line address of each tracker entry (2,016
-bits a bank), which it could read from the tracker instead.
+Two copies of this kind remain. A DaAtomic command still carries its
+operation and operands (139 bits) through the sub-bank command queues, so
+the 32 queue entries of a bank hold about 4,400 flip-flops that only atomics
+use. The snoop engine keeps its own copy of the line address of each tracker
+entry (2,016 bits a bank), which it could read from the tracker instead. The
+bank arbiter's 153 age compares can become an age matrix once the ingress
+offers the age of the entry behind each queue head, because the row of the
+next head must be known in the cycle it shows to keep the order exact.
 
 Not built yet
 -------------

@@ -582,7 +582,7 @@ removes that copy first, so the outcome is always that of the array.
    * - to one word
      - 0.249
    * - to one line, alternating between its two halves
-     - 0.177
+     - 0.173
    * - to 64 lines, one atomic a line in flight
      - 0.994
 

@@ -479,11 +479,14 @@ package, an independent implementation of the operations.
        another line of the same pipe. A forwarded start must have been held
        back for a row read three cycles earlier at least once.
    * - ``random_few_lines``, ``random_one_set``
-     - Random requests and fetch-and-adds from eight ports to six lines, and
-       to twenty lines of one set with evictions, back-invalidations and
-       victim refills. Stores leave the counter word alone, every grant must
-       show a count between the atomics answered and sent, and the old values
-       must be exactly the counts.
+     - Random requests and fetch-and-adds of random 16-bit operands from
+       eight ports to six lines, and to twenty lines of one set with
+       evictions, back-invalidations and victim refills. Stores leave the
+       counter word alone, every grant must show a sum between those of the
+       atomics answered and sent, and each old value must be the sum of the
+       operands ordered before it. The one-set run must replay more than 50
+       atomics and hold two operand slots of an arbiter at once in more than
+       50 cycles.
    * - ``atomic_errors``
      - Misaligned and unknown atomics, a double-bit error injected into the
        atomic's word, an atomic to another word of that row, and a memory

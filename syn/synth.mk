@@ -4,13 +4,20 @@ SYN_CORES ?= 3
 ICARUS ?= iverilog
 PYTHON ?= python3
 
-# builds, each name:top:parameters (parameters as NAME=VALUE,NAME=VALUE)
+# builds, each name:top:parameters (parameters as NAME=VALUE,NAME=VALUE); the
+# bank's parts are built at the parameters the bank passes them, its defaults
 SYNTH_BUILDS ?= \
 	alq_port_ingress:alq_port_ingress: \
 	alq_port_egress:alq_port_egress: \
 	alq_io_port:alq_io_port: \
 	alq_mem_if:alq_mem_if: \
 	alq_ctrl:alq_ctrl: \
+	alq_prefetch:alq_prefetch: \
+	alq_bank_arb:alq_bank_arb: \
+	alq_bank_pipe:alq_bank_pipe: \
+	alq_bank_data:alq_bank_data: \
+	alq_victim_buffer:alq_victim_buffer: \
+	alq_atomic:alq_atomic: \
 	alq_bank:alq_bank:
 
 PNR_BUILDS ?= \

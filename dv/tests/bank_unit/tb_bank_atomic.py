@@ -1,4 +1,5 @@
 import os
+import random
 from collections import Counter
 
 import cocotb
@@ -21,6 +22,8 @@ from tb_bank_smoke import (
 )
 
 MASK64 = (1 << 64) - 1
+# a replay_t is the request followed by the cause and the wait, opcode first
+REPLAY_OPCODE_SHIFT = BANK_REQ.width + 6 - 4
 MASK32 = (1 << 32) - 1
 ERR_ECC_UNCORRECTED = 1
 INJECT_DOUBLE = 0b11000
@@ -46,6 +49,8 @@ class AtomicBench(BankBench):
         self.results = []
         self.forwarded = 0
         self.from_array = 0
+        self.replayed = 0
+        self.slots_shared = 0
         for l1 in self.l1s:
             l1.on_rsp = self.answer(l1, l1.on_rsp)
 
@@ -77,6 +82,12 @@ class AtomicBench(BankBench):
     async def step(self):
         await super().step()
         for pipe in range(2):
+            lookup = self.dut.g_pipe[pipe].u_pipe
+            if int(lookup.pipe_arb_replay_valid_o.value):
+                opcode = int(lookup.pipe_arb_replay_o.value) >> REPLAY_OPCODE_SHIFT
+                self.replayed += int(opcode == OP_ATOMIC)
+            busy = int(self.dut.g_pipe[pipe].u_arb.amo_busy_q.value)
+            self.slots_shared += int(bin(busy).count("1") > 1)
             unit = self.dut.u_data.g_pipe[pipe].u_pipe.u_atomic
             if int(unit.in_valid_i.value):
                 if int(unit.in_forward_i.value):
@@ -406,16 +417,16 @@ async def atomic_errors(dut):
 
 
 class CounterChecker(Checker):
-    """Stores leave word 7 alone and every atomic adds one to it, so a grant must show between
-    the atomics answered and the atomics sent before it."""
+    """Stores leave word 7 alone and every atomic adds its operand to it, so a grant must show
+    between the sums of the atomics answered and of the atomics sent before it."""
 
     def __init__(self, memory, bench):
         super().__init__(memory)
         self.bench = bench
         self.base = {}
 
-    def count(self, line, field):
-        return sum(1 for item in field if item["line"] == line)
+    def total(self, line, field):
+        return sum(item["operand"] for item in field if item["line"] == line)
 
     def write(self, l1, line):
         keep = word_of(l1.data[line], 7)
@@ -432,8 +443,8 @@ class CounterChecker(Checker):
                 f"port {l1.port} line {line:#x} word {word}: {word_of(data, word):#x}, "
                 f"expected {word_of(expected, word):#x}")
         count = (word_of(data, 7) - self.base[line]) & MASK64
-        answered = self.count(line, self.bench.results)
-        sent = answered + self.count(line, self.bench.atomics.values())
+        answered = self.total(line, self.bench.results)
+        sent = answered + self.total(line, self.bench.atomics.values())
         assert answered <= count <= sent, (
             f"port {l1.port} line {line:#x}: counter {count}, {answered} answered, {sent} sent")
 
@@ -446,13 +457,15 @@ async def random_with_atomics(dut, seed, lines, cycles, backpressure):
         l1.checker = bench.checker
     bench.checker.base = {line: word_of(bench.memory.value(line), 7) for line in lines}
     bench.backpressure = backpressure
+    # the operands differ, so that one atomic served with another's operands is seen
+    operands = random.Random(seed + 1)
     await bench.start()
     for _ in range(cycles):
         for port in range(bench.ports):
             if bench.rng.random() < 0.3:
                 line = bench.rng.choice(lines)
                 if bench.rng.random() < 0.25:
-                    bench.atomic(port, line, AmoOp.ADD, 1, word=7)
+                    bench.atomic(port, line, AmoOp.ADD, operands.randrange(1, 1 << 16), word=7)
                 else:
                     bench.issue(port, line)
         await bench.step()
@@ -460,18 +473,22 @@ async def random_with_atomics(dut, seed, lines, cycles, backpressure):
     by_line = {}
     for result in bench.results:
         assert result["status"] == Status.OK, result
-        by_line.setdefault(result["line"], []).append(result["data"])
-    for line, olds in by_line.items():
-        base = bench.checker.base[line]
-        assert sorted(olds) == [(base + index) & MASK64 for index in range(len(olds))], line
+        by_line.setdefault(result["line"], []).append(result)
+    for line, results in by_line.items():
+        # every operand is positive and small, so the old values rise in the line's serial order
+        results.sort(key=lambda result: result["data"])
+        value = bench.checker.base[line]
+        for result in results:
+            assert result["data"] == value, f"line {line:#x}: old {result['data']:#x}, expected {value:#x}"
+            value = (value + result["operand"]) & MASK64
     for line in lines:
         if all(l1.holds(line) == "I" for l1 in bench.l1s):
             await bench.read(0, line)
     assert not bench.protocol_errors(), bench.protocol_errors()[:4]
     l1_counts = {key: sum(l1.counts[key] for l1 in bench.l1s) for key in bench.l1s[0].counts}
-    dut._log.info("%d atomics, %d forwarded, %d from the array, %d grants, %s, events %s",
-                  len(bench.results), bench.forwarded, bench.from_array, bench.checker.grants,
-                  l1_counts, bench.counts)
+    dut._log.info("%d atomics, %d forwarded, %d from the array, %d replayed, %d cycles with two operand "
+                  "slots busy, %d grants, %s, events %s", len(bench.results), bench.forwarded, bench.from_array,
+                  bench.replayed, bench.slots_shared, bench.checker.grants, l1_counts, bench.counts)
     assert len(bench.results) > cycles // 20
     return bench
 
@@ -479,7 +496,8 @@ async def random_with_atomics(dut, seed, lines, cycles, backpressure):
 @cocotb.test()
 async def random_few_lines(dut):
     """Random requests and atomics to six lines, with backpressure."""
-    await random_with_atomics(dut, 41, bank_lines(6, 41), 3000, 0.2)
+    bench = await random_with_atomics(dut, 41, bank_lines(6, 41), 3000, 0.2)
+    assert bench.slots_shared > 20, bench.slots_shared
 
 
 @cocotb.test()
@@ -488,3 +506,5 @@ async def random_one_set(dut):
     evicted, back-invalidated and refilled from victim entries."""
     bench = await random_with_atomics(dut, 42, set_lines(9, 20), 4000, 0.1)
     assert bench.counts["miss"] > 50 and bench.counts["back_invalidate"] > 0
+    # replayed atomics keep their operand slot while later atomics take others
+    assert bench.replayed > 50 and bench.slots_shared > 50, (bench.replayed, bench.slots_shared)

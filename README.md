@@ -82,12 +82,14 @@ model in four configurations and the pipeline model), `make model-full` the
 longer message-model runs, `make profile` the use case 1 latency breakdown on
 a build with the internal queues visible, and `make mutants` every mutant.
 `make synth` synthesizes and times the units one by one on ASAP7 with the
-OpenROAD flow (port ingress, port egress, I/O port, memory interface, control
-and bank, each at full size), because the whole top, estimated from the units
-at about 1.7 million cells, is too large for the machines here. `make pnr`
-places and routes `alq_ctrl` whole, `alq_mem_if` at 16 trackers and 32 reads
-and writes outstanding, and `alq_bank` at 64 sets, 4 ways, 8 trackers and 4
-victims, from one config and SDC in `syn/`. File lists are `rtl/alq.f` for
+OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
+prefetcher and bank, each at full size, and the bank's arbiter, lookup pipe,
+data path, victim buffer and atomic unit at the bank's parameters), because
+the whole top, more than 1.9 million cells by the sum of the units, is too
+large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
+`alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and
+`alq_bank` at 64 sets, 4 ways, 8 trackers and 4 victims, from one config and
+SDC in `syn/`. File lists are `rtl/alq.f` for
 simulation and `rtl/alq_syn.f` for synthesis.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
@@ -105,17 +107,45 @@ requirements.
 | Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.836 (missed) | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
-| Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.177, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
+| Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -465 ps (missed), 296,619, 40,737, 95 | `make synth` (bank as it stood before the atomic unit, the I/O handling and the arbiter changes) |
-| Worst setup slack after synthesis at full size, slow corner: ingress, egress, memory interface, ctrl, I/O port | 0 ps or more | +834, +532, +847, +802, +579 ps | `make synth` (ingress and egress before their deeper buffers) |
-| Cells after synthesis: ingress, egress, memory interface, ctrl, I/O port, atomic unit | none stated | 40,314, 10,934, 49,195, 18,460, 58,100, 10,608 | `make synth` |
+| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
 | Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
+
+### Synthesis of the units
+
+Each row is one `make synth SYNTH_BUILDS="ENTRY" SYN_CORES=1` run of the build
+entry named, at full size on ASAP7, timed at the slow corner before
+placement. Cells exclude macros. The rows marked "operands in every entry" were
+measured on the version in which `bank_req_t` still carried the 128-bit atomic
+operand and compare value.
+
+| Unit | Build entry | Cells | Flip-flops | Macros | Worst setup slack |
+|---|---|---|---|---|---|
+| Port ingress | `alq_port_ingress:alq_port_ingress:` | 49,955 | 6,240 | 0 | +589 ps |
+| Port ingress, operands in every entry | `alq_port_ingress:alq_port_ingress:` | 66,829 | 6,163 | 0 | +675 ps |
+| Port egress | `alq_port_egress:alq_port_egress:` | 26,277 | 3,536 | 0 | +471 ps |
+| I/O port | `alq_io_port:alq_io_port:` | 56,655 | 9,518 | 10 | +528 ps |
+| Memory interface | `alq_mem_if:alq_mem_if:` | 49,195 | 7,002 | 1 | +847 ps |
+| Control | `alq_ctrl:alq_ctrl:` | 18,916 | 3,128 | 0 | +818 ps |
+| Prefetcher | `alq_prefetch:alq_prefetch:` | 23,871 | 3,168 | 0 | +557 ps |
+| Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
+| Bank arbiter, operands in every entry | `alq_bank_arb:alq_bank_arb:` | 18,108 | 1,762 | 0 | +41 ps |
+| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 33,456 | 4,788 | 13 | +34 ps |
+| Lookup pipe, operands in every entry | `alq_bank_pipe:alq_bank_pipe:` | 35,488 | 5,288 | 13 | +47 ps |
+| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 168,386 | 29,763 | 75 | +168 ps |
+| Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,871 | 3,448 | 6 | +276 ps |
+| Atomic unit | `alq_atomic:alq_atomic:` | 10,608 | 1,867 | 0 | +1,111 ps |
+
+The tracker and the snoop engine were not synthesized alone. The data path,
+victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
+so one run of each stands for both versions.
 
 ## Known issues
 
@@ -124,12 +154,12 @@ requirements.
 | Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
 | The maintenance operations are not built | There is no clean, invalidate, clean-and-invalidate or whole-cache flush, so use case 5's flush cannot be run. Their registers are unmapped. |
 | The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths run from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
-| The block is large for its job | About 1.7 million cells in all, the banks about 69% of them. The 128-bit atomic operand and compare value ride in every request queue entry, replay slot and pipe stage, and the snoop engine keeps its own copy of each entry's line address. Neither shrink is done. |
+| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank), and the snoop engine keeps its own copy of each entry's line address. |
 | `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
 | The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
 | I/O read misses stream at about 0.7 beats a cycle | The 32 read lines of the I/O slave cover a 128-cycle round trip, and a read miss takes about 175 cycles. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
-| The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. The prefetcher has not been synthesized. |
+| The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
 | Two full-size bank atomic tests are expected failures | `atomic_dirty_line_written` and `atomic_victim_hit` need the atomic's line to be the victim of as many concurrent fills as the set has ways. At full size another line is chosen, so the eviction they check does not occur. Both pass at the reduced size. The cause has not been analysed further. |
 | There is no event for a forwarded atomic | Tests can only show that same-line atomics were issued close together at the bank's ports. The atomic unit's own test counts forwarding inside the unit. |
 | A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. ECC injection applies to slot writes only, never to an atomic's row write. |
