@@ -858,7 +858,9 @@ Meeting on one address or resource
      - the oldest first by arrival cycle, a replayed request keeping its age;
        same-cycle arrivals in a free order. A request at the head of its
        queue is therefore issued after at most the requests older than it at
-       that pipe: 8 per source and 8 replayed, 88 at full size
+       that pipe: 8 per source and 8 replayed, 88 at full size. A port offers
+       one atomic at a time, in arrival order, so an atomic also waits until
+       every older atomic of its port has been issued
    * - a way-mask write while requests are in flight
      - applies to allocations decided after the write; a line is never moved
    * - atomics from several ports to one line

@@ -8,6 +8,8 @@ module alq_bank_chk
     input logic clk_i,
     input logic rst_ni,
     input logic bank_init_done_o,
+    input logic [Ports-1:0][NumPipes-1:0] ing_bank_req_valid_i,
+    input bank_req_t [Ports-1:0][NumPipes-1:0] ing_bank_req_i,
     input logic [Ports+1:0][NumPipes-1:0] bank_ing_req_pop_o,
     input logic [NumPipes-1:0] pipe_data_cmd_valid,
     input darr_cmd_t [NumPipes-1:0] pipe_data_cmd,
@@ -77,6 +79,19 @@ module alq_bank_chk
   one_io_write_accepted :
   assert property (@(posedge clk_i) disable iff (idle) $onehot0(pipe_io_accept));
 
+  // a port offers one atomic at a time, because its operands share one bus
+  for (genvar port = 0; port < Ports; port++) begin : g_atomic_offer
+    logic [NumPipes-1:0] offered;
+
+    for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+      assign offered[pipe] = ing_bank_req_valid_i[port][pipe]
+          && ing_bank_req_i[port][pipe].opcode == OpAtomic;
+    end
+
+    one_atomic_offered :
+    assert property (@(posedge clk_i) disable iff (idle) $onehot0(offered));
+  end
+
 endmodule
 
 bind alq_bank alq_bank_chk #(
@@ -86,6 +101,8 @@ bind alq_bank alq_bank_chk #(
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .bank_init_done_o     (bank_init_done_o),
+    .ing_bank_req_valid_i (ing_bank_req_valid_i[Ports-1:0]),
+    .ing_bank_req_i       (ing_bank_req_i[Ports-1:0]),
     .bank_ing_req_pop_o   (bank_ing_req_pop_o),
     .pipe_data_cmd_valid  (pipe_data_cmd_valid),
     .pipe_data_cmd        (pipe_data_cmd),
