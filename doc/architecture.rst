@@ -278,8 +278,7 @@ P3 decides a request or a wake in this order.
    holds the line until the data has been installed. A WriteBack that must
    wait is replayed, and a stale one gets ``RspWriteBackAck``. It never
    chains.
-#. A maintenance opcode is reported as a protocol error, because it has no
-   path through the bank yet.
+#. A maintenance operation is decided as described under Maintenance.
 #. A prefetch that hits, meets an active line or meets a victim lock is
    dropped.
 #. A line locked as a back-invalidation victim replays the operation.
@@ -859,11 +858,57 @@ Control
 The control unit is an APB slave. It holds the way masks of the eight ports
 and of the four I/O classes, arms ECC injection per bank, captures the first
 error, counts errors and events (13 counters per bank, port requests and
-memory beats) and raises the interrupt. A mask write that would leave no
+memory beats), takes maintenance commands and raises the interrupt. A mask write that would leave no
 valid way is refused and logged. An I/O request chooses its victim under the
 mask of the I/O class in its ``mask_index``, a prefetch under the mask of the
 port in its ``mask_index``, and any other source under the mask of I/O
 class 0. The registers are given in the register chapter.
+
+Maintenance
+-----------
+
+The maintenance engine (``alq_maint``) turns a command from the control unit
+into line operations. An operation by address goes to the pipe of its line in
+its bank. An operation by set and way, or each step of a whole-cache walk,
+goes to the pipe of its set and carries the set in its line field and the way
+in its way field. The walk runs a counter per bank over sets and ways and
+offers each pipe one operation a cycle. A pipe issues re-entries first, then a
+maintenance operation, then new requests. An operation
+that P3 cannot decide yet (same-set tag write, no tracker entry, no victim
+entry, full sub-bank queue) is returned to the engine, which keeps up to four
+operations per pipe in flight or waiting for reissue and holds a returned one
+for eight cycles.
+
+At P2 an operation by set and way takes its line address from the tag of its
+way, and from then on it is an operation by address on that line. P3 decides
+it in this order.
+
+#. A same-set tag write in the previous four cycles returns it.
+#. An operation by set and way on an invalid way is done.
+#. A line with an active transaction: the operation takes a tracker entry
+   chained behind the tail, as a request does, and is woken as a by-address
+   operation.
+#. A miss: the operation is done.
+#. A hit with holders to snoop (the owner for a clean, every sharer
+   otherwise): the operation takes a tracker entry and snoops. Its resume
+   writes dirty snoop data into the array for a clean or a
+   clean-and-invalidate, updates the sharers and re-enters as a wake.
+#. A hit with no holder to snoop: a dirty line for a clean or a
+   clean-and-invalidate is read into a new victim entry, and the line is
+   made clean or invalid. An invalidate only makes the line invalid.
+
+A clean's victim entry is drain-only, because the line stays in the L2 and a
+later eviction of it may create a second entry. Each victim entry counts its
+memory writes between AW and B. Every P3 decision of a maintenance operation
+takes a snapshot of the victim buffer: each entry that is valid or has a write
+open is held in the snapshot until it has been freed and its writes have been
+answered, and a freed entry in the snapshot is not reused before that. A line
+whose dirty copy has left the L2 is therefore covered without a line match,
+at the cost of also waiting for unrelated victim writes of that moment. The
+bank reports itself busy while it holds a maintenance tracker entry or a
+victim entry in the snapshot. The engine completes an operation when every
+line operation has been decided and every bank has stayed idle for four
+cycles.
 
 Ordering and forward progress
 -----------------------------
@@ -1375,9 +1420,9 @@ next head must be known in the cycle it shows to keep the order exact.
 Not built yet
 -------------
 
-The maintenance operations (clean, invalidate, clean-and-invalidate and the
-whole-cache flush) have no engine yet. Their opcodes would be reported as
-protocol errors by the bank.
+The maintenance operations are built as described under Maintenance, but
+the whole-cache flush of a dirty cache and maintenance operations alternating
+with requests in one pipe have known faults, so they are not yet complete.
 
 Protocol models
 ---------------
