@@ -8,19 +8,13 @@ module alq_arb_age_chk #(
     input logic [GRANTS-1:0][N-1:0] grant_o
 );
 
-  // checks start at the first reset, not in the random power-up state
-  logic armed;
   logic active;
 
-  initial begin
-    armed = 1'b0;
-  end
-
-  always @(negedge rst_ni) begin
-    armed <= 1'b1;
-  end
-
-  assign active = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(active)
+  );
 
   int unsigned requests;
 

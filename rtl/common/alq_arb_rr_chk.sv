@@ -7,19 +7,13 @@ module alq_arb_rr_chk #(
     input logic [N-1:0] grant_o
 );
 
-  // checks start at the first reset, not in the random power-up state
-  logic armed;
   logic active;
 
-  initial begin
-    armed = 1'b0;
-  end
-
-  always @(negedge rst_ni) begin
-    armed <= 1'b1;
-  end
-
-  assign active = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(active)
+  );
 
   grant_one_hot :
   assert property (@(posedge clk_i) disable iff (!active) $onehot0(grant_o));

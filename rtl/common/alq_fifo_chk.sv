@@ -11,19 +11,13 @@ module alq_fifo_chk #(
     input logic [CountWidth-1:0] count_o
 );
 
-  // checks start at the first reset, not in the random power-up state
-  logic armed;
   logic active;
 
-  initial begin
-    armed = 1'b0;
-  end
-
-  always @(negedge rst_ni) begin
-    armed <= 1'b1;
-  end
-
-  assign active = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(active)
+  );
 
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!active) push |-> !full);

@@ -10,19 +10,13 @@ module alq_rf_1r1w_chk #(
     input logic [WIDTH-1:0] macro_rdata_q
 );
 
-  // checks start at the first reset, not in the random power-up state
-  logic armed;
   logic active;
 
-  initial begin
-    armed = 1'b0;
-  end
-
-  always @(negedge rst_ni) begin
-    armed <= 1'b1;
-  end
-
-  assign active = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(active)
+  );
 
   read_returns_in_three :
   assert property (@(posedge clk_i) disable iff (!active) read_i |-> ##3 rvalid_o);

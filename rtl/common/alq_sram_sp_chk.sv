@@ -6,19 +6,13 @@ module alq_sram_sp_chk (
     input logic rvalid_o
 );
 
-  // checks start at the first reset, not in the random power-up state
-  logic armed;
   logic active;
 
-  initial begin
-    armed = 1'b0;
-  end
-
-  always @(negedge rst_ni) begin
-    armed <= 1'b1;
-  end
-
-  assign active = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(active)
+  );
 
   read_returns_in_three :
   assert property (@(posedge clk_i) disable iff (!active) req_i && !write_i |-> ##3 rvalid_o);

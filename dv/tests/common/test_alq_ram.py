@@ -4,6 +4,7 @@ from sim_util import run_sim
 SYN_SRAM = [
     "rtl/common/syn/alq_sram_macro.sv",
     "rtl/common/syn/alq_sram_sp.sv",
+    "rtl/common/alq_chk_arm.sv",
     "rtl/common/alq_sram_sp_chk.sv",
     "dv/tests/common/asap7_macro_models.sv",
 ]

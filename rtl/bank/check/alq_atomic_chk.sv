@@ -13,19 +13,13 @@ module alq_atomic_chk #(
     input logic [CountW-1:0] inflight_q
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
-  logic armed;
   logic checking;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign checking = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(checking)
+  );
 
   start_only_with_room :
   assert property (@(posedge clk_i) disable iff (!checking) start_i |-> room_o);

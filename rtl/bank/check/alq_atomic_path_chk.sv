@@ -11,19 +11,13 @@ module alq_atomic_path_chk
     input logic atomic_clear
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
-  logic armed;
   logic checking;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign checking = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(checking)
+  );
 
   // the alu takes one operation a cycle, from the ecc stage or from a forwarded start
   one_alu_input :

@@ -14,19 +14,16 @@ module alq_bank_arb_chk #(
     input logic pipe_arb_take_i
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
   logic idle;
 
-  initial armed = 1'b0;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign idle = !rst_ni || !armed;
+  assign idle = !armed;
 
   replay_never_overflows :
   assert property (@(posedge clk_i) disable iff (idle)

@@ -22,19 +22,16 @@ module alq_bank_chk
     input logic [NumPipes-1:0] pipe_io_accept
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
   logic idle;
 
-  initial armed = 1'b0;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign idle = !rst_ni || !armed;
+  assign idle = !armed;
 
   localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1;
 

@@ -19,19 +19,16 @@ module alq_bank_pipe_chk
     input logic trk_pipe_valid_i
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
   logic idle;
 
-  initial armed = 1'b0;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign idle = !rst_ni || !armed;
+  assign idle = !armed;
 
   logic bad_entry;
 

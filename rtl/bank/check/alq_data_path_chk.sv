@@ -17,19 +17,13 @@ module alq_data_path_chk
     input bank_dat_t [NumPipes-1:0] bank_egr_dat_o
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
-  logic armed;
   logic checking;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign checking = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(checking)
+  );
 
   localparam int unsigned CountW = $clog2(SubbankQueueDepth + 1);
 

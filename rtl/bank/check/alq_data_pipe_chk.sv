@@ -21,19 +21,13 @@ module alq_data_pipe_chk
     input fill_beat_t fill_o
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
-  logic armed;
   logic checking;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign checking = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(checking)
+  );
 
   one_start_a_cycle :
   assert property (@(posedge clk_i) disable iff (!checking) $onehot0(sb_start));

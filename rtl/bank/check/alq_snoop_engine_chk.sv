@@ -17,19 +17,16 @@ module alq_snoop_engine_chk
     input logic [Ports-1:0] egr_bank_snp_ready_i
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
   logic idle;
 
-  initial armed = 1'b0;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign idle = !rst_ni || !armed;
+  assign idle = !armed;
 
   logic [NumPipes-1:0] load_busy;
   logic [NumPipes-1:0] bad_targets;

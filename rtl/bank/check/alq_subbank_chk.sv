@@ -23,19 +23,13 @@ module alq_subbank_chk
     input logic [ScrubPtrW-1:0] scrub_tail_q
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
-  logic armed;
   logic checking;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign checking = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(checking)
+  );
 
   // the pipe holds one credit per entry, so a push always finds a free slot
   queue_never_overflows :

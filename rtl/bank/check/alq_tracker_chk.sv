@@ -27,19 +27,16 @@ module alq_tracker_chk
     input logic [NumPipes-1:0][Trackers-1:0] bypass_hit
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
   logic idle;
 
-  initial armed = 1'b0;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign idle = !rst_ni || !armed;
+  assign idle = !armed;
 
   logic two_heads;
   logic [NumPipes-1:0] alloc_busy;

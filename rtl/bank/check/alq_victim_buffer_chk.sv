@@ -37,19 +37,13 @@ module alq_victim_buffer_chk
     input mem_wr_dat_t mem_wdat_o
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
-  logic armed;
   logic checking;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
-
-  assign checking = armed && rst_ni;
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(checking)
+  );
 
   // allocation and release of entries
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe

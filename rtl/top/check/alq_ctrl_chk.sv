@@ -28,16 +28,13 @@ module alq_ctrl_chk
     input logic capture_clear
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   localparam way_mask_t ValidWays = way_mask_t'((17'd1 << Ways) - 17'd1);
 
@@ -53,53 +50,53 @@ module alq_ctrl_chk
 
   // apb
   pready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) live_q |-> s_apb_pready_o);
+  assert property (@(posedge clk_i) disable iff (!armed) live_q |-> s_apb_pready_o);
 
   no_ready_in_first_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) !live_q |-> !s_apb_pready_o);
+  assert property (@(posedge clk_i) disable iff (!armed) !live_q |-> !s_apb_pready_o);
 
   pslverr_in_access_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_apb_pslverr_o |-> s_apb_psel_i && s_apb_penable_i);
 
   // masks keep at least one way
   for (genvar port = 0; port < Ports; port++) begin : g_port
     port_mask_not_empty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         (ctrl_bank_port_mask_o[port] & ValidWays) != '0);
   end
 
   for (genvar class_index = 0; class_index < NumIoClasses; class_index++) begin : g_io
     io_mask_not_empty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         (ctrl_bank_io_mask_o[class_index] & ValidWays) != '0);
   end
 
   // injection is a single pulse
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     inject_single_pulse :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         ctrl_bank_inject_o[bank].enable |=> !ctrl_bank_inject_o[bank].enable);
   end
 
   // interrupt
   irq_follows_status :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) ##1 irq_o == ($past(
+  assert property (@(posedge clk_i) disable iff (!armed) ##1 irq_o == ($past(
       irq_status_q & irq_enable_q
   ) != '0));
 
   for (genvar kind = 0; kind < NumKinds; kind++) begin : g_kind
     status_sticky :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         irq_status_q[kind] && !(irq_status_write && irq_status_ones[kind]) |=>
         irq_status_q[kind]);
 
     status_set :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) kind_seen[kind] |=> irq_status_q[kind]);
+    assert property (@(posedge clk_i) disable iff (!armed) kind_seen[kind] |=> irq_status_q[kind]);
   end
 
   capture_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       capture_valid && !capture_clear |=> capture_valid);
 
 endmodule

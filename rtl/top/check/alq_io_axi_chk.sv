@@ -52,16 +52,13 @@ module alq_io_axi_chk
     input logic                 s_io_axi_rready
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // handshakes
   logic aw_accepted;
@@ -206,7 +203,7 @@ module alq_io_axi_chk
 
   // valid held until ready, payload stable meanwhile
   a_aw_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_awvalid && !s_io_axi_awready
       |=> s_io_axi_awvalid && $stable(
       {
@@ -223,19 +220,19 @@ module alq_io_axi_chk
       }
   ));
   a_w_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_wvalid && !s_io_axi_wready
       |=> s_io_axi_wvalid && $stable(
       {s_io_axi_wdata, s_io_axi_wstrb, s_io_axi_wlast}
   ));
   a_b_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_bvalid && !s_io_axi_bready
       |=> s_io_axi_bvalid && $stable(
       {s_io_axi_bid, s_io_axi_bresp}
   ));
   a_ar_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_arvalid && !s_io_axi_arready
       |=> s_io_axi_arvalid && $stable(
       {
@@ -252,7 +249,7 @@ module alq_io_axi_chk
       }
   ));
   a_r_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_rvalid && !s_io_axi_rready
       |=> s_io_axi_rvalid && $stable(
       {s_io_axi_rid, s_io_axi_rdata, s_io_axi_rresp, s_io_axi_rlast}
@@ -260,22 +257,22 @@ module alq_io_axi_chk
 
   // burst shape
   a_wlast_on_last_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       w_accepted && length_known |-> s_io_axi_wlast == (data_beat_q == {1'b0, known_length}));
   a_early_data_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       address_meets_early |-> early_beats_q[early_head_q] == {1'b0, s_io_axi_awlen} + 9'd1);
   a_rlast_on_last_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       r_accepted && read_count_q[s_io_axi_rid] != '0
       |-> s_io_axi_rlast == (read_beat_q[s_io_axi_rid] == read_length));
 
   // responses only for outstanding bursts
   a_b_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_bvalid |-> response_due_q[s_io_axi_bid] != '0);
   a_r_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_rvalid |-> read_count_q[s_io_axi_rid] != '0);
 
   // nothing accepted behind a reset or before initialisation, and no response during reset
@@ -288,13 +285,13 @@ module alq_io_axi_chk
 
   // the checker's own tracking limits
   a_write_tracking_depth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       address_queued |-> address_count_q < CountW'(Depth));
   a_early_tracking_depth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       w_accepted && s_io_axi_wlast && !length_known |-> early_count_q < CountW'(Depth));
   a_read_tracking_depth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       ar_accepted |-> read_count_q[s_io_axi_arid] < CountW'(Depth));
 
 endmodule

@@ -19,43 +19,40 @@ module alq_io_port_chk
     input txn_t [NumBanks-1:0] bank_io_accept_txn_i
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // nothing is taken before initialisation ends
   a_ready_after_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       !init_done_i |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o);
 
   // request heads
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       a_head_stable :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           io_bank_req_valid_o[bank][pipe] && !bank_io_req_pop_i[bank][pipe]
           |=> io_bank_req_valid_o[bank][pipe] && $stable(
           io_bank_req_o[bank][pipe]
       ));
       a_pop_valid :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_io_req_pop_i[bank][pipe] |-> io_bank_req_valid_o[bank][pipe]);
       a_head_queue :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           io_bank_req_valid_o[bank][pipe]
           |-> bank_of(
           io_bank_req_o[bank][pipe].line
       ) == BankW'(bank) && io_bank_req_o[bank][pipe].line[2] == 1'(pipe) &&
           io_bank_req_o[bank][pipe].src == SrcIo);
       a_full_is_write :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           io_bank_req_valid_o[bank][pipe] && io_bank_req_o[bank][pipe].io_full
           |-> io_bank_req_o[bank][pipe].opcode == OpIoWrite);
     end
@@ -72,11 +69,9 @@ module alq_io_port_chk
   end
 
   a_one_write_shown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(write_shown));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(write_shown));
   a_one_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(
-      io_bank_commit_valid_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(io_bank_commit_valid_o));
 
   // a write popped by a bank waits there for its tracker entry, and no other write is shown to
   // that bank meanwhile
@@ -121,11 +116,11 @@ module alq_io_port_chk
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_accept
     a_accept_after_pop :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         bank_io_accept_valid_i[bank]
         |-> accept_wait_q[bank] && bank_io_accept_txn_i[bank] == accept_tag_q[bank]);
     a_write_held_until_accepted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         accept_wait_q[bank] |-> !write_offered[bank]);
   end
 

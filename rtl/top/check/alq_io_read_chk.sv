@@ -25,13 +25,11 @@ module alq_io_read_chk
 
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // ring of read lines
   logic [IoPtrW-1:0] in_use;
@@ -43,17 +41,16 @@ module alq_io_read_chk
   assign dat_tag_live = dat_age < in_use;
 
   a_ring_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) in_use <= IoPtrW'(IoTags));
+  assert property (@(posedge clk_i) disable iff (!armed) in_use <= IoPtrW'(IoTags));
   a_request_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       rd_req_valid_o |-> in_use < IoPtrW'(IoTags));
 
   // data only for a requested line, each beat once
   a_dat_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
-      egr_io_dat_valid_i |-> dat_tag_live);
+  assert property (@(posedge clk_i) disable iff (!armed) egr_io_dat_valid_i |-> dat_tag_live);
   a_dat_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       egr_io_dat_valid_i |-> !arrived_q[egr_io_dat_txn][egr_io_dat_beat]);
 
   // credits held by the egress never exceed the port's
@@ -68,18 +65,18 @@ module alq_io_read_chk
   end
 
   a_dat_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       egr_io_dat_valid_i |-> credits_out_q != '0);
   a_credit_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       credits_out_q <= CreditCountW'(IoDatCredits));
 
   // r queue
   a_r_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       data_rvalid |-> r_count < 4'd8 || (r_valid_o && r_ready_i));
   a_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o);
 
 endmodule

@@ -34,13 +34,11 @@ module alq_io_write_chk
 
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // ring order: commit <= read <= send <= done, at most every tag in use
   logic [IoPtrW-1:0] in_use;
@@ -52,29 +50,27 @@ module alq_io_write_chk
   assign read_count = read_ptr_q - commit_ptr_q;
 
   a_ring_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) in_use <= IoPtrW'(IoTags));
+  assert property (@(posedge clk_i) disable iff (!armed) in_use <= IoPtrW'(IoTags));
   a_ring_send :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) sent_count <= in_use);
+  assert property (@(posedge clk_i) disable iff (!armed) sent_count <= in_use);
   a_ring_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) read_count <= sent_count);
+  assert property (@(posedge clk_i) disable iff (!armed) read_count <= sent_count);
   a_sent_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $countones(
-      sent_q
-  ) <= int'(sent_count));
+  assert property (@(posedge clk_i) disable iff (!armed) $countones(sent_q) <= int'(sent_count));
 
   // requests and readies
   a_pop_shown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) wr_req_pop_i |-> wr_req_valid_o);
+  assert property (@(posedge clk_i) disable iff (!armed) wr_req_pop_i |-> wr_req_valid_o);
   a_assembly_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       line_record |-> w_fire && in_use < IoPtrW'(IoTags));
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     a_ready_sent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         bank_io_ready_valid_i[bank] |-> sent_q[bank_io_ready_i[bank].txn]);
     a_commit_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         io_bank_commit_valid_o[bank] && !bank_io_commit_ready_i[bank]
         |=> io_bank_commit_valid_o[bank] && $stable(
         io_bank_commit_o
@@ -83,7 +79,7 @@ module alq_io_write_chk
 
   // commits leave in ring order, beat 0 then 1
   a_commit_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       commit_accept |-> commit_head_tag == commit_ptr_q[TxnW-1:0] && sent_q[commit_head_tag]);
   logic commit_open_q;
 
@@ -96,19 +92,18 @@ module alq_io_write_chk
   end
 
   a_commit_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       commit_accept |-> commit_head_beat == commit_open_q);
   a_commit_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       commit_done == (commit_accept && commit_head_beat));
   a_commit_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       data_rvalid |-> commit_count < 3'd4 || commit_accept);
   a_read_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
-      data_read |-> read_ptr_q != send_ptr_q);
+  assert property (@(posedge clk_i) disable iff (!armed) data_read |-> read_ptr_q != send_ptr_q);
   a_b_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) b_push |-> b_space);
+  assert property (@(posedge clk_i) disable iff (!armed) b_push |-> b_space);
 
 endmodule
 

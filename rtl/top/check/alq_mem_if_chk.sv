@@ -59,16 +59,13 @@ module alq_mem_if_chk
     input err_kind_e mem_ctrl_err_kind
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // ids on the bus
   logic [Ids-1:0] rd_open_q;
@@ -109,27 +106,27 @@ module alq_mem_if_chk
   end
 
   arid_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) ar_fire |-> !rd_open_q[m_axi_arid_o]);
+  assert property (@(posedge clk_i) disable iff (!armed) ar_fire |-> !rd_open_q[m_axi_arid_o]);
 
   rid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) r_fire |-> rd_open_q[m_axi_rid_i]);
+  assert property (@(posedge clk_i) disable iff (!armed) r_fire |-> rd_open_q[m_axi_rid_i]);
 
   reads_within_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) rd_count_q <= CountW'(ReadsOutstanding));
+  assert property (@(posedge clk_i) disable iff (!armed) rd_count_q <= CountW'(ReadsOutstanding));
 
   awid_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) aw_fire |-> !wr_open_q[m_axi_awid_o]);
+  assert property (@(posedge clk_i) disable iff (!armed) aw_fire |-> !wr_open_q[m_axi_awid_o]);
 
   bid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) b_fire |-> wr_open_q[m_axi_bid_i]);
+  assert property (@(posedge clk_i) disable iff (!armed) b_fire |-> wr_open_q[m_axi_bid_i]);
 
   awid_in_pool :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       m_axi_awvalid_o |-> m_axi_awid_o[MemIdW-2:0] < (MemIdW - 1)'(WriteSlots));
 
   // address channels
   ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       m_axi_arvalid_o && !m_axi_arready_i |=>
       m_axi_arvalid_o && $stable(
       m_axi_arid_o
@@ -138,7 +135,7 @@ module alq_mem_if_chk
   ));
 
   aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       m_axi_awvalid_o && !m_axi_awready_i |=>
       m_axi_awvalid_o && $stable(
       m_axi_awid_o
@@ -147,12 +144,12 @@ module alq_mem_if_chk
   ));
 
   ar_line_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       m_axi_arvalid_o |-> m_axi_araddr_o[LineOffW-1:0] == '0 && m_axi_arlen_o == 8'd1 &&
       m_axi_arsize_o == 3'd5 && m_axi_arburst_o == 2'b01);
 
   aw_line_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       m_axi_awvalid_o |-> m_axi_awaddr_o[LineOffW-1:0] == '0 && m_axi_awlen_o == 8'd1 &&
       m_axi_awsize_o == 3'd5 && m_axi_awburst_o == 2'b01);
 
@@ -168,7 +165,7 @@ module alq_mem_if_chk
   end
 
   w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       m_axi_wvalid_o && !m_axi_wready_i |=>
       m_axi_wvalid_o && $stable(
       m_axi_wdata_o
@@ -179,7 +176,7 @@ module alq_mem_if_chk
   ));
 
   wlast_on_second_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       m_axi_wvalid_o |-> m_axi_wlast_o == w_beat_q);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -194,29 +191,29 @@ module alq_mem_if_chk
     end
 
     wdat_beats_in_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         bank_mem_wdat_valid_i[bank] && mem_bank_wdat_ready_o[bank] |->
         bank_mem_wdat_i[bank].beat == wdat_beat_q);
 
     // hazard table
     slot_states_consistent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         ((slot_hazard_q[bank] | slot_report_q[bank]) & ~slot_busy_q[bank]) == '0 &&
         (slot_hazard_q[bank] & slot_report_q[bank]) == '0);
 
     retire_only_hazard_slot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         (slot_retire[bank] & ~slot_hazard_q[bank]) == '0);
 
     // reads and writes leave only when no older write of their line is open
     for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_slot
       read_after_write :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           rd_issue[bank] |-> !slot_hazard_q[bank][slot] ||
           slot_line_q[bank][slot] != ar_push_line);
 
       write_after_write :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           wr_issue[bank] && aw_push_slot != (MemIdW - 1)'(slot) |->
           !slot_hazard_q[bank][slot] || slot_line_q[bank][slot] != aw_push_line);
     end
@@ -224,17 +221,15 @@ module alq_mem_if_chk
 
   // bank side
   no_accept_in_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       !live_q |-> mem_bank_rd_ready_o == '0 && mem_bank_wr_ready_o == '0 &&
       mem_bank_wdat_ready_o == '0);
 
   rdat_one_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(
-      mem_bank_rdat_valid_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(mem_bank_rdat_valid_o));
 
   err_kind_memory :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       mem_ctrl_err_valid_o |-> mem_ctrl_err_kind inside {ErrMemRead, ErrMemWrite});
 
 

@@ -37,16 +37,13 @@ module alq_port_egress_chk
     input logic    [CreditCountW-1:0] snp_credits
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // grants whose beat 0 has left
   logic [GrantIds-1:0] grant_open_q;
@@ -61,43 +58,43 @@ module alq_port_egress_chk
 
   // credits
   a_dat_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) egr_l1_dat_valid_o |-> dat_credits != '0);
+  assert property (@(posedge clk_i) disable iff (!armed) egr_l1_dat_valid_o |-> dat_credits != '0);
   a_rsp_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) egr_l1_rsp_valid_o |-> rsp_credits != '0);
+  assert property (@(posedge clk_i) disable iff (!armed) egr_l1_rsp_valid_o |-> rsp_credits != '0);
   a_snp_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) egr_l1_snp_valid_o |-> snp_credits != '0);
+  assert property (@(posedge clk_i) disable iff (!armed) egr_l1_snp_valid_o |-> snp_credits != '0);
   a_dat_credit_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       l1_egr_dat_credit_i && !egr_l1_dat_valid_o |-> dat_credits < CreditCountW'(MaxL1Credits));
   a_rsp_credit_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       l1_egr_rsp_credit_i && !egr_l1_rsp_valid_o |-> rsp_credits < CreditCountW'(MaxL1Credits));
   a_snp_credit_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       l1_egr_snp_credit_i && !egr_l1_snp_valid_o |-> snp_credits < CreditCountW'(MaxL1Credits));
 
   // beats of a grant in order
   a_beat0_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       egr_l1_dat_valid_o && !egr_l1_dat_beat |-> !grant_open_q[egr_l1_dat_id]);
   a_beat1_second :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       egr_l1_dat_valid_o && egr_l1_dat_beat |-> grant_open_q[egr_l1_dat_id]);
 
   // dat buffer
   a_dat_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) dat_count_q <= DatCountW'(DatDepth));
+  assert property (@(posedge clk_i) disable iff (!armed) dat_count_q <= DatCountW'(DatDepth));
   a_dat_write_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) dat_write[1] |-> dat_write[0]);
+  assert property (@(posedge clk_i) disable iff (!armed) dat_write[1] |-> dat_write[0]);
   a_dat_write_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $countones(
+  assert property (@(posedge clk_i) disable iff (!armed) $countones(
       egr_bank_dat_ready_o
   ) <= int'(dat_space));
   a_lane_ready_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       (egr_bank_dat_ready_o & ~bank_egr_dat_valid_i) == '0);
   a_lane_not_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $countones(
+  assert property (@(posedge clk_i) disable iff (!armed) $countones(
       bank_egr_dat_valid_i
   ) <= 2 && $countones(
       bank_egr_dat_valid_i
@@ -106,13 +103,13 @@ module alq_port_egress_chk
   // bank side handshakes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     a_lane_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         bank_egr_dat_valid_i[lane] && !egr_bank_dat_ready_o[lane]
         |=> bank_egr_dat_valid_i[lane] && $stable(
         bank_egr_dat_i[lane]
     ));
     a_rsp_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         bank_egr_rsp_valid_i[lane] && !egr_bank_rsp_ready_o[lane]
         |=> bank_egr_rsp_valid_i[lane] && $stable(
         bank_egr_rsp_i[lane]
@@ -121,7 +118,7 @@ module alq_port_egress_chk
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     a_snp_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+    assert property (@(posedge clk_i) disable iff (!armed)
         bank_egr_snp_valid_i[bank] && !egr_bank_snp_ready_o[bank]
         |=> bank_egr_snp_valid_i[bank] && $stable(
         bank_egr_snp_i[bank]
@@ -129,11 +126,11 @@ module alq_port_egress_chk
   end
 
   a_rsp_ready_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(
       egr_bank_rsp_ready_o
   ) && (egr_bank_rsp_ready_o & ~bank_egr_rsp_valid_i) == '0);
   a_snp_ready_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(
       egr_bank_snp_ready_o
   ) && (egr_bank_snp_ready_o & ~bank_egr_snp_valid_i) == '0);
 

@@ -41,16 +41,13 @@ module alq_port_ingress_chk
     input logic        ctrl_ing_err_ready_i
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // credits held by the l1
   logic [QueueCountW-1:0] req_held_q;
@@ -81,55 +78,55 @@ module alq_port_ingress_chk
 
   // reset and initialisation
   a_no_req_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) !init_done_i |-> !req_store && !req_drop);
+  assert property (@(posedge clk_i) disable iff (!armed) !init_done_i |-> !req_store && !req_drop);
   a_no_srsp_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) !init_done_i |-> !srsp_push);
+  assert property (@(posedge clk_i) disable iff (!armed) !init_done_i |-> !srsp_push);
   a_no_credit_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       !init_done_i |-> !ing_l1_req_credit_o && !ing_l1_srsp_credit_o);
 
   // l1 obligations
   a_req_needs_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) req_send |-> req_held_q != '0);
+  assert property (@(posedge clk_i) disable iff (!armed) req_send |-> req_held_q != '0);
   a_srsp_needs_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) srsp_send |-> srsp_held_q != '0);
+  assert property (@(posedge clk_i) disable iff (!armed) srsp_send |-> srsp_held_q != '0);
 
   // credit and entry accounting
   a_req_credits_conserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       int'(req_held_q) + int'(req_credit_pending) + $countones(
       ~entry_free_q
   ) == Entries);
   a_srsp_credits_conserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       int'(srsp_held_q) + int'(srsp_credit_pending) + int'(srsp_count) == L2SrspCredits);
   a_entries_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $countones(
+  assert property (@(posedge clk_i) disable iff (!armed) $countones(
       ~entry_free_q
   ) == queued(
       queue_count
   ));
   a_release_in_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) (entry_release & entry_free_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!armed) (entry_release & entry_free_q) == '0);
   a_queue_push_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) (queue_push & ~queue_push_ready) == '0);
+  assert property (@(posedge clk_i) disable iff (!armed) (queue_push & ~queue_push_ready) == '0);
   a_one_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(queue_push));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(queue_push));
 
   // queue heads
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       a_pop_valid :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_ing_req_pop_i[bank][pipe] |-> ing_bank_req_valid_o[bank][pipe]);
       a_head_stable :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           ing_bank_req_valid_o[bank][pipe] && !bank_ing_req_pop_i[bank][pipe]
           |=> ing_bank_req_valid_o[bank][pipe] && $stable(
           ing_bank_req_o[bank][pipe]
       ));
       a_head_routed :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           ing_bank_req_valid_o[bank][pipe]
           |-> bank_of(
           ing_bank_req_o[bank][pipe].line
@@ -139,15 +136,13 @@ module alq_port_ingress_chk
 
   // srsp handshake
   a_srsp_one_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(
-      ing_bank_srsp_valid_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(ing_bank_srsp_valid_o));
   a_srsp_routed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       ing_bank_srsp_valid_o != '0
       |-> ing_bank_srsp_valid_o[ing_bank_srsp_o.id[IdW-1-:BankW]]);
   a_srsp_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       (ing_bank_srsp_valid_o & ~bank_ing_srsp_ready_i) != '0
       |=> $stable(
       ing_bank_srsp_valid_o
@@ -157,7 +152,7 @@ module alq_port_ingress_chk
 
   // error report handshake
   a_err_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       ing_ctrl_err_valid_o && !ctrl_ing_err_ready_i
       |=> ing_ctrl_err_valid_o && $stable(
       ing_ctrl_err_o

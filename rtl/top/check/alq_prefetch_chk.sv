@@ -16,31 +16,28 @@ module alq_prefetch_chk
     input logic               pf_ctrl_dropped_o
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // heads, presented as a port ingress presents its queues
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       a_pop_valid :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_pf_req_pop_i[bank][pipe] |-> pf_bank_req_valid_o[bank][pipe]);
       a_head_held :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           pf_bank_req_valid_o[bank][pipe] && !bank_pf_req_pop_i[bank][pipe]
           |=> pf_bank_req_valid_o[bank][pipe] && $stable(
           pf_bank_req_o[bank][pipe]
       ));
       a_head_target :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           pf_bank_req_valid_o[bank][pipe]
           |-> bank_of(
           pf_bank_req_o[bank][pipe].line
@@ -51,12 +48,11 @@ module alq_prefetch_chk
 
   // one stream issues and one is trained per cycle
   a_issue_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(issue_grant));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(issue_grant));
   a_train_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(t2_write));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(t2_write));
   a_event_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
-      !(pf_ctrl_issued_o && pf_ctrl_dropped_o));
+  assert property (@(posedge clk_i) disable iff (!armed) !(pf_ctrl_issued_o && pf_ctrl_dropped_o));
 
 endmodule
 

@@ -32,34 +32,31 @@ module alq_top_chk
     input logic s_io_axi_rlast
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_n) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .armed_o(armed)
+  );
 
   // nothing moves before initialisation ends
   a_quiet_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       !init_done_q |-> l2_l1_req_credit_o == '0 && l2_l1_srsp_credit_o == '0
           && l2_l1_rsp_valid_o == '0 && l2_l1_dat_valid_o == '0 && l2_l1_snp_valid_o == '0);
   a_io_closed_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       !init_done_q |-> !s_io_axi_awready && !s_io_axi_wready && !s_io_axi_arready);
 
   // bank messages name a port that exists
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       a_rsp_dst :
-      assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_egr_rsp_valid[bank][pipe] |-> int'(bank_egr_rsp[bank][pipe].dst) < Ports);
       a_dat_dst :
-      assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_egr_dat_valid[bank][pipe] && !bank_egr_dat[bank][pipe].to_io
           |-> int'(bank_egr_dat[bank][pipe].dst) < Ports);
     end
@@ -67,7 +64,7 @@ module alq_top_chk
 
   // i/o slave responses hold until taken
   a_io_b_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_bvalid && !s_io_axi_bready
       |=> s_io_axi_bvalid && $stable(
       s_io_axi_bid
@@ -75,7 +72,7 @@ module alq_top_chk
       s_io_axi_bresp
   ));
   a_io_r_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       s_io_axi_rvalid && !s_io_axi_rready
       |=> s_io_axi_rvalid && $stable(
       s_io_axi_rid

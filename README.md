@@ -136,7 +136,6 @@ requirements.
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | Two equivalence proofs of mutants are run by hand | The proofs of rows 12 (eqy) and 31 (SymbiYosys) are not run by any make target. |
-| The arm-at-reset block is repeated in the checkers | About 25 checker modules arm their assertions with their own copy of one of two variants. |
 | Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
