@@ -38,7 +38,9 @@ COMMON_TOPS := \
 	alq_secded_enc:: \
 	alq_secded_dec:: \
 	alq_plru::WAYS=16 \
-	alq_plru::WAYS=2
+	alq_plru::WAYS=2 \
+	alq_delay_line:: \
+	alq_delay_line::STAGES=1,WIDTH=1
 
 # the synthesis views of the RAM wrappers are linted over behavioural macro models
 MACRO_MODELS := dv/tests/common/asap7_macro_models.sv

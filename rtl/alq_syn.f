@@ -13,6 +13,7 @@ rtl/common/alq_arb_rr.sv
 rtl/common/alq_secded_enc.sv
 rtl/common/alq_secded_dec.sv
 rtl/common/alq_plru.sv
+rtl/common/alq_delay_line.sv
 rtl/bank/alq_bank_pkg.sv
 rtl/bank/alq_data_pkg.sv
 rtl/bank/alq_tag_array.sv

@@ -10,6 +10,7 @@ rtl/common/alq_arb_rr.sv
 rtl/common/alq_secded_enc.sv
 rtl/common/alq_secded_dec.sv
 rtl/common/alq_plru.sv
+rtl/common/alq_delay_line.sv
 rtl/common/alq_chk_arm.sv
 rtl/common/alq_sram_sp_chk.sv
 rtl/common/alq_rf_1r1w_chk.sv

@@ -38,6 +38,7 @@ module alq_io_read
   localparam int unsigned RDepth = 8;
   localparam int unsigned RCountW = $clog2(RDepth + 1);
   localparam int unsigned RfLatency = 3;
+  localparam int unsigned MetaCountW = $clog2(RfLatency + 1);
   localparam int unsigned RowW = BeatW + WordsPerBeat + 1;
 
   // no fill level is needed from the burst queues, nor a count from the credits
@@ -213,24 +214,23 @@ module alq_io_read
   );
 
   // return, one beat a cycle in burst order
-  logic                     return_open_q;
-  logic     [    PageW-1:0] return_addr_q;
-  logic     [  AxiLenW-1:0] return_count_q;
-  logic     [    PageW-1:0] return_addr;
-  logic     [    PageW-1:0] return_next;
-  logic                     return_last;
-  logic                     return_line_end;
-  logic     [ QuarterW-1:0] return_quarter;
-  txn_t                     return_tag;
-  logic                     return_arrived;
-  logic                     return_step;
-  logic                     line_free;
-  logic     [  RCountW-1:0] r_count;
-  logic     [  RCountW-1:0] r_inflight;
-  logic                     r_space;
-  logic     [RfLatency-1:0] meta_valid_q;
-  rd_meta_t                 meta_q          [RfLatency];
-  rd_meta_t                 return_meta;
+  logic                      return_open_q;
+  logic     [     PageW-1:0] return_addr_q;
+  logic     [   AxiLenW-1:0] return_count_q;
+  logic     [     PageW-1:0] return_addr;
+  logic     [     PageW-1:0] return_next;
+  logic                      return_last;
+  logic                      return_line_end;
+  logic     [  QuarterW-1:0] return_quarter;
+  txn_t                      return_tag;
+  logic                      return_arrived;
+  logic                      return_step;
+  logic                      line_free;
+  logic     [   RCountW-1:0] r_count;
+  logic     [MetaCountW-1:0] r_inflight;
+  logic                      r_space;
+  rd_meta_t                  return_meta;
+  rd_meta_t                  out_meta;
 
   assign return_addr = return_open_q ? return_addr_q : return_head.addr[PageW-1:0];
   assign return_next = next_beat_addr(
@@ -246,14 +246,7 @@ module alq_io_read
   assign return_arrived = (head_ptr_q != alloc_ptr_q) && (return_line_end
       ? (arrived_q[return_tag] == '1) : arrived_q[return_tag][return_quarter[1]]);
 
-  always_comb begin
-    r_inflight = '0;
-    for (int stage = 0; stage < RfLatency; stage++) begin
-      r_inflight = r_inflight + RCountW'(meta_valid_q[stage]);
-    end
-  end
-
-  assign r_space = (r_count + r_inflight) < RCountW'(RDepth);
+  assign r_space = (r_count + RCountW'(r_inflight)) < RCountW'(RDepth);
   assign return_step = return_valid && return_arrived && r_space;
   assign return_pop = return_step && return_last;
   assign line_free = return_step && return_line_end;
@@ -308,32 +301,23 @@ module alq_io_read
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_valid_q <= '0;
-    end else begin
-      meta_valid_q <= {meta_valid_q[RfLatency-2:0], data_read};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (data_read) begin
-      meta_q[0] <= return_meta;
-    end
-    for (int stage = 1; stage < RfLatency; stage++) begin
-      if (meta_valid_q[stage-1]) begin
-        meta_q[stage] <= meta_q[stage-1];
-      end
-    end
-  end
+  alq_delay_line #(
+      .STAGES(RfLatency),
+      .WIDTH ($bits(rd_meta_t))
+  ) u_meta_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(data_read),
+      .data_i (return_meta),
+      .data_o (out_meta),
+      .count_o(r_inflight)
+  );
 
   // r beats
-  rd_meta_t       out_meta;
-  logic     [1:0] out_poison;
-  r_beat_t        out_beat;
-  r_beat_t        r_head;
+  logic    [1:0] out_poison;
+  r_beat_t       out_beat;
+  r_beat_t       r_head;
 
-  assign out_meta = meta_q[RfLatency-1];
   assign out_poison = out_meta.upper ? data_rrow.poison[3:2] : data_rrow.poison[1:0];
   assign out_beat = '{
           id: out_meta.id,

@@ -42,6 +42,7 @@ module alq_io_write
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
   localparam int unsigned RfLatency = 3;
+  localparam int unsigned MetaCountW = $clog2(RfLatency + 1);
   localparam int unsigned HalfBytes = BeatW / 8;
 
   // no fill level is needed from the queues, nor a valid from the strobe buffer
@@ -355,21 +356,13 @@ module alq_io_write
   txn_t                            read_tag;
   logic                            read_space;
   logic         [CommitCountW-1:0] commit_count;
-  logic         [CommitCountW-1:0] commit_inflight;
+  logic         [  MetaCountW-1:0] commit_inflight;
   commit_meta_t                    read_meta;
-  logic         [   RfLatency-1:0] meta_valid_q;
-  commit_meta_t                    meta_q          [RfLatency];
+  commit_meta_t                    out_meta;
 
   assign read_tag = read_ptr_q[TxnW-1:0];
 
-  always_comb begin
-    commit_inflight = '0;
-    for (int stage = 0; stage < RfLatency; stage++) begin
-      commit_inflight = commit_inflight + CommitCountW'(meta_valid_q[stage]);
-    end
-  end
-
-  assign read_space = (commit_count + commit_inflight) < CommitCountW'(CommitDepth);
+  assign read_space = (commit_count + CommitCountW'(commit_inflight)) < CommitCountW'(CommitDepth);
   assign data_read = (read_ptr_q != send_ptr_q) && ready_q[read_tag] && read_space;
   assign data_raddr = {read_tag, read_beat_q};
 
@@ -393,27 +386,19 @@ module alq_io_write
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_valid_q <= '0;
-    end else begin
-      meta_valid_q <= {meta_valid_q[RfLatency-2:0], data_read};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (data_read) begin
-      meta_q[0] <= read_meta;
-    end
-    for (int stage = 1; stage < RfLatency; stage++) begin
-      if (meta_valid_q[stage-1]) begin
-        meta_q[stage] <= meta_q[stage-1];
-      end
-    end
-  end
+  alq_delay_line #(
+      .STAGES(RfLatency),
+      .WIDTH ($bits(commit_meta_t))
+  ) u_meta_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(data_read),
+      .data_i (read_meta),
+      .data_o (out_meta),
+      .count_o(commit_inflight)
+  );
 
   // commit beats waiting for their bank
-  commit_meta_t                 out_meta;
   logic         [HalfBytes-1:0] out_strobe;
   commit_beat_t                 out_beat;
   logic                         head_valid;
@@ -425,7 +410,6 @@ module alq_io_write
   logic                         commit_accept;
   logic                         b_space;
 
-  assign out_meta = meta_q[RfLatency-1];
   assign out_strobe = out_meta.beat ? strobe_rdata[HalfBytes+:HalfBytes]
                                     : strobe_rdata[0+:HalfBytes];
   assign out_beat = '{

@@ -6,13 +6,14 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top alq_io_write alq_pkg.sv alq_fifo.sv alq_rf_1r1w.sv alq_io_pkg.sv alq_io_write.sv io_write_ready_reset.sv
+read_slang --top alq_io_write alq_pkg.sv alq_fifo.sv alq_rf_1r1w.sv alq_delay_line.sv alq_io_pkg.sv alq_io_write.sv io_write_ready_reset.sv
 prep -top alq_io_write
 
 [files]
 rtl/alq_pkg.sv
 rtl/common/alq_fifo.sv
 rtl/common/alq_rf_1r1w.sv
+rtl/common/alq_delay_line.sv
 rtl/top/alq_io_pkg.sv
 rtl/top/alq_io_write.sv
 dv/tests/io_port/io_write_ready_reset.sv
