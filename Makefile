@@ -8,6 +8,7 @@ PYTHON ?= $(if $(wildcard $(VENV_PYTHON)),$(VENV_PYTHON),python3)
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 export TMPDIR := /tmp
+CORES ?= $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -69,7 +70,12 @@ LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 ELAB_TOPS := $(subst ::,:rtl/alq_syn.f:,$(COMMON_TOPS)) \
 	alq_top:rtl/alq_syn.f:
 
+# one step per build, so that make -j runs them side by side
+LINT_STEPS := $(addprefix lint-,$(shell seq $(words $(LINT_TOPS))))
+ELAB_STEPS := $(addprefix elab-,$(shell seq $(words $(ELAB_TOPS))))
+
 PYTEST_ARGS ?= -n auto
+MUTANT_JOBS ?= $(shell echo $$(( ($(CORES) + 1) / 2 )))
 MODEL_DIR := build/model
 MODEL_THREADS ?= 2
 # model runs as MODEL or MODEL:NAME=VALUE,NAME=VALUE, which overrides constants
@@ -80,64 +86,95 @@ MODEL_RUNS ?= alq_msg:ATOMICS=false,REQUESTS=1 alq_msg:ATOMICS=false,IO_REQUESTS
 # message model at two and three L1s; the last two have not been run to the end
 MODEL_FULL_RUNS ?= alq_msg:PORTS=3,LINES=1 alq_msg:PORTS=3,IO_REQUESTS=0,REQUESTS=1 alq_msg alq_msg:PORTS=3
 
-.PHONY: ci lint elab test profile model model-full mutants mutants-ci format format-check tools clean
+# make ci runs its parts side by side, each with its own log under build/ci, and prints the
+# result of every part; a new part is added to CI_PARTS with its share of the cores below
+CI_PARTS ?= lint elab test mutants-ci
+CI_SIDE_JOBS := $(shell echo $$(( ($(CORES) + 3) / 4 )))
+CI_ARGS_lint := -j$(CI_SIDE_JOBS) -O
+CI_ARGS_elab := -j$(CI_SIDE_JOBS) -O
+CI_ARGS_test := PYTEST_ARGS="-n $(CORES)"
+CI_ARGS_mutants-ci := MUTANT_JOBS=$(CI_SIDE_JOBS)
+CI_STEPS := $(addprefix ci-,$(CI_PARTS))
 
-ci: lint elab test mutants-ci
+.PHONY: ci lint elab test profile model model-full mutants mutants-ci format format-check tools clean \
+	$(CI_STEPS) $(LINT_STEPS) $(ELAB_STEPS)
+
+ci:
+	@rm -rf build/ci
+	@mkdir -p build/ci
+	@$(MAKE) --no-print-directory -k -j$(words $(CI_PARTS)) $(CI_STEPS) || true
+	@status=0; \
+	for part in $(CI_PARTS); do \
+	  if ! grep -q " passed " build/ci/$$part.result 2>/dev/null; then \
+	    status=1; \
+	    echo "---- end of build/ci/$$part.log"; \
+	    tail -n 40 build/ci/$$part.log; \
+	  fi; \
+	done; \
+	echo "---- ci results"; \
+	for part in $(CI_PARTS); do cat build/ci/$$part.result 2>/dev/null || echo "$$part did not finish"; done; \
+	exit $$status
+
+$(CI_STEPS): ci-%:
+	@start=$$SECONDS; \
+	if $(MAKE) --no-print-directory $* $(CI_ARGS_$*) > build/ci/$*.log 2>&1; then result=passed; else result=failed; fi; \
+	echo "$* $$result in $$((SECONDS - start)) s" | tee build/ci/$*.result
 
 tools:
 	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(VERIBLE_FORMAT); do \
 	  command -v $$tool >/dev/null || { echo "error: $$tool not found on PATH" >&2; exit 1; }; \
 	done
 
-lint: tools
-	@for entry in $(LINT_TOPS); do \
-	  IFS=: read -r top filelist params <<< "$$entry"; \
-	  overrides=(); \
-	  for param in $${params//,/ }; do overrides+=("-G$$param"); done; \
-	  sources=(); \
-	  for item in $${filelist//+/ }; do \
-	    if [[ $$item == *.f ]]; then sources+=(-f "$$item"); else sources+=("$$item"); fi; \
-	  done; \
-	  echo "lint $$top $$filelist $$params"; \
-	  $(VERILATOR) --lint-only -Wall --quiet --top-module $$top "$${overrides[@]}" $(WAIVERS) "$${sources[@]}"; \
-	  $(SLANG) -q -Werror --top $$top "$${overrides[@]}" "$${sources[@]}"; \
-	done
+lint: $(LINT_STEPS)
 	@echo "lint passed: $(words $(LINT_TOPS)) builds"
 
-elab: tools
+$(LINT_STEPS): lint-%: tools
+	@IFS=: read -r top filelist params <<< "$(word $*,$(LINT_TOPS))"; \
+	overrides=(); \
+	for param in $${params//,/ }; do overrides+=("-G$$param"); done; \
+	sources=(); \
+	for item in $${filelist//+/ }; do \
+	  if [[ $$item == *.f ]]; then sources+=(-f "$$item"); else sources+=("$$item"); fi; \
+	done; \
+	echo "lint $$top $$filelist $$params"; \
+	$(VERILATOR) --lint-only -Wall --quiet --top-module $$top "$${overrides[@]}" $(WAIVERS) "$${sources[@]}"; \
+	$(SLANG) -q -Werror --top $$top "$${overrides[@]}" "$${sources[@]}"
+
+elab: $(ELAB_STEPS)
+	@echo "elab passed: $(words $(ELAB_TOPS)) tops"
+
+$(ELAB_STEPS): elab-%: tools
 	@test -n "$(SRAM_LIBS)" || { echo "error: no ASAP7 macro Liberty files under $(ASAP7_LIB)" >&2; exit 1; }
 	@mkdir -p build/elab
-	@for entry in $(ELAB_TOPS); do \
-	  IFS=: read -r top filelist params <<< "$$entry"; \
-	  overrides=""; \
-	  for param in $${params//,/ }; do overrides+=" -G $$param"; done; \
-	  log=build/elab/$$top$${params:+_$${params//[=,]/_}}.log; \
-	  { \
-	    for lib in $(SRAM_LIBS); do echo "read_liberty -lib $$lib"; done; \
-	    sources=""; \
-	    for item in $${filelist//+/ }; do \
-	      if [[ $$item == *.f ]]; then sources+=" -f $$item"; else sources+=" $$item"; fi; \
-	    done; \
-	    echo "read_slang$$sources --top $$top$$overrides"; \
-	    echo "hierarchy -check -top $$top"; \
-	    echo "proc"; \
-	    echo "flatten"; \
-	    echo "opt_clean"; \
-	    echo "tee -o $$log.latch select -count t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
-	    echo "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
-	    echo "scc -expect 0"; \
-	    echo "check -assert"; \
-	    echo "tee -o $$log.stat stat"; \
-	  } > $$log.ys; \
-	  if ! $(YOSYS) -q -l $$log -s $$log.ys > /dev/null; then \
-	    echo "elab $$top $$params failed, see $$log" >&2; grep -iE "error|warning" $$log >&2 || true; exit 1; \
-	  fi; \
-	  macros=$$(awk '$$2 ~ /^fake(ram7|regfile)_/ {n += $$1} END {print n + 0}' $$log.stat); \
-	  echo "elab $$top $$params: no latch cell, no logic loop, no undriven or multiply driven net, $$macros macros"; \
-	done
+	@IFS=: read -r top filelist params <<< "$(word $*,$(ELAB_TOPS))"; \
+	overrides=""; \
+	for param in $${params//,/ }; do overrides+=" -G $$param"; done; \
+	log=build/elab/$$top$${params:+_$${params//[=,]/_}}.log; \
+	{ \
+	  for lib in $(SRAM_LIBS); do echo "read_liberty -lib $$lib"; done; \
+	  sources=""; \
+	  for item in $${filelist//+/ }; do \
+	    if [[ $$item == *.f ]]; then sources+=" -f $$item"; else sources+=" $$item"; fi; \
+	  done; \
+	  echo "read_slang$$sources --top $$top$$overrides"; \
+	  echo "hierarchy -check -top $$top"; \
+	  echo "proc"; \
+	  echo "flatten"; \
+	  echo "opt_clean"; \
+	  echo "tee -o $$log.latch select -count t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
+	  echo "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
+	  echo "scc -expect 0"; \
+	  echo "check -assert"; \
+	  echo "tee -o $$log.stat stat"; \
+	} > $$log.ys; \
+	if ! $(YOSYS) -q -l $$log -s $$log.ys > /dev/null; then \
+	  echo "elab $$top $$params failed, see $$log" >&2; grep -iE "error|warning" $$log >&2 || true; exit 1; \
+	fi; \
+	macros=$$(awk '$$2 ~ /^fake(ram7|regfile)_/ {n += $$1} END {print n + 0}' $$log.stat); \
+	echo "elab $$top $$params: no latch cell, no logic loop, no undriven or multiply driven net, $$macros macros"
 
 test:
-	$(PYTHON) -m pytest $(PYTEST_ARGS) -o cache_dir=build/.pytest_cache dv/tests
+	$(PYTHON) -m pytest $(PYTEST_ARGS) --durations=20 -o cache_dir=build/.pytest_cache dv/tests
 
 # use case 1 on a build that exposes the internal queues, with the latency breakdown in the log
 profile:
@@ -172,7 +209,7 @@ mutants:
 	$(PYTHON) dv/mutants/run.py
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --ci
+	$(PYTHON) dv/mutants/run.py --ci --jobs $(MUTANT_JOBS)
 
 format:
 	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace $(RTL_SOURCES)

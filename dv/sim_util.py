@@ -1,3 +1,5 @@
+import fcntl
+import hashlib
 import inspect
 import os
 import shutil
@@ -90,9 +92,9 @@ def build_sim(
     ports_only: bool = False,
     jobs: int | None = None,
     opt_fast: str | None = None,
-) -> None:
+    shared: bool = False,
+) -> Path:
     build_path = _check_build_dir(build_dir)
-    build_path.mkdir(parents=True, exist_ok=True)
 
     # package first, then the common list, then the caller's lists and files
     package = repo_path(PACKAGE)
@@ -112,6 +114,15 @@ def build_sim(
 
     if repo_path(WAIVERS).is_file():
         build_args.append(WAIVERS)
+
+    # Tests with the same build settings share one model under build/models. A later build of it
+    # under the lock finds Verilator's output up to date and costs a second or two.
+    if shared:
+        settings = (toplevel, build_args, source_files, parameters, defines, timescale, waves, ports_only, opt_fast)
+        digest = hashlib.sha1(repr(settings).encode()).hexdigest()[:12]
+        build_path = _check_build_dir(f"build/models/{toplevel}_{digest}")
+    build_path.mkdir(parents=True, exist_ok=True)
+
     if ports_only:
         # rewritten only on a change, so that an unchanged design skips Verilator and make
         visible = build_path / "ports_only.vlt"
@@ -129,21 +140,24 @@ def build_sim(
         runner = _TunedVerilator(ports_only, jobs or build_jobs(), opt_fast)
     else:
         runner = get_runner("verilator")
-    try:
-        runner.build(
-            sources=source_files,
-            hdl_toplevel=toplevel,
-            build_args=build_args,
-            parameters=dict(parameters or {}),
-            defines=dict(defines or {}),
-            build_dir=build_path,
-            cwd=REPO_ROOT,
-            timescale=tuple(timescale),
-            waves=waves,
-            always=True,
-        )
-    except (SystemExit, RuntimeError) as error:
-        raise BuildFailure(f"{toplevel}: build failed ({error})") from None
+    with open(build_path.parent / f"{build_path.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            runner.build(
+                sources=source_files,
+                hdl_toplevel=toplevel,
+                build_args=build_args,
+                parameters=dict(parameters or {}),
+                defines=dict(defines or {}),
+                build_dir=build_path,
+                cwd=REPO_ROOT,
+                timescale=tuple(timescale),
+                waves=waves,
+                always=True,
+            )
+        except (SystemExit, RuntimeError) as error:
+            raise BuildFailure(f"{toplevel}: build failed ({error})") from None
+    return build_path
 
 
 def run_sim(
@@ -171,7 +185,7 @@ def run_sim(
         module_dir = repo_path(test_dir)
 
     if build:
-        build_sim(
+        build_path = build_sim(
             toplevel,
             build_dir,
             sources=sources,
@@ -182,13 +196,15 @@ def run_sim(
             timescale=timescale,
             waves=waves,
             common_list=common_list,
+            shared=True,
         )
-    build_path = _check_build_dir(build_dir)
+    else:
+        build_path = _check_build_dir(build_dir)
     if not (build_path / toplevel).is_file():
-        raise BuildFailure(f"{toplevel}: no simulator in {build_dir}")
+        raise BuildFailure(f"{toplevel}: no simulator in {build_path.relative_to(REPO_ROOT)}")
 
     # a run from a shared build keeps its results in its own directory
-    run_path = build_path if run_dir is None else _check_build_dir(run_dir)
+    run_path = _check_build_dir(build_dir if run_dir is None else run_dir)
     run_path.mkdir(parents=True, exist_ok=True)
     results = run_path / "results.xml"
     if results.exists():

@@ -68,7 +68,9 @@ whole-cache flush), see known issues.
 
 The test command is `make ci`, which `.ci/run` calls after installing its
 packages (Debian's build tools, and the pinned Python packages of
-`dv/requirements.txt` in a virtual environment). It runs these targets:
+`dv/requirements.txt` in a virtual environment, both at once). It runs these
+targets side by side, each with its own log in `build/ci/`, prints the result
+and time of each, and fails if any of them fails:
 
 | Target | What it does |
 |---|---|
@@ -76,6 +78,12 @@ packages (Debian's build tools, and the pinned Python packages of
 | `make elab` | Yosys reads each common unit and the whole top from the synthesis file list and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | pytest over `dv/tests`: unit tests, the bank testbench and the top-level testbench, fixed seeds, assertions on, random initial state |
 | `make mutants-ci` | the mutants of `dv/mutants/mutants.tsv` marked for CI, each on a copy of the repository |
+
+The tests get one pytest worker per core (`nproc`, or `CORES=N` on the make
+command line), and lint, elaboration and the mutants a quarter of the cores
+each. Tests with the same build settings share one Verilator model under
+`build/models/`. The first case of each top-level group is handed out first,
+one per worker, because it waits for the top build, the longest in the suite.
 
 Outside CI: `make model` runs the rumur models of the protocol (the message
 model in four configurations and the pipeline model), `make model-full` the
