@@ -93,8 +93,7 @@ module alq_ctrl_chk
   )));
 
   maint_start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
-      ctrl_maint_start_o |-> !maint_ctrl_busy_i);
+  assert property (@(posedge clk_i) disable iff (!armed) ctrl_maint_start_o |-> !maint_ctrl_busy_i);
 
   for (genvar kind = 0; kind < NumKinds; kind++) begin : g_kind
     status_sticky :

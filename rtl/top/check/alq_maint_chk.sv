@@ -14,53 +14,48 @@ module alq_maint_chk
     input logic [Banks-1:0][NumPipes-1:0] bank_maint_rsp_valid_i
 );
 
-  // the first edge can come before reset, with random state, so checks start at reset
   logic armed;
 
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed <= 1'b1;
-    end
-  end
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
 
   // command
   start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
-      ctrl_maint_start_i |-> !maint_ctrl_busy_o);
+  assert property (@(posedge clk_i) disable iff (!armed) ctrl_maint_start_i |-> !maint_ctrl_busy_o);
 
   start_sets_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
-      ctrl_maint_start_i |=> maint_ctrl_busy_o);
+  assert property (@(posedge clk_i) disable iff (!armed) ctrl_maint_start_i |=> maint_ctrl_busy_o);
 
   done_ends_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       maint_ctrl_done_o |-> maint_ctrl_busy_o ##1 !maint_ctrl_busy_o);
 
   done_with_lanes_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       maint_ctrl_done_o |-> maint_bank_valid_o == '0 && bank_maint_rsp_valid_i == '0);
 
   // lanes: a take is offered, and every result comes four cycles after its take
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       valid_only_when_busy :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           maint_bank_valid_o[bank][pipe] |-> maint_ctrl_busy_o);
 
       take_when_valid :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_maint_take_i[bank][pipe] |-> maint_bank_valid_o[bank][pipe]);
 
       result_after_take :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_maint_rsp_valid_i[bank][pipe] |-> $past(
           bank_maint_take_i[bank][pipe], 4
       ));
 
       take_gives_result :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+      assert property (@(posedge clk_i) disable iff (!armed)
           bank_maint_take_i[bank][pipe] |-> ##4 bank_maint_rsp_valid_i[bank][pipe]);
     end
   end
