@@ -68,7 +68,9 @@ whole-cache flush), see known issues.
 
 The test command is `make ci`, which `.ci/run` calls after installing its
 packages (Debian's build tools, and the pinned Python packages of
-`dv/requirements.txt` in a virtual environment). It runs these targets:
+`dv/requirements.txt` in a virtual environment, both at once). It runs these
+targets side by side, each with its own log in `build/ci/`, prints the result
+and time of each, and fails if any of them fails:
 
 | Target | What it does |
 |---|---|
@@ -76,6 +78,12 @@ packages (Debian's build tools, and the pinned Python packages of
 | `make elab` | Yosys reads each common unit and the whole top from the synthesis file list and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | pytest over `dv/tests`: unit tests, the bank testbench and the top-level testbench, fixed seeds, assertions on, random initial state |
 | `make mutants-ci` | the mutants of `dv/mutants/mutants.tsv` marked for CI, each on a copy of the repository |
+
+The tests get one pytest worker per core (`nproc`, or `CORES=N` on the make
+command line), and lint, elaboration and the mutants a quarter of the cores
+each. Tests with the same build settings share one Verilator model under
+`build/models/`. The first case of each top-level group is handed out first,
+one per worker, because it waits for the top build, the longest in the suite.
 
 Outside CI: `make model` runs the rumur models of the protocol (the message
 model in four configurations and the pipeline model), `make model-full` the
@@ -170,7 +178,6 @@ so one run of each stands for both versions.
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | Two equivalence proofs of mutants are run by hand | The proofs of rows 12 (eqy) and 31 (SymbiYosys) are not run by any make target. |
-| The arm-at-reset block is repeated in the checkers | About 25 checker modules arm their assertions with their own copy of one of two variants. |
 | Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
