@@ -1,93 +1,24 @@
-from types import SimpleNamespace
+from tb.bank_pkg import PKG
+from tb.protocol import bank_of
 
-PA_BITS = 48
-LINE_OFFSET_BITS = 6
-LINE_BITS = PA_BITS - LINE_OFFSET_BITS
-NUM_BANKS = 4
-NUM_PIPES = 2
-L2_REQ_CREDITS = 16
-L2_SRSP_CREDITS = 8
-MAX_L1_CREDITS = 15
-ERR_PROTOCOL = 4
+NUM_BANKS = PKG.NumBanks
+NUM_PIPES = PKG.NumPipes
+L2_REQ_CREDITS = PKG.L2ReqCredits
+L2_SRSP_CREDITS = PKG.L2SrspCredits
+MAX_L1_CREDITS = PKG.MaxL1Credits
+ERR_PROTOCOL = PKG.ErrProtocol
 
-# req_op_e to bank_op_e, anything else is undefined
-BANK_OP_OF_REQ = {0: 0, 1: 1, 2: 2, 3: 3, 4: 4, 5: 5}
+# req_op_e to bank_op_e by name, anything else is undefined
+BANK_OP_OF_REQ = {value: PKG.enums["Op" + name[3:]] for name, value in PKG.enums.items() if name.startswith("Req")}
 
-
-class Layout:
-    """A packed struct, first field most significant."""
-
-    def __init__(self, *fields):
-        self.fields = []
-        offset = sum(width for _, width in fields)
-        self.width = offset
-        for name, width in fields:
-            offset -= width
-            self.fields.append((name, offset, width))
-
-    def pack(self, **values):
-        packed = 0
-        for name, offset, width in self.fields:
-            packed |= (values.get(name, 0) & ((1 << width) - 1)) << offset
-        return packed
-
-    def unpack(self, packed):
-        return SimpleNamespace(
-            **{name: (packed >> offset) & ((1 << width) - 1) for name, offset, width in self.fields}
-        )
-
-
-REQ_MSG = Layout(
-    ("opcode", 3),
-    ("addr", PA_BITS),
-    ("txn", 5),
-    ("amo_op", 4),
-    ("amo_size64", 1),
-    ("operand", 64),
-    ("compare", 64),
-)
-BANK_REQ = Layout(
-    ("opcode", 4),
-    ("src", 4),
-    ("line", LINE_BITS),
-    ("offset", LINE_OFFSET_BITS),
-    ("txn", 5),
-    ("amo_op", 4),
-    ("amo_size64", 1),
-    ("operand", 64),
-    ("compare", 64),
-    ("mask_index", 3),
-    ("io_full", 1),
-    ("age", 16),
-)
-SRSP_MSG = Layout(
-    ("opcode", 2),
-    ("id", 8),
-    ("beat", 1),
-    ("dirty", 1),
-    ("keep_shared", 1),
-    ("poison", 4),
-    ("data", 256),
-)
-RSP_MSG = Layout(("opcode", 3), ("txn", 5), ("id", 8), ("status", 2), ("data", 64))
-DAT_MSG = Layout(
-    ("opcode", 2),
-    ("txn", 5),
-    ("id", 8),
-    ("beat", 1),
-    ("status", 2),
-    ("poison", 4),
-    ("data", 256),
-)
-SNP_MSG = Layout(("opcode", 2), ("line", LINE_BITS), ("id", 8))
-ERR_REPORT = Layout(("kind", 3), ("line", LINE_BITS), ("word", 3), ("syndrome", 8))
-
-
-def bank_of(line):
-    bank = 0
-    for shift in range(0, 12, 2):
-        bank ^= (line >> shift) & 3
-    return bank
+# message layouts as the package declares them
+REQ_MSG = PKG.req_msg_t
+BANK_REQ = PKG.bank_req_t
+SRSP_MSG = PKG.srsp_msg_t
+RSP_MSG = PKG.rsp_msg_t
+DAT_MSG = PKG.dat_msg_t
+SNP_MSG = PKG.snp_msg_t
+ERR_REPORT = PKG.err_report_t
 
 
 def pipe_of(line):
