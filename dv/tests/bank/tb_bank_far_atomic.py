@@ -552,44 +552,23 @@ def mixed_traffic(port, lines, hot, operations, rng, idle=0.2):
 @cocotb.test()
 async def atomic_random(dut):
     """L1 models mixing loads, stores and atomics on a few lines, checked by the reference model."""
-    from tb.bank_adapter import BankAdapter
-    from tb.l1_model import L1Config, L1Model
-    from tb_bank_random import pick_lines, read_back as read_lines, run_programs, stall_windows
+    from tb_bank_random import RandomBench, pick_lines, read_back as read_lines
 
     seed = cocotb.RANDOM_SEED
     rng = random.Random(seed)
-    adapter = BankAdapter(dut, seed=seed, ready_rate=0.8, snoop_ready_rate=0.6, srsp_rate=0.7, request_rate=0.8,
-                          egress_delay=(0, 6), read_latency=(8, 80), write_latency=(4, 40))
-    reference = ReferenceModel()
-    reference.log = dut._log.error
-    l1s = []
-    for port in range(adapter.ports):
-        config = L1Config(sets=2, ways=2, misses=4, writebacks=rng.choice([1, 2]), rsp_credits=rng.randint(1, 15),
-                          dat_credits=rng.randint(2, 15), snp_credits=rng.randint(1, 15), credit_delay=4,
-                          evict_rate=0.02)
-        l1s.append(L1Model(port, adapter.links[port], config, reference, seed))
-
-    def step(cycle):
-        for l1 in l1s:
-            l1.step(cycle)
-        reference.watchdog(cycle)
-
-    adapter.hooks.append(step)
-    await adapter.start()
-    cocotb.start_soon(stall_windows(adapter, random.Random(seed + 1)))
+    bench = RandomBench(dut, rng, seed)
+    adapter, reference, l1s = bench.adapter, bench.reference, bench.l1s
+    await bench.start()
     full = adapter.sets > 16
     lines = pick_lines(adapter, rng, 2, adapter.ways + 2)
     hot = lines[:2]
     operations = 150 if full else 500
     programs = [mixed_traffic(port, lines, hot, operations, random.Random(seed * 37 + port))
                 for port in range(adapter.ports)]
-    await run_programs(adapter, l1s, programs, 60000, "mixed atomic traffic")
-    await run_programs(adapter, l1s, [read_lines(lines) for _ in l1s], 20000, "read-back")
+    await bench.run(programs, 60000, "mixed atomic traffic")
+    await bench.run([read_lines(lines) for _ in l1s], 20000, "read-back")
 
-    adapter.check()
-    reference.assert_clean()
-    errors = [error for l1 in l1s for error in l1.errors]
-    assert not errors, "\n".join(errors[:20])
+    bench.check()
     performed = sum(l1.stats.counts.get("atomic", 0) for l1 in l1s)
     assert performed > operations // 4, f"only {performed} atomics sent"
     assert reference.atomics_done == performed

@@ -4,12 +4,9 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tb.bank_adapter import BankAdapter
 from tb.bank_env import BankEnv
 from tb.bank_pkg import PKG
-from tb.l1_model import L1Config, L1Model
 from tb.protocol import WORDS_PER_LINE, ReqOp, SnpOp, Status, addr_of
-from tb.reference import ReferenceModel
 
 RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
 FULL = (1 << 64) - 1
@@ -549,45 +546,26 @@ class RandomIo:
 @cocotb.test()
 async def io_random_traffic(dut):
     """I/O reads and partial and full writes under random L1 traffic on a few contended sets."""
-    from tb_bank_random import pick_lines, read_back, run_programs, stall_windows, traffic
+    from tb_bank_random import RandomBench, pick_lines, read_back, traffic
 
     seed = cocotb.RANDOM_SEED
     rng = random.Random(seed)
-    adapter = BankAdapter(dut, seed=seed, ready_rate=0.8, snoop_ready_rate=0.6, srsp_rate=0.7, request_rate=0.8,
-                          egress_delay=(0, 6), read_latency=(8, 80), write_latency=(4, 40))
-    reference = ReferenceModel()
-    reference.log = dut._log.error
-    l1s = []
-    for port in range(adapter.ports):
-        config = L1Config(sets=2, ways=2, misses=4, writebacks=rng.choice([1, 2]), rsp_credits=rng.randint(1, 15),
-                          dat_credits=rng.randint(2, 15), snp_credits=rng.randint(1, 15), credit_delay=4,
-                          evict_rate=0.02)
-        l1s.append(L1Model(port, adapter.links[port], config, reference, seed))
-
-    def step(cycle):
-        for l1 in l1s:
-            l1.step(cycle)
-        reference.watchdog(cycle)
-
-    adapter.hooks.append(step)
-    await adapter.start()
+    bench = RandomBench(dut, rng, seed)
+    adapter, reference, l1s = bench.adapter, bench.reference, bench.l1s
+    await bench.start()
     for index in range(PKG.NumIoClasses):
         adapter.set_io_mask(index, rng.choice([0b01, 0b10, 0b11]))
-    cocotb.start_soon(stall_windows(adapter, random.Random(seed + 1)))
 
     lines = pick_lines(adapter, rng, 2, adapter.ways + 3)
     hot = lines[:3]
     io = RandomIo(adapter, reference, random.Random(seed + 2))
     io_done = cocotb.start_soon(io.run(lines, 150))
     programs = [traffic(port, lines, hot, 500, random.Random(seed * 31 + port)) for port in range(adapter.ports)]
-    await run_programs(adapter, l1s, programs, 60000, "random traffic")
+    await bench.run(programs, 60000, "random traffic")
     await io_done
-    await run_programs(adapter, l1s, [read_back(lines) for _ in l1s], 20000, "read-back")
+    await bench.run([read_back(lines) for _ in l1s], 20000, "read-back")
 
-    adapter.check()
-    reference.assert_clean()
-    errors = io.errors + [error for l1 in l1s for error in l1.errors]
-    assert not errors, "\n".join(errors[:20])
+    bench.check(io.errors)
     assert io.counts["read"] > 20 and io.counts["write"] > 20 and io.counts["full"] > 5, f"I/O mix {io.counts}"
     dut._log.info(f"I/O {io.counts}, {reference.completed} requests completed, {reference.checks} values checked")
 

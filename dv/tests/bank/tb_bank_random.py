@@ -61,33 +61,59 @@ async def run_programs(adapter, l1s, programs, limit, what):
     raise AssertionError(f"{what} did not finish within {limit} cycles, busy: {busy}")
 
 
+def small_l1(rng):
+    return L1Config(sets=2, ways=2, misses=4, writebacks=rng.choice([1, 2]), rsp_credits=rng.randint(1, 15),
+                    dat_credits=rng.randint(2, 15), snp_credits=rng.randint(1, 15), credit_delay=4, evict_rate=0.02)
+
+
+class RandomBench:
+    """The bank adapter with stalls, small L1 models on every port and the reference model."""
+
+    def __init__(self, dut, rng, seed, ready_rate=0.8, coverage=False):
+        self.seed = seed
+        self.adapter = BankAdapter(dut, seed=seed, ready_rate=ready_rate, snoop_ready_rate=0.6, srsp_rate=0.7,
+                                   request_rate=0.8, egress_delay=(0, 6), read_latency=(8, 80),
+                                   write_latency=(4, 40))
+        self.reference = ReferenceModel()
+        self.reference.log = dut._log.error
+        if coverage:
+            BankCoverage(self.adapter, self.holders)
+
+        # small L1s so that traffic reaches the bank
+        self.l1s = [L1Model(port, self.adapter.links[port], small_l1(rng), self.reference, seed)
+                    for port in range(self.adapter.ports)]
+        self.adapter.hooks.append(self._step)
+
+    def holders(self, line):
+        record = self.reference.lines.get(line)
+        return record.holders if record is not None else {}
+
+    def _step(self, cycle):
+        for l1 in self.l1s:
+            l1.step(cycle)
+        self.reference.watchdog(cycle)
+
+    async def start(self):
+        await self.adapter.start()
+        cocotb.start_soon(stall_windows(self.adapter, random.Random(self.seed + 1)))
+
+    async def run(self, programs, limit, what):
+        await run_programs(self.adapter, self.l1s, programs, limit, what)
+
+    def check(self, errors=()):
+        self.adapter.check()
+        self.reference.assert_clean()
+        errors = list(errors) + [error for l1 in self.l1s for error in l1.errors]
+        assert not errors, "\n".join(errors[:20])
+
+
 @cocotb.test()
 async def random_traffic(dut):
     seed = cocotb.RANDOM_SEED
     rng = random.Random(seed)
-    adapter = BankAdapter(dut, seed=seed, ready_rate=rng.choice([0.5, 0.8]), snoop_ready_rate=0.6,
-                          srsp_rate=0.7, request_rate=0.8, egress_delay=(0, 6), read_latency=(8, 80),
-                          write_latency=(4, 40))
-    reference = ReferenceModel()
-    reference.log = dut._log.error
-    coverage = BankCoverage(adapter, lambda line: reference.lines[line].holders if line in reference.lines else {})
-
-    # small L1s so that traffic reaches the bank
-    l1s = []
-    for port in range(adapter.ports):
-        config = L1Config(sets=2, ways=2, misses=4, writebacks=rng.choice([1, 2]),
-                          rsp_credits=rng.randint(1, 15), dat_credits=rng.randint(2, 15),
-                          snp_credits=rng.randint(1, 15), credit_delay=4, evict_rate=0.02)
-        l1s.append(L1Model(port, adapter.links[port], config, reference, seed))
-
-    def step(cycle):
-        for l1 in l1s:
-            l1.step(cycle)
-        reference.watchdog(cycle)
-
-    adapter.hooks.append(step)
-    await adapter.start()
-    cocotb.start_soon(stall_windows(adapter, random.Random(seed + 1)))
+    bench = RandomBench(dut, rng, seed, ready_rate=rng.choice([0.5, 0.8]), coverage=True)
+    adapter, reference = bench.adapter, bench.reference
+    await bench.start()
 
     # more lines per set than the bank has ways, so victims and back-invalidations occur
     full = adapter.sets > 16
@@ -95,14 +121,11 @@ async def random_traffic(dut):
     hot = lines[:3]
     operations = 220 if full else 700
     programs = [traffic(port, lines, hot, operations, random.Random(seed * 31 + port)) for port in range(adapter.ports)]
-    await run_programs(adapter, l1s, programs, 60000, "random traffic")
-    await run_programs(adapter, l1s, [read_back(lines) for _ in l1s], 20000, "read-back")
+    await bench.run(programs, 60000, "random traffic")
+    await bench.run([read_back(lines) for _ in bench.l1s], 20000, "read-back")
 
     export(f"random_{adapter.ports}_{seed}")
-    adapter.check()
-    reference.assert_clean()
-    errors = [error for l1 in l1s for error in l1.errors]
-    assert not errors, "\n".join(errors[:20])
+    bench.check()
     assert reference.checks > operations, f"only {reference.checks} values checked"
     dut._log.info(f"{reference.completed} requests completed, {reference.checks} values checked, "
                   f"{len(adapter.memory.read_log)} memory reads, {len(adapter.memory.write_log)} memory writes")
