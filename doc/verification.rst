@@ -697,6 +697,137 @@ stalled, an R beat with no read outstanding and an AR transfer before
 initialisation ended. It stopped the simulation each time, and passed the same
 sequence without the faults. These fault runs are not part of ``make test``.
 
+Event counters
+~~~~~~~~~~~~~~
+
+The ``counters`` group compares every event counter of the register chapter
+with a count that the testbench keeps at the ports: the req transfers of each
+coherent port, the snoop messages and ``RspWriteBackGo`` responses grouped by
+the bank of their line, and the AR, R, W and B transfers of each memory master.
+The counters are read over APB once the block is idle. They are cleared by
+writes between phases, so that each phase is compared from zero.
+
+.. list-table:: Expected value of each counter
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Counter
+     - Expected value
+     - Check
+   * - ``PORT_REQUESTS(p)``
+     - req transfers sent on port p
+     - exact
+   * - ``MEM_READ_BEATS(m)``, ``MEM_WRITE_BEATS(m)``
+     - R and W transfers at master m
+     - exact
+   * - ``BANK_WRITEBACKS(b)``
+     - ``RspWriteBackGo`` answers to WriteBacks of lines of bank b
+     - exact
+   * - ``BANK_MISSES(b)``
+     - memory reads of lines of bank b, plus victim refills and full I/O
+       writes that miss, when no request can be replayed
+     - exact, otherwise a lower bound
+   * - ``BANK_LOOKUPS(b)``, ``BANK_HITS(b)``
+     - hits plus misses equal lookups, and every ReadShared, ReadUnique,
+       Upgrade, Atomic and I/O line request of bank b is looked up at least
+       once
+     - relation and lower bound
+   * - ``BANK_SNOOPS(b)``
+     - snoop messages of lines of bank b, when every snoop has one target
+       and none is a back-invalidation
+     - exact, otherwise at most the messages
+   * - ``BANK_BACK_INVALIDATES(b)``
+     - SnpInv messages to a line that no core has a request open for, with
+       one holder per victim line
+     - exact, otherwise at most the SnpInv messages
+   * - ``BANK_VICTIM_HITS(b)``
+     - a miss of a dirty victim still held in the victim buffer by a stalled
+       W channel, answered without a read of its line
+     - exact
+   * - ``BANK_REPLAY_*(b)``
+     - zero while requests reach the bank one at a time, at least one where
+       the test forces the cause (a way held by a slow miss, a drain-only
+       victim entry, dirty evictions with W held until one finds no victim
+       entry, 64 misses held by memory)
+     - exact zero, or a bound
+   * - ``CNT_ECC_CORRECTED``, ``CNT_ECC_UNCORRECTED``
+     - one injected error, read once
+     - exact
+   * - ``CNT_MEM_READ_ERR``, ``CNT_MEM_WRITE_ERR``
+     - line reads with an error on ``RRESP``, writes with an error on ``BRESP``
+     - exact
+   * - ``CNT_PROTOCOL_ERR``
+     - misaligned and unknown atomics, an undefined request opcode and an
+       acknowledgment to a free tracker entry
+     - exact
+   * - ``PF_ISSUED``, ``PF_DROPPED``, ``PF_USED``
+     - the prefetches that the prefetcher rules choose for one stride-one
+       stream, memory reads that come ahead of their demand, and the
+       confirming requests that find the stream ahead
+     - exact
+
+Every counter reads zero after reset and after a write of any data with any
+strobes. A write under traffic must leave a count between the events after
+the write and all events since the last clear. Over a window of traffic no
+bank count may grow by more than two a cycle, and forty misses to one bank
+sent at once on both lookup pipes must be counted exactly. The wrap at 2^32
+is not tested.
+
+The specification leaves these counts open, so the tests check only their
+bounds:
+
+* which passes through a lookup pipe are lookups (replays, wakes and
+  re-entries of a transaction), so ``BANK_LOOKUPS`` and ``BANK_HITS`` have
+  no exact value once requests meet,
+* whether ``BANK_SNOOPS`` counts snoop messages or snoop records, and whether
+  it includes back-invalidations,
+* whether ``BANK_BACK_INVALIDATES`` counts victim lines or SnpInv messages,
+* whether ``PF_USED`` counts a request whose prefetch was dropped,
+* whether ``PORT_REQUESTS`` counts a request with an undefined opcode,
+* how often a request is replayed, which depends on pipe timing.
+
+.. list-table:: Event counter tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``counters_reset_and_clear``
+     - Zero after reset, cleared by writes of three data and strobe patterns,
+       and a clear of ``PORT_REQUESTS`` under traffic.
+   * - ``counters_sequential_exact``
+     - One request at a time in every bank: misses, SnpDown, SnpInv of an
+       Upgrade, SnpFwd, a WriteBack, an Evict and two atomics. Every bank
+       count is exact and every replay count is zero.
+   * - ``counters_two_pipes``
+     - Forty misses to distinct sets of one bank at once, then forty hits.
+       Other banks count nothing.
+   * - ``counters_replays_and_victims``
+     - ReplayWaysBusy behind a slow miss, dirty evictions with W held until
+       one replays with ReplayNoVictim, a victim refill and ReplayVictimDrain
+       with W still held, and ReplayNoTracker with 64 misses in one bank.
+       Other banks count nothing.
+   * - ``counters_lookups_of_writebacks_and_evicts``
+     - An Evict and a WriteBack per bank, one at a time, each counted as one
+       lookup. This is an expected failure, because ``BANK_LOOKUPS`` does not
+       grow for either.
+   * - ``counters_random_traffic``
+     - Eight ports on 48 lines confined to two ways, with backpressure, and
+       the rate bound read twice during the traffic.
+   * - ``counters_prefetch``
+     - One stride-one stream at the reset distance, then with a zero
+       threshold, a zero distance and the prefetcher off.
+   * - ``counters_io``
+     - DMA writes and reads that hit E and M lines, miss, and miss with a
+       full write, one at a time.
+   * - ``counters_errors``
+     - Injected single-bit and double-bit errors, three failed line reads,
+       two failed writes and five protocol errors.
+
+Every counter test passes except the expected failure named above. In the
+sequential test each bank counts 9 lookups for its 11 requests, the two
+missing being its Evict and its WriteBack.
+
 Cover points
 ------------
 

@@ -100,6 +100,8 @@ class PackedPorts:
         self.srsp_sent = 0
         self.on_req = None
         self.on_dat = None
+        self.on_rsp = None
+        self.on_snp = None
         self.on_error = None
 
     def protocol_error(self, cycle, port, text):
@@ -144,8 +146,11 @@ class PackedPorts:
                     self.protocol_error(cycle, port, f"snp opcode {raw}")
                     continue
                 line = line_of(_field(addr, port, 48))
-                ports[port].snp.append(SnpMsg(SNP_OPS[raw], line, _field(ids, port, 8)))
+                message = SnpMsg(SNP_OPS[raw], line, _field(ids, port, 8))
+                ports[port].snp.append(message)
                 self.snoops += 1
+                if self.on_snp is not None:
+                    self.on_snp(port, message, cycle)
 
         valid = self.read_rsp["valid"]()
         if valid:
@@ -164,6 +169,8 @@ class PackedPorts:
                 )
                 ports[port].rsp.append(message)
                 self.rsp_messages += 1
+                if self.on_rsp is not None:
+                    self.on_rsp(port, message, cycle)
 
         valid = self.read_dat["valid"]()
         if valid:
@@ -321,6 +328,8 @@ class TopEnv:
         self._loop = None
         self.apb = None
         self.cycle_hooks = []
+        # called with the sampled outputs of both memory masters, before the memory models answer them
+        self.memory_hooks = []
         self.waiters = []
         self.dma = None
 
@@ -395,6 +404,8 @@ class TopEnv:
         sampled = [pins.sample(model.drive) for pins, model in zip(self.pins, self.axi)]
         for l1 in self.l1s:
             l1.step(cycle)
+        for hook in self.memory_hooks:
+            hook(cycle, sampled)
         for model, values in zip(self.axi, sampled):
             if in_reset:
                 drive = model.drive

@@ -119,6 +119,27 @@ CASES["dma"] = [
     "io_reset_under_traffic",
 ]
 
+# event counters against the testbench's own count
+GROUPS["counters"] = {
+    "modules": ["tb_top_counters"],
+    "seed": 19,
+}
+CASES["counters"] = [
+    "counters_reset_and_clear",
+    "counters_sequential_exact",
+    "counters_two_pipes",
+    "counters_replays_and_victims",
+    "counters_lookups_of_writebacks_and_evicts",
+    "counters_random_traffic",
+    "counters_prefetch",
+    "counters_io",
+    "counters_errors",
+]
+EXPECTED_FAILURES["counters_lookups_of_writebacks_and_evicts"] = (
+    "an Evict and a WriteBack, each decided at P3 from its line's tag and directory entry, leave BANK_LOOKUPS "
+    "unchanged, while the register chapter counts every operation looked up in either pipe"
+)
+
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
 

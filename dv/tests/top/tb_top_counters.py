@@ -1,0 +1,700 @@
+import random
+
+import cocotb
+
+from tb.axi_memory import RESP_DECERR, RESP_OKAY, RESP_SLVERR, MemoryConfig
+from tb.l1_model import Atomic, L1Config, Load, Store
+from tb.protocol import (
+    NUM_BANKS,
+    NUM_PORTS,
+    AmoOp,
+    ReqMsg,
+    ReqOp,
+    RspOp,
+    SnpOp,
+    SrspMsg,
+    SrspOp,
+    Status,
+    addr_of,
+    bank_of,
+    line_of,
+    line_with_bank,
+)
+from tb.traffic import shared_traffic
+from top_common import PORT_MASK, SET_STRIDE, confine, evict_from_l2, finish, start_env
+
+BANK_EVENTS = (
+    "lookups",
+    "hits",
+    "misses",
+    "replay_set_alloc",
+    "replay_no_tracker",
+    "replay_no_victim",
+    "replay_ways_busy",
+    "replay_subbank_full",
+    "replay_victim_drain",
+    "snoops",
+    "back_invalidates",
+    "writebacks",
+    "victim_hits",
+)
+REPLAYS = BANK_EVENTS[3:9]
+DEMANDS = (ReqOp.READ_SHARED, ReqOp.READ_UNIQUE, ReqOp.UPGRADE, ReqOp.ATOMIC)
+# bank counts that may grow by two a cycle, one per lookup pipe
+PIPE_EVENTS = BANK_EVENTS[:9]
+SCALAR_COUNTERS = {
+    "ecc_corrected": 0x00A0,
+    "ecc_uncorrected": 0x00A4,
+    "mem_read_err": 0x00A8,
+    "mem_write_err": 0x00AC,
+    "protocol_err": 0x00B0,
+    "pf_issued": 0x0210,
+    "pf_dropped": 0x0214,
+    "pf_used": 0x0218,
+}
+PF_CTRL = 0x0200
+PF_DISTANCE = 0x0204
+PF_THRESHOLD = 0x0208
+PF_DISTANCE_RESET = 8
+PF_THRESHOLD_RESET = 36
+WAY_MASK_ALL = 0xFFFF
+INJECT_BASE = 0x00C0
+SET_LINES = SET_STRIDE // 64
+MASTERS = 2
+
+
+def counter_offsets():
+    offsets = dict(SCALAR_COUNTERS)
+    for bank in range(NUM_BANKS):
+        for index, name in enumerate(BANK_EVENTS):
+            offsets[(name, bank)] = 0x0400 + 0x40 * bank + 4 * index
+    for port in range(NUM_PORTS):
+        offsets[("port_requests", port)] = 0x0500 + 4 * port
+    for master in range(MASTERS):
+        offsets[("mem_read_beats", master)] = 0x0540 + 8 * master
+        offsets[("mem_write_beats", master)] = 0x0544 + 8 * master
+    return offsets
+
+
+OFFSETS = counter_offsets()
+
+
+def bank_line(bank, index, base=0x4_0000):
+    return line_with_bank(base + index, bank)
+
+
+async def read_counters(env, names=None):
+    values = {}
+    for name in names or OFFSETS:
+        values[name] = await env.read_register(OFFSETS[name])
+    return values
+
+
+async def clear_counters(env, data=0, strobe=-1):
+    if env.apb is None:
+        await env.read_register(0)
+    for offset in OFFSETS.values():
+        await env.apb.write(offset, data, strb=strobe)
+
+
+def set_memory(env, **settings):
+    for model in env.axi:
+        for name, value in settings.items():
+            setattr(model.config, name, value)
+
+
+class Tally:
+    """The testbench's own count of what the counters count, taken at the ports."""
+
+    def __init__(self, env):
+        self.env = env
+        self.clear()
+        requested = env.packed.on_req
+
+        def on_req(port, message, cycle):
+            requested(port, message, cycle)
+            self._request(port, message, cycle)
+
+        env.packed.on_req = on_req
+        env.packed.on_rsp = self._response
+        env.packed.on_snp = self._snoop
+        env.memory_hooks.append(self._memory)
+
+    def clear(self):
+        self.requests = [0] * NUM_PORTS
+        self.request_log = []
+        self.first_request = {}
+        self.txn_lines = {}
+        self.snoops = []
+        self.writebacks_taken = [0] * NUM_BANKS
+        self.reads = []
+        self.read_beats = [0] * MASTERS
+        self.write_beats = [0] * MASTERS
+        self.failed_reads = [0] * MASTERS
+        self.failed_writes = [0] * MASTERS
+
+    def _request(self, port, message, cycle):
+        line = line_of(message.addr)
+        self.requests[port] += 1
+        self.request_log.append((cycle, port, line, message.opcode))
+        self.first_request.setdefault(line, cycle)
+        self.txn_lines[(port, message.txn)] = line
+
+    def _response(self, port, message, cycle):
+        if message.opcode == RspOp.WRITE_BACK_GO:
+            self.writebacks_taken[bank_of(self.txn_lines[(port, message.txn)])] += 1
+
+    def _snoop(self, port, message, cycle):
+        # a SnpInv to a line that no port has a request open for can only be a back-invalidation
+        lines_open = {line for _, _, line in self.env.reference.outstanding.values()}
+        back = message.opcode == SnpOp.INV and message.line not in lines_open
+        self.snoops.append((cycle, port, message.opcode, message.line, back))
+
+    def _memory(self, cycle, sampled):
+        if self.env.in_reset:
+            return
+        for master, (values, model) in enumerate(zip(sampled, self.env.axi)):
+            if "ar" in values:
+                self.reads.append((cycle, line_of(values["ar"]["addr"])))
+            if "w" in values:
+                self.write_beats[master] += 1
+            if model.drive["rvalid"] and values["rready"]:
+                self.read_beats[master] += 1
+                beat = model.r_beat
+                if beat["last"] and beat["resp"] != RESP_OKAY:
+                    self.failed_reads[master] += 1
+            if model.drive["bvalid"] and values["bready"] and model.b_out[2] != RESP_OKAY:
+                self.failed_writes[master] += 1
+
+    # per bank
+
+    def bank_requests(self, bank, opcodes=None):
+        return sum(1 for _, _, line, opcode in self.request_log if bank_of(line) == bank and (opcodes is None or opcode in opcodes))
+
+    def bank_reads(self, bank):
+        return sum(1 for _, line in self.reads if bank_of(line) == bank)
+
+    def bank_snoops(self, bank, back=None):
+        return sum(1 for entry in self.snoops if bank_of(entry[3]) == bank and (back is None or entry[4] == back))
+
+    def read_before_request(self):
+        return [line for cycle, line in self.reads if self.first_request.get(line, cycle + 1) > cycle]
+
+
+class Comparison:
+    def __init__(self, log):
+        self.log = log
+        self.problems = []
+
+    def _note(self, good, text):
+        if good:
+            self.log.debug(text)
+        else:
+            self.log.error(text)
+            self.problems.append(text)
+
+    def exact(self, name, seen, expected):
+        self._note(seen == expected, f"{name}: counted {seen}, expected {expected}")
+
+    def at_least(self, name, seen, low):
+        self._note(seen >= low, f"{name}: counted {seen}, expected at least {low}")
+
+    def within(self, name, seen, low, high):
+        self._note(low <= seen <= high, f"{name}: counted {seen}, expected {low} to {high}")
+
+    def one_of(self, name, seen, choices):
+        self._note(seen in choices, f"{name}: counted {seen}, expected one of {sorted(set(choices))}")
+
+    def verdict(self):
+        assert not self.problems, f"{len(self.problems)} counter mismatches, first: {self.problems[0]}"
+
+
+async def counting(dut, **options):
+    env = await start_env(dut, **options)
+    return env, Tally(env), Comparison(dut._log)
+
+
+def compare_traffic(check, counts, tally):
+    # exact for every counter whose events the ports show one for one
+    for port in range(NUM_PORTS):
+        check.exact(f"PORT_REQUESTS({port})", counts[("port_requests", port)], tally.requests[port])
+    for master in range(MASTERS):
+        check.exact(f"MEM_READ_BEATS({master})", counts[("mem_read_beats", master)], tally.read_beats[master])
+        check.exact(f"MEM_WRITE_BEATS({master})", counts[("mem_write_beats", master)], tally.write_beats[master])
+    for bank in range(NUM_BANKS):
+        check.exact(f"BANK_WRITEBACKS({bank})", counts[("writebacks", bank)], tally.writebacks_taken[bank])
+
+        # every lookup hits or misses, every demand request is looked up, and every memory read or
+        # victim refill comes from its own missed lookup
+        lookups, hits, misses = (counts[(name, bank)] for name in ("lookups", "hits", "misses"))
+        check.exact(f"BANK_HITS({bank}) + BANK_MISSES({bank})", hits + misses, lookups)
+        requests = tally.bank_requests(bank, DEMANDS)
+        check.at_least(f"BANK_LOOKUPS({bank})", lookups, requests)
+        check.at_least(f"BANK_MISSES({bank})", misses, tally.bank_reads(bank) + counts[("victim_hits", bank)])
+
+        # whether a snoop to several L1s or a back-invalidation counts once, per message or not at
+        # all is open, so only the bounds are checked
+        messages = tally.bank_snoops(bank)
+        check.within(f"BANK_SNOOPS({bank})", counts[("snoops", bank)], min(messages, 1), messages)
+        inv = sum(1 for entry in tally.snoops if bank_of(entry[3]) == bank and entry[2] == SnpOp.INV)
+        check.within(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], 0, inv)
+
+
+def idle_bank_zero(check, counts, bank):
+    for name in BANK_EVENTS:
+        check.exact(f"{name} of idle bank {bank}", counts[(name, bank)], 0)
+
+
+@cocotb.test()
+async def counters_reset_and_clear(dut):
+    env, tally, check = await counting(dut)
+    counts = await read_counters(env)
+    for name, value in counts.items():
+        check.exact(f"{name} after reset", value, 0)
+
+    async def traffic(port):
+        for bank in range(NUM_BANKS):
+            await env.execute(port, Load(addr_of(bank_line(bank, port))))
+            await env.execute(port, Store(addr_of(bank_line(bank, port)), port + 1))
+        await env.wait_idle()
+
+    # cleared by any write, whatever its data and strobes
+    for port, (data, strobe) in enumerate(((0, 0), (0xFFFF_FFFF, 0xF), (0x5A5A_0001, 0x2))):
+        await traffic(port)
+        counts = await read_counters(env)
+        check.exact(f"PORT_REQUESTS({port}) before the clear", counts[("port_requests", port)], tally.requests[port])
+        assert counts[("lookups", 0)] > 0, "no lookup counted in bank 0"
+        await clear_counters(env, data, strobe)
+        tally.clear()
+        counts = await read_counters(env)
+        for name, value in counts.items():
+            check.exact(f"{name} after a write of {data:#x} with strobes {strobe:#x}", value, 0)
+
+    # a clear under traffic loses at most the events already on their way, so the count after
+    # it lies between the requests sent after the write and those of the whole run
+    base = addr_of(bank_line(0, 0, base=0x8_0000))
+    for port, l1 in enumerate(env.l1s):
+        l1.run(shared_traffic(port, base, 64, 200, seed=3))
+    await env.cycles(300)
+    port = 5
+    written = env.cycle
+    await env.apb.write(OFFSETS[("port_requests", port)], 0)
+    after = env.cycle
+    sent_before = tally.requests[port]
+    await env.wait_idle()
+    later = sum(1 for cycle, source, _, _ in tally.request_log if source == port and cycle > after)
+    count = await env.read_register(OFFSETS[("port_requests", port)])
+    check.within(f"PORT_REQUESTS({port}) cleared at cycle {written} under traffic", count, later, tally.requests[port] - 1)
+    assert sent_before > 0 and later > 0, f"port {port} sent {sent_before} requests before the clear and {later} after"
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_sequential_exact(dut):
+    env, tally, check = await counting(dut)
+
+    # one request at a time, so no replay cause can arise and every missed lookup reads memory
+    async def step(port, op):
+        await env.execute(port, op)
+        await env.wait_idle()
+
+    for bank in range(NUM_BANKS):
+        first, second, third = (addr_of(bank_line(bank, index, base=0x1_0000)) for index in (0, 1, 2))
+        line = line_of(first)
+        await step(0, Load(first))
+        await step(1, Load(first))
+        await step(1, Store(first, 0x11))
+        await step(2, Store(first + 8, 0x22))
+        assert env.l1s[2].evict(line)
+        await env.wait_idle()
+        await step(3, Load(first))
+        assert env.l1s[3].evict(line)
+        await env.wait_idle()
+        await step(4, Atomic(first, AmoOp.ADD, 5))
+        await step(5, Load(second))
+        await step(5, Atomic(second + 8, AmoOp.OR, 1))
+        await step(6, Store(third, 0x33))
+
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
+    for bank in range(NUM_BANKS):
+        check.exact(f"BANK_MISSES({bank})", counts[("misses", bank)], tally.bank_reads(bank))
+        # every snoop here has one target and none is a back-invalidation
+        check.exact(f"BANK_SNOOPS({bank})", counts[("snoops", bank)], tally.bank_snoops(bank))
+        check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], tally.bank_snoops(bank, back=True))
+        check.exact(f"BANK_VICTIM_HITS({bank})", counts[("victim_hits", bank)], 0)
+        for name in REPLAYS:
+            check.exact(f"{name} of bank {bank}", counts[(name, bank)], 0)
+        check.exact(f"snoop messages of bank {bank}", tally.bank_snoops(bank), 4)
+    for name in SCALAR_COUNTERS:
+        check.exact(name, counts[name], 0)
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_two_pipes(dut):
+    env, tally, check = await counting(dut, l1_config=L1Config(sets=64, ways=2, misses=8))
+    bank = 2
+
+    # forty misses to distinct sets of one bank, sent together on both lookup pipes, must all be
+    # counted, so two misses of one cycle are never merged
+    lines = [bank_line(bank, index, base=0x2_0000) for index in range(40)]
+    for index, line in enumerate(lines):
+        env.l1s[index % NUM_PORTS].submit(Load(addr_of(line)))
+    start = env.cycle
+    counts = await read_counters(env, [(name, bank) for name in PIPE_EVENTS])
+    middle = env.cycle
+    await env.wait_idle()
+    later = await read_counters(env, [(name, bank) for name in PIPE_EVENTS])
+    for name in PIPE_EVENTS:
+        check.within(f"{name} of bank {bank} in {middle - start} cycles", counts[(name, bank)], 0, 2 * (middle - start + 2))
+    pipes = {(line >> 2) & 1 for line in lines}
+    assert pipes == {0, 1}, "the lines do not cover both lookup pipes"
+
+    # the hits that follow come from the other ports, in the same way
+    for index, line in enumerate(lines):
+        env.l1s[(index + 1) % NUM_PORTS].submit(Load(addr_of(line)))
+    await env.wait_idle()
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
+    check.exact(f"BANK_MISSES({bank})", later[("misses", bank)], len(lines))
+    check.exact(f"memory reads of bank {bank}", tally.bank_reads(bank), len(lines))
+    check.exact(f"BANK_MISSES({bank}) after the hits", counts[("misses", bank)], len(lines))
+    for other in set(range(NUM_BANKS)) - {bank}:
+        idle_bank_zero(check, counts, other)
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_replays_and_victims(dut):
+    env, tally, check = await counting(dut, l1_config=L1Config(sets=64, ways=2, misses=8, writebacks=8))
+    bank = 1
+    await confine(env, range(7))
+
+    def conflict(line, index=1):
+        return line + index * SET_LINES
+
+    def read_seen(line, since=0):
+        return any(cycle >= since and seen == line for cycle, seen in tally.reads)
+
+    async def drop(port, line):
+        l1 = env.l1s[port]
+        await env.wait_for(lambda: l1.lookup(line) is None or l1.evict(line), 1_000)
+        await env.wait_for(lambda: line not in l1.writebacks, 1_000)
+
+    # a miss to a set whose only allowed way is held by another miss waits for that way
+    first = bank_line(bank, 0)
+    set_memory(env, read_latency=600)
+    env.l1s[0].submit(Load(addr_of(first)))
+    assert await env.wait_for(lambda: read_seen(first), 200), "first miss did not read memory"
+    await env.execute(1, Load(addr_of(conflict(first))))
+    set_memory(env, read_latency=150)
+    await env.wait_idle()
+    counts = await read_counters(env, [("replay_ways_busy", bank), ("back_invalidates", bank)])
+    # one replay when the way is found busy, and at most one more for the release of the first line
+    check.within("BANK_REPLAY_WAYS_BUSY behind a held way", counts[("replay_ways_busy", bank)], 1, 2)
+    check.exact("BANK_BACK_INVALIDATES of the owned victim", counts[("back_invalidates", bank)], tally.bank_snoops(bank, back=True))
+
+    # dirty lines with no L1 holder, one a set, each in the only way its ports may use
+    dirty = [bank_line(bank, 8 + index) for index in range(72)]
+    for index, line in enumerate(dirty):
+        env.l1s[2 + index % 5].submit(Store(addr_of(line), line))
+    await env.wait_idle()
+    for index, line in enumerate(dirty):
+        await drop(2 + index % 5, line)
+    await env.wait_idle()
+
+    # with W held, the memory interface takes at most 48 writes of the bank and the victim buffer
+    # 16 more, so one of the 72 evictions must find no victim entry; each conflicting line is
+    # evicted from its L1 again, so that it needs no victim entry of its own later
+    set_memory(env, w_ready=0.0)
+    held = env.cycle
+    blocked = None
+    for index, line in enumerate(dirty):
+        port = 2 + index % 5
+        load = Load(addr_of(conflict(line)))
+        env.l1s[port].submit(load)
+        if not await env.wait_for(lambda: load.done, 1_000):
+            blocked = index
+            break
+        await drop(port, conflict(line))
+    assert blocked is not None and blocked > 16, f"eviction {blocked} of {len(dirty)} found no victim entry"
+
+    # the newest dirty victim still sits in the victim buffer and refills a miss of its line
+    refilled = dirty[blocked - 1]
+    seen = await env.execute(0, Load(addr_of(refilled)), limit=2_000)
+    assert seen.result == refilled and not read_seen(refilled, held), "the dirty line was not refilled from the victim buffer"
+
+    # the refilled entry is drain-only, so the next miss of its line must wait for it to drain
+    await drop(0, refilled)
+    await env.execute(1, Load(addr_of(conflict(refilled))), limit=2_000)
+    await drop(1, conflict(refilled))
+    drained = Load(addr_of(refilled))
+    env.l1s[0].submit(drained)
+    await env.cycles(400)
+    assert not drained.done, "a miss completed past a drain-only victim entry with W held"
+    set_memory(env, w_ready=1.0)
+    await env.wait_idle()
+    assert drained.done and drained.result == refilled
+    counts = await read_counters(env, [("replay_no_victim", bank), ("replay_victim_drain", bank), ("victim_hits", bank)])
+    check.exact("BANK_VICTIM_HITS with W held", counts[("victim_hits", bank)], 1)
+    check.within("BANK_REPLAY_NO_VICTIM", counts[("replay_no_victim", bank)], 1, 2 * env.cycle)
+    check.within("BANK_REPLAY_VICTIM_DRAIN", counts[("replay_victim_drain", bank)], 1, 2 * env.cycle)
+
+    # sixty-four misses held by a slow memory take more than the 48 tracker entries
+    for port in range(NUM_PORTS):
+        await env.write_register(PORT_MASK + 4 * port, WAY_MASK_ALL)
+    set_memory(env, read_latency=1_500)
+    misses = [bank_line(bank, 128 + index) for index in range(64)]
+    for index, line in enumerate(misses):
+        env.l1s[index % NUM_PORTS].submit(Load(addr_of(line)))
+    await env.cycles(400)
+    set_memory(env, read_latency=150)
+    await env.wait_idle()
+    counts = await read_counters(env)
+    check.within("BANK_REPLAY_NO_TRACKER", counts[("replay_no_tracker", bank)], 1, 2 * env.cycle)
+
+    compare_traffic(check, counts, tally)
+    check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], tally.bank_snoops(bank, back=True))
+    check.exact(f"BANK_VICTIM_HITS({bank})", counts[("victim_hits", bank)], 1)
+    for other_bank in set(range(NUM_BANKS)) - {bank}:
+        idle_bank_zero(check, counts, other_bank)
+    dut._log.info(f"eviction {blocked} found no victim entry")
+    dut._log.info("bank %d: %s" % (bank, ", ".join(f"{name} {counts[(name, bank)]}" for name in BANK_EVENTS)))
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_lookups_of_writebacks_and_evicts(dut):
+    env, tally, check = await counting(dut)
+    lines = [(bank_line(bank, 0, base=0x6_0000), bank_line(bank, 1, base=0x6_0000)) for bank in range(NUM_BANKS)]
+    for clean, dirty in lines:
+        await env.execute(0, Load(addr_of(clean)))
+        await env.execute(0, Store(addr_of(dirty), dirty))
+    await env.wait_idle()
+    names = [("lookups", bank) for bank in range(NUM_BANKS)]
+    before = await read_counters(env, names)
+    mark = len(tally.request_log)
+
+    # an Evict and a WriteBack are decided at P3 from the tag and directory entry of their line
+    for clean, dirty in lines:
+        assert env.l1s[0].evict(clean) and env.l1s[0].evict(dirty)
+        await env.wait_idle()
+    after = await read_counters(env, names)
+    for bank in range(NUM_BANKS):
+        sent = sum(1 for _, _, line, _ in tally.request_log[mark:] if bank_of(line) == bank)
+        check.exact(f"BANK_LOOKUPS({bank}) for an Evict and a WriteBack", after[("lookups", bank)] - before[("lookups", bank)], sent)
+        check.exact(f"Evicts and WriteBacks to bank {bank}", sent, 2)
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_random_traffic(dut):
+    l1_config = L1Config(sets=4, ways=2, misses=4, writebacks=2, evict_rate=0.01)
+    memory = MemoryConfig(read_latency=60, read_jitter=60, write_latency=10, write_jitter=40, ar_ready=0.7, aw_ready=0.7, w_ready=0.7)
+    env, tally, check = await counting(dut, l1_config=l1_config, memory_config=memory, seed=47)
+
+    # two ways per port over eight sets of six lines each, so the L2 evicts and back-invalidates
+    await confine(env, range(NUM_PORTS), mask=0x3)
+    base = 0x7000_0000
+    lines = [base + tag * SET_STRIDE + index * 64 for tag in range(6) for index in range(8)]
+
+    def program(port):
+        rng = random.Random(47 * 97 + port)
+        for op in shared_traffic(port, base, 8, 300, read_fraction=0.7, seed=47, idle=0.05):
+            if op is not None:
+                op.addr = rng.choice(lines) + (op.addr & 0x38)
+            yield op
+
+    for port, l1 in enumerate(env.l1s):
+        l1.run(program(port))
+
+    # the pipe counts may grow by two a cycle at most
+    await env.cycles(1_500)
+    names = [(name, bank) for bank in range(NUM_BANKS) for name in PIPE_EVENTS]
+    start = env.cycle
+    before = await read_counters(env, names)
+    await env.cycles(500)
+    after = await read_counters(env, names)
+    span = env.cycle - start
+    for name in names:
+        check.within(f"{name[0]} of bank {name[1]} over {span} cycles", after[name] - before[name], 0, 2 * span)
+    rate = max((after[("lookups", bank)] - before[("lookups", bank)]) / span for bank in range(NUM_BANKS))
+    dut._log.info(f"most lookups a cycle in one bank over {span} cycles: {rate:.2f}")
+
+    await finish(env, limit=80_000)
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
+    snoops = sum(tally.bank_snoops(bank) for bank in range(NUM_BANKS))
+    back = sum(tally.bank_snoops(bank, back=True) for bank in range(NUM_BANKS))
+    dut._log.info(
+        f"{sum(tally.requests)} requests, {len(tally.reads)} memory reads, {snoops} snoops of which {back} back-invalidations"
+    )
+    for bank in range(NUM_BANKS):
+        dut._log.info("bank %d: %s" % (bank, ", ".join(f"{name} {counts[(name, bank)]}" for name in BANK_EVENTS)))
+    assert back > 0 and sum(tally.writebacks_taken) > 0 and sum(tally.write_beats) > 0, "the traffic lacks an event kind"
+    check.verdict()
+
+
+@cocotb.test()
+async def counters_prefetch(dut):
+    env, tally, check = await counting(dut)
+    names = ["pf_issued", "pf_dropped", "pf_used"]
+
+    # one stream of stride one: the first request takes a stream, the second sets the stride and
+    # the third confirms it, which places PF_DISTANCE prefetches ahead; every later request is
+    # used and lets one more line be prefetched
+    async def stream(first, count):
+        for index in range(count):
+            await env.execute(0, Load(addr_of(first + index)))
+        await env.wait_idle()
+        return PF_DISTANCE_RESET + count - 3, count - 3
+
+    # the first burst of prefetches lands on the eight pipes of the four banks
+    await env.write_register(PF_CTRL, 1)
+    first = 0x20_0001
+    chosen, used = await stream(first, 20)
+    counts = await read_counters(env, names)
+    prefetched = tally.read_before_request()
+    check.exact("PF_ISSUED + PF_DROPPED", counts["pf_issued"] + counts["pf_dropped"], chosen)
+    check.exact("PF_ISSUED against memory reads ahead of demand", counts["pf_issued"], len(prefetched))
+    check.exact("PF_USED", counts["pf_used"], used)
+    assert set(prefetched) <= set(range(first + 3, first + 3 + chosen)), "a prefetch read a line off the stream"
+
+    # a zero threshold drops every prefetch, and nothing reaches memory ahead of demand
+    await env.write_register(PF_THRESHOLD, 0)
+    chosen, used = await stream(0x21_0001, 12)
+    later = await read_counters(env, names)
+    check.exact("PF_DROPPED with threshold 0", later["pf_dropped"] - counts["pf_dropped"], chosen)
+    check.exact("PF_ISSUED with threshold 0", later["pf_issued"], counts["pf_issued"])
+    check.exact("prefetch reads with threshold 0", len(tally.read_before_request()), len(prefetched))
+    dut._log.info(f"PF_USED grew by {later['pf_used'] - counts['pf_used']} with every prefetch dropped")
+
+    # a zero distance stops issue, and a cleared enable stops training; the distance is restored
+    # only once the prefetcher is off, because the confirmed stream would issue at once
+    await env.write_register(PF_THRESHOLD, PF_THRESHOLD_RESET)
+    await env.write_register(PF_DISTANCE, 0)
+    await stream(0x22_0001, 12)
+    await env.write_register(PF_CTRL, 0)
+    await env.write_register(PF_DISTANCE, PF_DISTANCE_RESET)
+    await stream(0x23_0001, 12)
+    final = await read_counters(env, names)
+    for name in ("pf_issued", "pf_dropped"):
+        check.exact(f"{name} with distance 0 and then disabled", final[name], later[name])
+    check.exact("PF_USED with distance 0 and then disabled", final["pf_used"], later["pf_used"])
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_io(dut):
+    env, tally, check = await counting(dut)
+    env.enable_dma()
+
+    # lines held in E and in M by the cores, and fresh lines, in every bank
+    held, modified, fresh = ([bank_line(bank, index, base=0x5_0000) for bank in range(NUM_BANKS)] for index in (0, 1, 2))
+    extra = [bank_line(bank, 3, base=0x5_0000) for bank in range(NUM_BANKS)]
+    for line in held:
+        await env.execute(0, Load(addr_of(line)))
+    for line in modified:
+        await env.execute(1, Store(addr_of(line), line))
+    await env.wait_idle()
+    await clear_counters(env)
+    tally.clear()
+
+    # one I/O request at a time: a full write over E (SnpInv), a read of M (SnpDown), a partial
+    # write and a read that miss, and a full write that misses without reading memory
+    line_requests = [0] * NUM_BANKS
+    full_misses = [0] * NUM_BANKS
+    for bank in range(NUM_BANKS):
+        for kind, line, beats in (("write", held[bank], 4), ("read", modified[bank], 4), ("write", fresh[bank], 2),
+                                  ("read", fresh[bank] + SET_LINES, 4), ("write", extra[bank], 4)):
+            item = await getattr(env.dma, kind)(addr_of(line), beats, ident=bank)
+            line_requests[bank] += len(item.lines)
+            await env.wait_idle()
+        full_misses[bank] += 1
+
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
+    for bank in range(NUM_BANKS):
+        check.exact(f"BANK_MISSES({bank})", counts[("misses", bank)], tally.bank_reads(bank) + full_misses[bank])
+        check.within(f"BANK_LOOKUPS({bank})", counts[("lookups", bank)], line_requests[bank], 2 * env.cycle)
+        check.exact(f"BANK_SNOOPS({bank})", counts[("snoops", bank)], tally.bank_snoops(bank))
+        check.exact(f"snoop messages of bank {bank}", tally.bank_snoops(bank), 2)
+        check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], 0)
+        for name in REPLAYS:
+            check.exact(f"{name} of bank {bank}", counts[(name, bank)], 0)
+    check.exact("requests from the cores", sum(tally.requests), 0)
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_errors(dut):
+    env, tally, check = await counting(dut)
+    await confine(env, range(4))
+
+    # one injected error each, read once
+    poisoned = 0
+    for double, addr in ((False, 0x31_0000), (True, 0x32_0040)):
+        line = line_of(addr)
+        await env.execute(0, Store(addr + 16, 0x77))
+        await env.wait_idle()
+        await env.write_register(INJECT_BASE + 4 * bank_of(line), 1 | (int(double) << 1) | (2 << 4))
+        if double:
+            env.reference.expect_poison(line, 1 << 2)
+        assert env.l1s[0].evict(line)
+        await env.wait_idle()
+        seen = await env.execute(1, Load(addr + 16))
+        poisoned += int(seen.poisoned)
+        await env.wait_idle()
+    assert poisoned == 1, f"{poisoned} poisoned reads from one double-bit error"
+
+    # memory errors, one report per failed line read and per failed write
+    for index, resp in enumerate((RESP_SLVERR, RESP_DECERR, RESP_SLVERR)):
+        line = line_of(0x33_0000) + index
+        for model in env.axi:
+            model.inject_read_error(line, resp)
+        failed = await env.execute(2, Load(addr_of(line)))
+        assert failed.status == Status.BUS_ERROR
+    for index in range(2):
+        line = line_of(0x34_0000) + index
+        await env.execute(2, Store(addr_of(line), index))
+        assert env.l1s[2].evict(line)
+        await env.wait_idle()
+        for model in env.axi:
+            model.inject_write_error(line)
+        await evict_from_l2(env, 3, addr_of(line))
+
+    # protocol errors: two misaligned atomics, an unknown operation, an undefined opcode and an
+    # acknowledgment to a free tracker entry
+    atomic_line = addr_of(line_of(0x35_0000))
+    for op in (Atomic(atomic_line + 4, AmoOp.ADD, 1), Atomic(atomic_line + 2, AmoOp.ADD, 1, size64=False)):
+        refused = await env.execute(4, op)
+        assert refused.status == Status.UNSUPPORTED
+    refused = await env.execute(4, Atomic(atomic_line, 12, 1))
+    assert refused.status == Status.UNSUPPORTED
+    await env.wait_idle()
+    port = env.ports[7]
+    port.req.append(ReqMsg(6, atomic_line, 0))
+    port.srsp.append(SrspMsg(SrspOp.COMP_ACK, (2 << 6) | 9))
+    await env.cycles(100)
+    await env.wait_idle()
+
+    counts = await read_counters(env)
+    check.exact("CNT_ECC_CORRECTED", counts["ecc_corrected"], 1)
+    check.exact("CNT_ECC_UNCORRECTED", counts["ecc_uncorrected"], poisoned)
+    check.exact("CNT_MEM_READ_ERR", counts["mem_read_err"], sum(tally.failed_reads))
+    check.exact("CNT_MEM_WRITE_ERR", counts["mem_write_err"], sum(tally.failed_writes))
+    check.exact("CNT_PROTOCOL_ERR", counts["protocol_err"], 5)
+    check.exact("failed line reads seen", sum(tally.failed_reads), 3)
+    check.exact("failed writes seen", sum(tally.failed_writes), 2)
+    # whether the dropped request counts as accepted is open
+    check.one_of("PORT_REQUESTS(7)", counts[("port_requests", 7)], (tally.requests[7] - 1, tally.requests[7]))
+    check.verdict()
+    await finish(env)
