@@ -769,9 +769,10 @@ writes between phases, so that each phase is compared from zero.
 Every counter reads zero after reset and after a write of any data with any
 strobes. A write under traffic must leave a count between the events after
 the write and all events since the last clear. Over a window of traffic no
-bank count may grow by more than two a cycle, and forty misses to one bank
-sent at once on both lookup pipes must be counted exactly. The wrap at 2^32
-is not tested.
+bank count may grow by more than two a cycle. The setup phase of each APB
+read is taken from the port, so that a count that grows by more than the
+cycles between two reads shows two events counted in one cycle. The wrap at
+2^32 is not tested.
 
 The specification leaves these counts open, so the tests check only their
 bounds:
@@ -802,6 +803,11 @@ bounds:
    * - ``counters_two_pipes``
      - Forty misses to distinct sets of one bank at once, then forty hits.
        Other banks count nothing.
+   * - ``counters_two_per_cycle``
+     - 64 hits at once over the eight sub-banks of one bank, with
+       ``BANK_LOOKUPS`` read back to back. It must grow by more than the
+       cycles between two reads at least once, and never by more than twice
+       as many (4 in 2 cycles was seen).
    * - ``counters_replays_and_victims``
      - ReplayWaysBusy behind a slow miss, dirty evictions with W held until
        one replays with ReplayNoVictim, a victim refill and ReplayVictimDrain

@@ -209,6 +209,12 @@ class Comparison:
         assert not self.problems, f"{len(self.problems)} counter mismatches, first: {self.problems[0]}"
 
 
+async def give_up(env, port, line):
+    l1 = env.l1s[port]
+    await env.wait_for(lambda: l1.lookup(line) is None or l1.evict(line), 1_000)
+    await env.wait_for(lambda: line not in l1.writebacks, 1_000)
+
+
 async def counting(dut, **options):
     env = await start_env(dut, **options)
     return env, Tally(env), Comparison(dut._log)
@@ -369,6 +375,55 @@ async def counters_two_pipes(dut):
 
 
 @cocotb.test()
+async def counters_two_per_cycle(dut):
+    env, tally, check = await counting(dut, l1_config=L1Config(sets=64, ways=2, misses=8))
+    bank = 3
+    offset = OFFSETS[("lookups", bank)]
+
+    # lines of every sub-bank of both pipes, in the L2 and in no L1
+    lines = [bank_line(bank, index, base=0x3_0000) for index in range(64)]
+    for index, line in enumerate(lines):
+        env.l1s[index % NUM_PORTS].submit(Load(addr_of(line)))
+    await env.wait_idle()
+    for index, line in enumerate(lines):
+        await give_up(env, index % NUM_PORTS, line)
+    await env.wait_idle()
+
+    # the setup phase of every APB read, whose end gives the value read
+    setups = []
+    psel, penable = dut.s_apb_psel, dut.s_apb_penable
+
+    def watch(cycle):
+        if int(psel.value) and not int(penable.value):
+            setups.append(cycle)
+
+    env.cycle_hooks.append(watch)
+    start = await env.read_register(offset)
+    samples = [(setups[-1], start)]
+
+    # 64 hits at once, eight from each port, polled while the pipes decide them
+    for index, line in enumerate(lines):
+        env.l1s[index % NUM_PORTS].submit(Load(addr_of(line)))
+    while samples[-1][1] < start + len(lines) and len(samples) < 80:
+        value = await env.read_register(offset)
+        samples.append((setups[-1], value))
+    env.cycle_hooks.remove(watch)
+    await env.wait_idle()
+
+    steps = [(later[0] - earlier[0], later[1] - earlier[1]) for earlier, later in zip(samples, samples[1:])]
+    for cycles, grown in steps:
+        check.within(f"BANK_LOOKUPS({bank}) over {cycles} cycles", grown, 0, 2 * cycles)
+    fastest = max(steps, key=lambda step: step[1] / step[0])
+    dut._log.info(f"BANK_LOOKUPS({bank}) grew by {fastest[1]} in {fastest[0]} cycles at most")
+    # more lookups than cycles between two reads can only come from both pipes in one cycle
+    check.at_least("lookups counted in one window beyond one a cycle", max(grown - cycles for cycles, grown in steps), 1)
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
 async def counters_replays_and_victims(dut):
     env, tally, check = await counting(dut, l1_config=L1Config(sets=64, ways=2, misses=8, writebacks=8))
     bank = 1
@@ -379,11 +434,6 @@ async def counters_replays_and_victims(dut):
 
     def read_seen(line, since=0):
         return any(cycle >= since and seen == line for cycle, seen in tally.reads)
-
-    async def drop(port, line):
-        l1 = env.l1s[port]
-        await env.wait_for(lambda: l1.lookup(line) is None or l1.evict(line), 1_000)
-        await env.wait_for(lambda: line not in l1.writebacks, 1_000)
 
     # a miss to a set whose only allowed way is held by another miss waits for that way
     first = bank_line(bank, 0)
@@ -404,7 +454,7 @@ async def counters_replays_and_victims(dut):
         env.l1s[2 + index % 5].submit(Store(addr_of(line), line))
     await env.wait_idle()
     for index, line in enumerate(dirty):
-        await drop(2 + index % 5, line)
+        await give_up(env, 2 + index % 5, line)
     await env.wait_idle()
 
     # with W held, the memory interface takes at most 48 writes of the bank and the victim buffer
@@ -420,7 +470,7 @@ async def counters_replays_and_victims(dut):
         if not await env.wait_for(lambda: load.done, 1_000):
             blocked = index
             break
-        await drop(port, conflict(line))
+        await give_up(env, port, conflict(line))
     assert blocked is not None and blocked > 16, f"eviction {blocked} of {len(dirty)} found no victim entry"
 
     # the newest dirty victim still sits in the victim buffer and refills a miss of its line
@@ -429,9 +479,9 @@ async def counters_replays_and_victims(dut):
     assert seen.result == refilled and not read_seen(refilled, held), "the dirty line was not refilled from the victim buffer"
 
     # the refilled entry is drain-only, so the next miss of its line must wait for it to drain
-    await drop(0, refilled)
+    await give_up(env, 0, refilled)
     await env.execute(1, Load(addr_of(conflict(refilled))), limit=2_000)
-    await drop(1, conflict(refilled))
+    await give_up(env, 1, conflict(refilled))
     drained = Load(addr_of(refilled))
     env.l1s[0].submit(drained)
     await env.cycles(400)

@@ -128,6 +128,7 @@ CASES["counters"] = [
     "counters_reset_and_clear",
     "counters_sequential_exact",
     "counters_two_pipes",
+    "counters_two_per_cycle",
     "counters_replays_and_victims",
     "counters_lookups_of_writebacks_and_evicts",
     "counters_random_traffic",
