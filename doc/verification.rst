@@ -826,6 +826,11 @@ bounds:
    * - ``counters_io``
      - DMA writes and reads that hit E and M lines, miss, and miss with a
        full write, one at a time.
+   * - ``counters_snoop_targets``
+     - A ReadUnique over three sharers and a back-invalidation of a line
+       held by two sharers. Each count must match one of the readings that
+       the specification leaves open. One snoop and one back-invalidation
+       were counted for each.
    * - ``counters_errors``
      - Injected single-bit and double-bit errors, three failed line reads,
        two failed writes and five protocol errors.

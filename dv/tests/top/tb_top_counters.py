@@ -587,6 +587,7 @@ async def counters_random_traffic(dut):
     )
     for bank in range(NUM_BANKS):
         dut._log.info("bank %d: %s" % (bank, ", ".join(f"{name} {counts[(name, bank)]}" for name in BANK_EVENTS)))
+        dut._log.info(f"bank {bank}: {tally.bank_snoops(bank)} snoop messages, {tally.bank_snoops(bank, back=True)} to lines with no request open")
     assert back > 0 and sum(tally.writebacks_taken) > 0 and sum(tally.write_beats) > 0, "the traffic lacks an event kind"
     check.verdict()
 
@@ -637,6 +638,50 @@ async def counters_prefetch(dut):
     for name in ("pf_issued", "pf_dropped"):
         check.exact(f"{name} with distance 0 and then disabled", final[name], later[name])
     check.exact("PF_USED with distance 0 and then disabled", final["pf_used"], later["pf_used"])
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_snoop_targets(dut):
+    env, tally, check = await counting(dut)
+    bank = 0
+
+    # one SnpInv record for three sharers, sent as three messages
+    shared = bank_line(bank, 0, base=0x7_0000)
+    for port in range(3):
+        await env.execute(port, Load(addr_of(shared)))
+    await env.wait_idle()
+    before = await read_counters(env, [("snoops", bank)])
+    mark = len(tally.snoops)
+    await env.execute(3, Store(addr_of(shared), 1))
+    await env.wait_idle()
+    after = await read_counters(env, [("snoops", bank)])
+    messages = len(tally.snoops) - mark
+    check.exact("SnpInv messages for a ReadUnique over three sharers", messages, 3)
+    fanned = after[("snoops", bank)] - before[("snoops", bank)]
+    check.one_of("BANK_SNOOPS for one snoop to three sharers", fanned, (1, messages))
+
+    # a back-invalidation of a line held by two sharers
+    await confine(env, range(NUM_PORTS))
+    victim = bank_line(bank, 1, base=0x7_0000)
+    for port in (4, 5):
+        await env.execute(port, Load(addr_of(victim)))
+    await env.wait_idle()
+    names = [("snoops", bank), ("back_invalidates", bank)]
+    before = await read_counters(env, names)
+    mark = len(tally.snoops)
+    await env.execute(6, Load(addr_of(victim + SET_LINES)))
+    await env.wait_idle()
+    after = await read_counters(env, names)
+    messages = len(tally.snoops) - mark
+    check.exact("back-invalidation messages for a victim held by two sharers", tally.bank_snoops(bank, back=True), 2)
+    check.one_of("BANK_BACK_INVALIDATES for one victim line held twice", after[names[1]] - before[names[1]], (1, messages))
+    check.one_of("BANK_SNOOPS for a back-invalidation to two sharers", after[names[0]] - before[names[0]], (0, 1, messages))
+    dut._log.info(
+        "one snoop to three sharers counted %d; a back-invalidation to two sharers counted %d back-invalidations and %d snoops"
+        % (fanned, after[names[1]] - before[names[1]], after[names[0]] - before[names[0]])
+    )
     check.verdict()
     await finish(env)
 

@@ -134,6 +134,7 @@ CASES["counters"] = [
     "counters_random_traffic",
     "counters_prefetch",
     "counters_io",
+    "counters_snoop_targets",
     "counters_errors",
 ]
 EXPECTED_FAILURES["counters_lookups_of_writebacks_and_evicts"] = (
