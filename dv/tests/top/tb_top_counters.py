@@ -791,5 +791,6 @@ async def counters_errors(dut):
     check.exact("failed writes seen", sum(tally.failed_writes), 2)
     # whether the dropped request counts as accepted is open
     check.one_of("PORT_REQUESTS(7)", counts[("port_requests", 7)], (tally.requests[7] - 1, tally.requests[7]))
+    dut._log.info(f"PORT_REQUESTS(7) counted {counts[('port_requests', 7)]} of {tally.requests[7]} sent, one undefined")
     check.verdict()
     await finish(env)
