@@ -122,7 +122,11 @@ requirements.
 | Issue | Reason |
 |---|---|
 | Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
-| The maintenance operations are not built | There is no clean, invalidate, clean-and-invalidate or whole-cache flush, so use case 5's flush cannot be run. Their registers are unmapped. |
+| The maintenance operations are not built | Their engine, registers and bank decisions are in the RTL and pass their unit and bank tests, but the faults below remain, so use case 5 is not yet met. |
+| The flush of a full dirty cache does not complete within 400,000 cycles | Seen in the top-level maintenance group, so the flush time of a full cache is not measured. The flush after random traffic passes. The test is an expected failure. |
+| A maintenance command written during a flush was not seen refused at the top level | The test read `IRQ_STATUS` right after the write, probably before the refusal reached it. It now waits first but has not been rerun. The register unit test of the refusal passes. The test is an expected failure. |
+| Line operations issue ahead of new requests in a pipe | A request waits while its pipe has a line operation to issue, so the arbitration bound does not hold during a maintenance operation. Issuing the two in turn made the bank-level test of operations under traffic hang with four ReadUnique requests open, which has not been explained. |
+| A maintenance operation waits for every victim write open when it is decided | The bank matches no line against victim writes in flight, so an operation also waits for unrelated writes of that moment, and freed victim entries are not reused meanwhile. |
 | The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths run from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | About 1.7 million cells in all, the banks about 69% of them. The 128-bit atomic operand and compare value ride in every request queue entry, replay slot and pipe stage, and the snoop engine keeps its own copy of each entry's line address. Neither shrink is done. |
 | `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
