@@ -1,7 +1,9 @@
 import inspect
 import os
+import re
 import shutil
 import sys
+import uuid
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -20,6 +22,24 @@ BUILD_ARGS = [
     "--x-assign",
     "unique",
 ]
+
+
+# coverage builds: ALQ_COVERAGE=1 adds line and user coverage to every model, and each run
+# writes its own data file, because tests share build folders
+COVERAGE = os.environ.get("ALQ_COVERAGE", "0") not in ("", "0")
+COVERAGE_BUILD_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_EXCLUSIONS = "dv/coverage/exclusions.vlt"
+COVERAGE_DATA = "build/coverage/data"
+
+
+def coverage_plusargs(test_module: str) -> list[str]:
+    if not COVERAGE:
+        return []
+    folder = REPO_ROOT / COVERAGE_DATA
+    folder.mkdir(parents=True, exist_ok=True)
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    name = re.sub(r"[^A-Za-z0-9.-]+", "_", f"{test}_{test_module}").strip("_")[-120:]
+    return [f"+verilator+coverage+file+{folder / name}_{uuid.uuid4().hex[:8]}.dat"]
 
 
 class SimFailure(AssertionError):
@@ -109,6 +129,8 @@ def build_sim(
         if not Path(source).is_file():
             raise FileNotFoundError(source)
     build_args += list(extra_build_args)
+    if COVERAGE:
+        build_args += [*COVERAGE_BUILD_ARGS, COVERAGE_EXCLUSIONS]
 
     if repo_path(WAIVERS).is_file():
         build_args.append(WAIVERS)
@@ -205,7 +227,12 @@ def run_sim(
             hdl_toplevel=toplevel,
             hdl_toplevel_lang="verilog",
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            plusargs=[
+                "+verilator+rand+reset+2",
+                f"+verilator+seed+{seed}",
+                *plusargs,
+                *coverage_plusargs(test_module),
+            ],
             build_dir=build_path,
             test_dir=run_path,
             results_xml=str(results),
