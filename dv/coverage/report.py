@@ -1,6 +1,5 @@
 import fnmatch
 import re
-import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -69,10 +68,6 @@ def merge_lines():
     info = WORK / "coverage.info"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True, cwd=ROOT)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True, cwd=ROOT)
-    annotated = WORK / "annotated"
-    shutil.rmtree(annotated, ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", str(annotated), str(merged)],
-                   check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
     return len(data), info
 
 
@@ -82,7 +77,9 @@ def parse_info(info):
     for number, line in enumerate(info.read_text().splitlines(), 1):
         key, _, value = line.partition(":")
         if key == "SF":
-            unit = units.setdefault(value, {"lines": {}, "branches": {}})
+            # unit tests name their sources by absolute path, the rest relative to the repository
+            name = str(Path(value).relative_to(ROOT)) if Path(value).is_absolute() else value
+            unit = units.setdefault(name, {"lines": {}, "branches": {}})
         elif key == "DA" and unit is not None:
             line_number, count = value.split(",")[:2]
             unit["lines"][int(line_number)] = max(unit["lines"].get(int(line_number), 0), int(count))
@@ -98,13 +95,13 @@ def parse_info(info):
 
 
 def expected_units(whole_files):
-    # every module file must report, packages only where they hold code
+    # a file of assigns and instances alone has no line coverage points
     expected = []
     for path in sorted((ROOT / "rtl").rglob("*.sv")):
         name = str(path.relative_to(ROOT))
         if any(fnmatch.fnmatch(name, pattern) for pattern in whole_files):
             continue
-        if re.search(r"^module\s", path.read_text(), re.MULTILINE):
+        if re.search(r"^\s*always", path.read_text(), re.MULTILINE):
             expected.append(name)
     return expected
 
@@ -131,6 +128,14 @@ def report_lines(units, expected):
         totals = [total + count for total, count in zip(totals, counts)]
         rows.append((name, *counts))
     rows.append(("all", *totals))
+
+    with open(WORK / "uncovered.txt", "w") as listing:
+        for name in sorted(units):
+            lines = sorted(number for number, count in units[name]["lines"].items() if not count)
+            arms = sorted(f"{number}:{branch}" for (number, _, branch), count in units[name]["branches"].items()
+                          if not count)
+            if lines or arms:
+                listing.write(f"{name}\n  lines {' '.join(map(str, lines))}\n  branches {' '.join(arms)}\n")
 
     print(f"{'unit':44} {'lines':>15} {'branches':>15}")
     below = []
