@@ -201,7 +201,7 @@ def main():
         print(f"line and branch coverage of {runs} runs, goal {GOAL:.0f}%, exclusions in {EXCLUSIONS.name}\n")
         lines_ok, below = report_lines(parse_info(info), expected_units(whole_files))
         points_ok = check_cover_points()
-    except (ReportError, subprocess.CalledProcessError, ValueError) as error:
+    except (ReportError, subprocess.CalledProcessError, OSError, ValueError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
     if not lines_ok:
