@@ -67,7 +67,16 @@ module alq_bank
     output err_report_t bank_ctrl_err_o,
 
     // free trackers, for the prefetch throttle
-    output logic [$clog2(Trackers + 1)-1:0] bank_pf_free_o
+    output logic [$clog2(Trackers + 1)-1:0] bank_pf_free_o,
+
+    // maintenance line operations, one per pipe
+    input logic [NumPipes-1:0] maint_bank_valid_i,
+    input maint_op_t [NumPipes-1:0] maint_bank_op_i,
+    output logic [NumPipes-1:0] bank_maint_take_o,
+    output logic [NumPipes-1:0] bank_maint_rsp_valid_o,
+    output logic [NumPipes-1:0] bank_maint_retry_o,
+    output maint_op_t [NumPipes-1:0] bank_maint_rsp_op_o,
+    output logic bank_maint_busy_o
 );
 
   localparam int unsigned Sources = Ports + 2;
@@ -75,6 +84,14 @@ module alq_bank
   localparam int unsigned RecentCycles = 4;
   localparam int unsigned FreeCountW = $clog2(Trackers + 1);
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+
+  // maintenance
+  logic [NumPipes-1:0] pipe_data_vb_snap;
+  logic trk_maint_busy;
+  logic data_maint_busy;
+  logic data_maint_released;
+
+  assign bank_maint_busy_o = trk_maint_busy || data_maint_busy;
 
   // arbiters and pipes
   logic [NumPipes-1:0][Sources-1:0] arb_req_valid;
@@ -215,7 +232,7 @@ module alq_bank
   always_comb begin
     wait_events = '0;
     wait_events[WaitTracker] = trk_free_event;
-    wait_events[WaitVictim] = data_pipe_vb_freed;
+    wait_events[WaitVictim] = data_pipe_vb_freed || data_maint_released;
     wait_events[WaitUnlock] = snp_trk_done_valid && snp_trk_done_back_invalidate;
     wait_events[WaitCredit] = data_pipe_credit != '0;
   end
@@ -342,7 +359,14 @@ module alq_bank
         .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
         .pipe_err_valid_o            (pipe_err_valid[pipe]),
         .pipe_err_line_o             (pipe_err_line[pipe]),
-        .pipe_err_port_o             (pipe_err_port[pipe])
+        .pipe_err_port_o             (pipe_err_port[pipe]),
+        .maint_pipe_valid_i          (maint_bank_valid_i[pipe]),
+        .maint_pipe_op_i             (maint_bank_op_i[pipe]),
+        .pipe_maint_take_o           (bank_maint_take_o[pipe]),
+        .pipe_maint_result_valid_o   (bank_maint_rsp_valid_o[pipe]),
+        .pipe_maint_retry_o          (bank_maint_retry_o[pipe]),
+        .pipe_maint_op_o             (bank_maint_rsp_op_o[pipe]),
+        .pipe_data_vb_snap_o         (pipe_data_vb_snap[pipe])
     );
 
     // rsp messages, sized for every operation in flight
@@ -415,7 +439,8 @@ module alq_bank
       .trk_pipe_bypass_tail_valid_o  (trk_pipe_bypass_tail_valid),
       .trk_pipe_bypass_tail_o        (trk_pipe_bypass_tail),
       .trk_free_event_o              (trk_free_event),
-      .trk_err_valid_o               (trk_err_valid)
+      .trk_err_valid_o               (trk_err_valid),
+      .trk_maint_busy_o              (trk_maint_busy)
   );
 
   alq_snoop_engine #(
@@ -527,7 +552,10 @@ module alq_bank
       .data_ctrl_err_o            (data_ctrl_err),
       .data_pipe_amo_rsp_valid_o  (data_atomic_rsp_valid),
       .data_pipe_amo_rsp_o        (data_atomic_rsp),
-      .pipe_data_amo_rsp_ready_i  (atomic_rsp_take)
+      .pipe_data_amo_rsp_ready_i  (atomic_rsp_take),
+      .pipe_data_vb_snap_i        (pipe_data_vb_snap),
+      .data_maint_busy_o          (data_maint_busy),
+      .data_maint_released_o      (data_maint_released)
   );
 
   // i/o write acceptance: the write has taken its tracker entry at P3, allocated or chained

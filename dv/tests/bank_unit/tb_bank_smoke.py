@@ -352,6 +352,9 @@ class BankBench:
         dut.ctrl_bank_inject_i.value = 0
         dut.io_bank_commit_valid_i.value = 0
         dut.io_bank_commit_i.value = 0
+        # maintenance lanes idle
+        dut.maint_bank_valid_i.value = 0
+        dut.maint_bank_op_i.value = 0
 
     def send(self, port, kind, line, txn):
         pipe = (line >> 2) & 1
