@@ -258,7 +258,57 @@ class IoReferenceMixin:
         return None
 
 
-class ReferenceModel(IoReferenceMixin):
+# maintenance operations: lines written to memory or discarded
+
+
+class MaintenanceReferenceMixin:
+    """Keeps the copy of a line that memory is known to hold, for clean and invalidate operations.
+
+    A copy is taken when a clean, a clean-and-invalidate or a flush has written the line, or while the line
+    is known to equal memory. It stays valid only until the line is next written to memory, which the
+    caller must rule out. An invalidate discards the dirty copies of its line, so the line's expected value
+    returns to that copy.
+    """
+
+    _maint_copies = None
+
+    def _maint_copy_table(self):
+        if self._maint_copies is None:
+            self._maint_copies = {}
+        return self._maint_copies
+
+    def maint_written(self, lines):
+        copies = self._maint_copy_table()
+        for line in lines:
+            copies[line] = self.line_value(line)
+
+    def maint_copy(self, line):
+        return self._maint_copy_table().get(line)
+
+    def maint_discarded(self, line, cycle):
+        copy = self.maint_copy(line)
+        if copy is None:
+            raise CheckFailure(f"line {line:#x} invalidated while its memory copy is unknown")
+        record = self._record(line)
+        base = addr_of(line)
+        for index, word in enumerate(copy):
+            if self.value(base + 8 * index) != word:
+                self.memory[base + 8 * index] = word
+                self.poison.discard(base + 8 * index)
+                record.writes.append((cycle, "maint", index, word))
+        if len(record.writes) > self.history:
+            del record.writes[: len(record.writes) - self.history]
+
+    def maint_image_differences(self, memory, lines=()):
+        """Word addresses whose memory value differs from the expected one, over every word written and the lines given."""
+        words = set(self.memory)
+        for line in lines:
+            base = addr_of(line)
+            words.update(base + 8 * index for index in range(WORDS_PER_LINE))
+        return sorted(word_addr for word_addr in words if memory.read(word_addr) != self.value(word_addr))
+
+
+class ReferenceModel(IoReferenceMixin, MaintenanceReferenceMixin):
     """Expected value and holders of every line.
 
     A store changes the expected value of its word in the cycle the L1 performs

@@ -1,4 +1,5 @@
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -323,6 +324,7 @@ class TopEnv:
         self.cycle_hooks = []
         self.waiters = []
         self.dma = None
+        self.memory_watch = None
 
     # latency of first grant beat
 
@@ -393,6 +395,8 @@ class TopEnv:
         if not in_reset:
             self.packed.sample(cycle)
         sampled = [pins.sample(model.drive) for pins, model in zip(self.pins, self.axi)]
+        if self.memory_watch is not None:
+            self.memory_watch(sampled, cycle)
         for l1 in self.l1s:
             l1.step(cycle)
         for model, values in zip(self.axi, sampled):
@@ -512,6 +516,26 @@ class TopEnv:
     def poison_word(self, addr):
         self.memory.poison.add(addr & ~7)
         self.reference.poison.add(addr & ~7)
+
+    # memory accesses per line, for the maintenance and way-partition checks
+
+    def watch_memory(self, on_access=None):
+        """Counts the AR and AW transfers of each line from now on and passes each to on_access(kind, line, cycle)."""
+        self.line_reads = Counter()
+        self.line_writes = Counter()
+        channels = (("ar", "read", self.line_reads), ("aw", "write", self.line_writes))
+
+        def watch(sampled, cycle):
+            for values in sampled:
+                for channel, kind, counts in channels:
+                    fields = values.get(channel)
+                    if fields is not None:
+                        line = line_of(fields["addr"])
+                        counts[line] += 1
+                        if on_access is not None:
+                            on_access(kind, line, cycle)
+
+        self.memory_watch = watch
 
     # DMA engine on the I/O slave, off unless a test enables it
 

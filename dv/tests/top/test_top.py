@@ -111,6 +111,30 @@ CASES["dma"] = [
     "io_reset_under_traffic",
 ]
 
+# use case 5: maintenance and repartitioning under traffic, in two groups that run side by side
+GROUPS["use_case5"] = {
+    "modules": ["tb_top_use_case5"],
+    "seed": 15,
+}
+GROUPS["use_case5_lines"] = {
+    "modules": ["tb_top_use_case5_lines"],
+    "seed": 16,
+}
+CASES["use_case5"] = [
+    "flush_under_traffic",
+    "flush_after_traffic_empties_cache",
+    "maintenance_status_and_interrupt",
+]
+CASES["use_case5_lines"] = [
+    "line_operations_under_traffic",
+    "clean_operations_random_traffic",
+    "partition_four_ways_under_rewrites",
+]
+EXPECTED_FAILURES["flush_under_traffic"] = (
+    "a miss during a flush under traffic reads a line from memory before the flush has written the line's "
+    "dirty data (line 0x8001ec: AR at cycle 4553, AW at 4564), so later grants of the line carry stale data"
+)
+
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
 BUILD_DIR = TOP / "alq_top"

@@ -1,0 +1,396 @@
+import random
+from collections import Counter, deque
+
+import cocotb
+
+from tb.l1_model import Fence, Load, Store
+from tb.protocol import NUM_PORTS, SnpOp, addr_of, bank_of
+from tb.traffic import ValueSource
+from top_common import finish, snooped, start_env
+from use_case5_common import (
+    ALL_WAYS,
+    BUSY,
+    BY_ADDRESS,
+    BY_SET_WAY,
+    CLEAN,
+    CLEAN_INVALIDATE,
+    FAST_MEMORY,
+    INVALIDATE,
+    MAINT_STATUS,
+    Maintenance,
+    NAMES,
+    PORT_MASK,
+    TARGETS,
+    WAYS,
+    background,
+    figure,
+    hold_writes,
+    line_at,
+    probe,
+    run_programs,
+    set_of,
+    stop_programs,
+)
+
+
+# clean, invalidate and clean-and-invalidate of one line under traffic
+
+
+TARGET_WAY = 5
+CASE_TAG = 0x300
+STATES = ("modified", "dirty", "shared")
+
+
+class LineCases:
+    """Directed line operations, each on a fresh line of its own set, while ports 2 to 7 run traffic."""
+
+    def __init__(self, env):
+        self.env = env
+        self.maint = Maintenance(env)
+        self.values = ValueSource(0)
+        self.cases = Counter()
+        self.index = 0
+
+    def fresh_line(self):
+        line = line_at(self.index % 4, 16 + self.index, CASE_TAG)
+        self.index += 1
+        base = addr_of(line)
+        assert not any(base + 8 * word in self.env.reference.memory for word in range(8)), f"line {line:#x} not fresh"
+        self.env.reference.maint_written([line])
+        return line
+
+    async def prepare(self, line, state):
+        env = self.env
+        owner = env.l1s[0]
+        if state == "shared":
+            await env.execute(0, Load(addr_of(line)))
+            await env.execute(1, Load(addr_of(line)))
+            assert owner.state_of(line) == env.l1s[1].state_of(line) == "S"
+            return
+        await env.execute(0, Store(addr_of(line) + 8 * (self.index % 8), self.values.next()))
+        assert owner.state_of(line) == "M"
+        if state == "dirty":
+            assert owner.evict(line)
+            assert await env.wait_for(lambda: line not in owner.writebacks, 2_000), "WriteBack not answered"
+
+    async def reader_load(self, line):
+        # a port that holds no copy, so that the load reaches the L2
+        env = self.env
+        for port in (1, 0):
+            l1 = env.l1s[port]
+            if l1.lookup(line) is None:
+                break
+        else:
+            assert l1.evict(line)
+            await env.wait_for(lambda: line not in l1.writebacks, 2_000)
+        await env.execute(port, Load(addr_of(line)))
+
+    async def run(self, operation, target, state):
+        env = self.env
+        reference = env.reference
+        line = self.fresh_line()
+        await self.prepare(line, state)
+        reads, writes = env.line_reads[line], env.line_writes[line]
+        since = env.cycle
+
+        await self.maint.run(operation, target, line, TARGET_WAY)
+        name = f"{NAMES[operation]} {TARGETS[target]} of a {state} line {line:#x}"
+
+        # snoops from the operation table
+        expected = {}
+        if state == "modified":
+            expected[0] = SnpOp.DOWN if operation == CLEAN else SnpOp.INV
+        elif state == "shared" and operation != CLEAN:
+            expected = {0: SnpOp.INV, 1: SnpOp.INV}
+        for port in range(NUM_PORTS):
+            seen = [entry[1] for entry in snooped(env.l1s[port], line, since=since)]
+            want = [expected[port]] if port in expected else []
+            assert seen == want, f"{name}: port {port} snooped {seen}, expected {want}"
+
+        # memory write and final states
+        dirty = state in ("modified", "dirty")
+        writes_expected = int(dirty and operation != INVALIDATE)
+        assert env.line_writes[line] - writes == writes_expected, (
+            f"{name}: {env.line_writes[line] - writes} memory writes, expected {writes_expected}"
+        )
+        held = {port: env.l1s[port].state_of(line) for port in (0, 1)}
+        if operation == CLEAN:
+            want = {"modified": {0: "S", 1: "I"}, "dirty": {0: "I", 1: "I"}, "shared": {0: "S", 1: "S"}}[state]
+        else:
+            want = {0: "I", 1: "I"}
+        assert held == want, f"{name}: L1 states {held}, expected {want}"
+        if writes_expected:
+            reference.maint_written([line])
+        elif operation == INVALIDATE and dirty:
+            reference.maint_discarded(line, env.cycle)
+        assert env.memory.line_words(line) == reference.line_value(line), f"{name}: memory differs from the model"
+
+        # the line is still valid after a clean and missing after the others
+        await self.reader_load(line)
+        missed = env.line_reads[line] - reads
+        assert missed == int(operation != CLEAN), f"{name}: {missed} memory reads by the next load"
+        self.cases[(operation, target, state)] += 1
+        return line
+
+    async def run_victim(self, operation, state, address_held):
+        """The line's dirty copy sits in the victim buffer with its memory write held."""
+        env = self.env
+        line = self.fresh_line()
+        await self.prepare(line, state)
+        writes = env.line_writes[line]
+        name = f"{NAMES[operation]} by address of a line in the victim buffer"
+
+        model, saved = hold_writes(env, line, address=address_held)
+        other = line + (0x3F0 + self.index << 12)
+        await env.execute(0, Load(addr_of(other)))
+        if not address_held:
+            assert await env.wait_for(lambda: env.line_writes[line] > writes, 2_000), f"{name}: victim write not issued"
+        assert line in model.writes_open or env.line_writes[line] == writes, f"{name}: victim write already answered"
+        assert env.l1s[0].lookup(line) is None, f"{name}: the line is still held in the L1"
+
+        await self.maint.start(operation, BY_ADDRESS, line)
+        await env.cycles(400)
+        busy = (await env.read_register(MAINT_STATUS)) & BUSY
+        model.config = saved
+        await self.maint.wait()
+        assert busy, f"{name}: completed before its victim write was answered"
+        assert env.line_writes[line] - writes == 1, f"{name}: {env.line_writes[line] - writes} memory writes, expected 1"
+        assert env.memory.line_words(line) == env.reference.line_value(line), f"{name}: memory differs from the model"
+        env.reference.maint_written([line])
+
+        reads = env.line_reads[line]
+        await self.reader_load(line)
+        assert env.line_reads[line] - reads == 1, f"{name}: the line was not read from memory"
+        self.cases[(operation, "victim")] += 1
+
+
+@cocotb.test()
+async def line_operations_under_traffic(dut):
+    env = await start_env(dut, memory_config=FAST_MEMORY, seed=55)
+    env.watch_memory()
+    cases = LineCases(env)
+
+    # ports 0 and 1 allocate only in the target way, the traffic ports everywhere else
+    for port in range(NUM_PORTS):
+        await env.write_register(PORT_MASK + 4 * port, 1 << TARGET_WAY if port < 2 else ALL_WAYS & ~(1 << TARGET_WAY))
+    crowd = [line_at(bank, set_index, 0x500) for bank in range(4) for set_index in range(128, 192)]
+    crowd += [line_at(index % 4, 16 + index, CASE_TAG + 1 + tag) for index in range(32) for tag in range(4)]
+    traffic = range(2, NUM_PORTS)
+    stop = [False]
+    for port in traffic:
+        env.l1s[port].run(background(port, crowd, stop, seed=55, idle=0.3))
+    requests = env.reference.completed
+
+    for operation in (CLEAN, INVALIDATE, CLEAN_INVALIDATE):
+        for target in (BY_ADDRESS, BY_SET_WAY):
+            for state in STATES:
+                await cases.run(operation, target, state)
+    await cases.run_victim(CLEAN, "dirty", address_held=True)
+    await cases.run_victim(INVALIDATE, "dirty", address_held=False)
+    await cases.run_victim(CLEAN_INVALIDATE, "modified", address_held=True)
+
+    # by set and way on a way that no line has taken, in a set that the traffic leaves alone
+    cases.index = 48
+    line = cases.fresh_line()
+    await cases.prepare(line, "dirty")
+    reads, writes = env.line_reads[line], env.line_writes[line]
+    await cases.maint.run(INVALIDATE, BY_SET_WAY, line, TARGET_WAY + 1)
+    await env.execute(1, Load(addr_of(line)))
+    assert (env.line_reads[line], env.line_writes[line]) == (reads, writes), "an invalid way's operation moved the line"
+
+    assert all(env.l1s[port].program is not None for port in traffic), "the traffic ended before the last case"
+    during = env.reference.completed - requests
+    await stop_programs(env, stop, traffic)
+    figure(dut, f"line operations under traffic = {sum(cases.cases.values())} cases, {during} requests completed")
+    await finish(env)
+
+
+# random clean and clean-and-invalidate among traffic on the same lines
+
+
+@cocotb.test()
+async def clean_operations_random_traffic(dut):
+    env = await start_env(dut, memory_config=FAST_MEMORY, seed=57)
+    env.watch_memory()
+    maint = Maintenance(env)
+    rng = random.Random(57)
+    hot_sets = range(200, 208)
+    quiet_sets = range(220, 224)
+    hot = [line_at(bank, set_index, tag) for bank in range(4) for set_index in hot_sets for tag in (0x600, 0x601, 0x602)]
+    quiet = [line_at(bank, set_index, tag) for bank in range(4) for set_index in quiet_sets for tag in (0x700, 0x701)]
+
+    def program(port, stop):
+        # stores only to the hot lines, so that an invalidate of a quiet line or set keeps its value
+        stores = background(port, hot, stop, seed=57, read_fraction=0.6)
+        local = random.Random(port)
+        while not stop[0]:
+            yield Load(addr_of(local.choice(quiet))) if local.random() < 0.2 else next(stores)
+        yield Fence()
+
+    stop = [False]
+    for port in range(NUM_PORTS):
+        env.l1s[port].run(program(port, stop))
+    await env.cycles(1_000)
+
+    kinds = Counter()
+    written = 0
+    for _ in range(64):
+        choice = rng.randrange(6)
+        if choice < 2:
+            operation, target, line, way = rng.choice((CLEAN, CLEAN_INVALIDATE)), BY_ADDRESS, rng.choice(hot), 0
+        elif choice < 4:
+            operation, target, way = rng.choice((CLEAN, CLEAN_INVALIDATE)), BY_SET_WAY, rng.randrange(WAYS)
+            line = rng.choice(hot)
+        elif choice == 4:
+            operation, target, line, way = INVALIDATE, BY_ADDRESS, rng.choice(quiet), 0
+        else:
+            operation, target, line, way = INVALIDATE, BY_SET_WAY, rng.choice(quiet), rng.randrange(WAYS)
+        before = sum(env.line_writes.values())
+        await maint.run(operation, target, line, way)
+        written += sum(env.line_writes.values()) - before
+        kinds[(operation, target)] += 1
+    assert all(l1.program is not None for l1 in env.l1s), "the traffic ended before the last operation"
+    quiet_reads = sum(env.line_reads[line] for line in quiet)
+    await stop_programs(env, stop, range(NUM_PORTS))
+
+    await run_programs(env, {port: probe(hot[port::NUM_PORTS] + quiet[port::NUM_PORTS]) for port in range(NUM_PORTS)})
+    assert written > 0, "no operation found a dirty line"
+    assert quiet_reads > len(quiet), "no invalidated quiet line was read again from memory"
+    figure(dut, f"random line operations under traffic = {maint.completed} operations, {written} memory writes meanwhile")
+    await finish(env)
+
+
+# a port confined to four ways, with the masks rewritten under traffic
+
+
+class PartitionWatch:
+    """Every memory read is an allocation and every memory write an eviction, because all the lines here are dirty.
+
+    In the P sets only port 0 allocates after set-up and in the Q sets only ports 1 to 7, so a write or
+    read of a line placed there by the other partition is an eviction across partitions.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.owner = {}
+        self.static = set()
+        self.allocations = Counter()
+        self.evictions = Counter()
+        self.armed = False
+        env.watch_memory(self.access)
+
+    def access(self, kind, line, cycle):
+        if not self.armed or line not in self.owner:
+            return
+        key = (bank_of(line), set_of(line))
+        if line in self.static:
+            self.env.reference.error(cycle, "partition", f"{kind} of line {line:#x} placed in set {key} by the other partition")
+        elif kind == "read":
+            self.allocations[key] += 1
+        else:
+            self.evictions[key] += 1
+
+    def check_snoops(self, since):
+        for port, l1 in enumerate(self.env.l1s):
+            for cycle, opcode, line, _, _ in l1.snoop_log:
+                if cycle >= since and line in self.static and opcode == SnpOp.INV:
+                    self.env.reference.error(cycle, "partition", f"port {port} line {line:#x} back-invalidated")
+
+    def check_resident(self, sets, ways):
+        for key in sets:
+            resident = self.allocations[key] - self.evictions[key]
+            assert resident <= ways, f"set {key} holds {resident} lines of a partition with {ways} ways"
+
+
+P_MASKS = (0x000F, 0x0007, 0x000C, 0x000F, 0x0003)
+Q_MASKS = (0xFFF0, 0xFF00, 0x0FF0, 0xF0F0, 0xFFF0)
+
+
+@cocotb.test()
+async def partition_four_ways_under_rewrites(dut):
+    env = await start_env(dut, memory_config=FAST_MEMORY, seed=59)
+    watch = PartitionWatch(env)
+    for l1 in env.l1s:
+        l1.snoop_log = deque(maxlen=200_000)
+    rng = random.Random(59)
+    p_sets = [(bank, 300) for bank in range(4)]
+    q_sets = [(bank, 301) for bank in range(4)]
+    q_ports = range(1, NUM_PORTS)
+
+    # P sets hold eight lines of Q ports and take eight P lines through four ways; Q sets the reverse
+    q_static = {port: [] for port in q_ports}
+    p_static, p_churn, q_churn = [], [], []
+    for bank, set_index in p_sets:
+        for tag in range(8):
+            q_static[1 + tag % 7].append(line_at(bank, set_index, 0x800 + tag))
+        p_churn += [line_at(bank, set_index, 0x900 + tag) for tag in range(8)]
+    for bank, set_index in q_sets:
+        p_static += [line_at(bank, set_index, 0x800 + tag) for tag in range(2)]
+        q_churn += [line_at(bank, set_index, 0x900 + tag) for tag in range(20)]
+    for line in p_static + p_churn:
+        watch.owner[line] = "P"
+    for line in [line for lines in q_static.values() for line in lines] + q_churn:
+        watch.owner[line] = "Q"
+    watch.static = set(p_static) | {line for lines in q_static.values() for line in lines}
+
+    await env.write_register(PORT_MASK, P_MASKS[0])
+    for port in q_ports:
+        await env.write_register(PORT_MASK + 4 * port, Q_MASKS[0])
+
+    def stores(port, lines):
+        values = ValueSource(port)
+        for line in lines:
+            yield Store(addr_of(line), values.next())
+        yield Fence()
+
+    await run_programs(env, {0: stores(0, p_static), **{port: stores(port, q_static[port]) for port in q_ports}})
+    assert not env.line_writes, "set-up evicted a line"
+    watch.armed = True
+    since = env.cycle
+
+    def p_program(count, seed):
+        local = random.Random(seed)
+        values = ValueSource(8 + seed % 8)
+        for _ in range(count):
+            if local.random() < 0.1:
+                addr = addr_of(local.choice(p_static)) + 8 * local.randrange(8)
+                yield Load(addr) if local.random() < 0.5 else Store(addr, values.next())
+            else:
+                yield Store(addr_of(local.choice(p_churn)) + 8 * local.randrange(8), values.next())
+        yield Fence()
+
+    def q_program(port, count, seed):
+        local = random.Random(seed * 16 + port)
+        values = ValueSource(port + 8 * (1 + seed % 3))
+        for _ in range(count):
+            if local.random() < 0.3:
+                addr = addr_of(local.choice(q_static[port])) + 8 * local.randrange(8)
+                yield Load(addr) if local.random() < 0.5 else Store(addr, values.next())
+            else:
+                yield Store(addr_of(local.choice(q_churn)) + 8 * local.randrange(8), values.next())
+        yield Fence()
+
+    rewrites = 0
+    for phase in range(3):
+        env.l1s[0].run(p_program(250, phase))
+        for port in q_ports:
+            env.l1s[port].run(q_program(port, 120, phase))
+        while any(l1.program is not None for l1 in env.l1s):
+            await env.cycles(rng.randrange(100, 300))
+            rewrites += 1
+            await env.write_register(PORT_MASK, P_MASKS[rewrites % len(P_MASKS)])
+            port = rng.choice(q_ports)
+            await env.write_register(PORT_MASK + 4 * port, rng.choice(Q_MASKS))
+        await env.wait_idle()
+        watch.check_snoops(since)
+        env.check()
+        watch.check_resident(p_sets, 4)
+        watch.check_resident(q_sets, 12)
+
+    p_evictions = sum(watch.evictions[key] for key in p_sets)
+    q_evictions = sum(watch.evictions[key] for key in q_sets)
+    allocations = sum(watch.allocations.values())
+    assert p_evictions > 0 and q_evictions > 0, f"evictions: {p_evictions} in the P sets, {q_evictions} in the Q sets"
+    figure(dut, f"partition = {allocations} allocations checked, {p_evictions} P and {q_evictions} Q evictions, "
+           f"{rewrites} mask rewrites under traffic")
+    await finish(env)
