@@ -13,6 +13,7 @@ from use_case5_common import (
     BY_ADDRESS,
     BY_SET_WAY,
     CLEAN,
+    CLEAN_INVALIDATE,
     ERR_ADDR_HI,
     ERR_ADDR_LO,
     ERR_INFO,
@@ -32,10 +33,12 @@ from use_case5_common import (
     Maintenance,
     SETS,
     STATUS,
+    WHOLE_CACHE,
     WRITE_ERROR,
     background,
     check_image,
     figure,
+    hold_writes,
     line_at,
     probe,
     run_programs,
@@ -60,20 +63,24 @@ async def flush_under_traffic(dut):
 
     stop = [False]
     for port in ports:
-        env.l1s[port].run(background(port, lines, stop, seed=51, read_fraction=0.7))
-    await env.cycles(3_000)
-    completed = env.reference.completed
-    written = sum(env.line_writes.values())
-    cycles = await maint.run(FLUSH)
-    during = env.reference.completed - completed
-    flushed = sum(env.line_writes.values()) - written
-    assert during > 0 and flushed > 0, f"{during} requests and {flushed} memory writes during the flush"
+        env.l1s[port].run(background(port, lines, stop, seed=51, read_fraction=0.4))
+    # three flushes, each after a different stretch of traffic
+    results = []
+    for gap in (3_000, 1_500, 2_200):
+        await env.cycles(gap)
+        completed = env.reference.completed
+        written = sum(env.line_writes.values())
+        cycles = await maint.run(CLEAN_INVALIDATE, WHOLE_CACHE)
+        during = env.reference.completed - completed
+        flushed = sum(env.line_writes.values()) - written
+        assert during > 0 and flushed > 0, f"{during} requests and {flushed} memory writes during the flush"
+        results.append(f"{cycles} cycles with {during} requests and {flushed} lines written")
 
     # traffic goes on, then every line is read back
-    await env.cycles(2_000)
+    await env.cycles(1_000)
     await stop_programs(env, stop, ports)
     await run_programs(env, {port: probe(lines[port::NUM_PORTS]) for port in ports})
-    figure(dut, f"flush under traffic = {cycles} cycles, {during} requests completed and {flushed} lines written meanwhile")
+    figure(dut, f"flush under traffic = {'; '.join(results)}")
     await finish(env)
 
 
@@ -95,7 +102,7 @@ async def flush_after_traffic_empties_cache(dut):
     assert modified and stale, f"{modified} lines modified in the L1s and {stale} stale words in memory before the flush"
 
     written = sum(env.line_writes.values())
-    cycles = await maint.run(FLUSH)
+    cycles = await maint.run(CLEAN_INVALIDATE, WHOLE_CACHE)
     flushed = sum(env.line_writes.values()) - written
     await env.wait_idle()
     check_image(env, lines)
@@ -110,6 +117,45 @@ async def flush_after_traffic_empties_cache(dut):
     assert not valid, f"{len(valid)} lines still valid in the L2 after the flush, first {valid[0]:#x}"
     assert sum(env.line_writes.values()) == written, "reading a flushed cache wrote memory"
     figure(dut, f"flush after traffic = {cycles} cycles, {flushed} lines written, {modified} of them modified in an L1")
+    await finish(env)
+
+
+@cocotb.test()
+async def flush_miss_behind_victim_write(dut):
+    env = await start_env(dut, memory_config=FAST_MEMORY, seed=54)
+    env.watch_memory()
+    maint = Maintenance(env)
+    values = ValueSource(0)
+    lines = [line_at(bank, set_index, 0x140) for bank in range(4) for set_index in range(8)]
+
+    # lines dirty in the L2 with no holder
+    owner = env.l1s[0]
+    for line in lines:
+        await env.execute(0, Store(addr_of(line), values.next()))
+        assert owner.evict(line)
+    assert await env.wait_for(lambda: not owner.writebacks, 2_000)
+    await env.wait_idle()
+    reads, writes = Counter(env.line_reads), Counter(env.line_writes)
+
+    # the flush's writes are held while other ports read the lines
+    held = [hold_writes(env, lines[0]), hold_writes(env, lines[-1])]
+    await maint.start(CLEAN_INVALIDATE, WHOLE_CACHE)
+    await env.cycles(200)
+    loads = []
+    for index, line in enumerate(lines):
+        loads.append(Load(addr_of(line)))
+        env.l1s[1 + index % 4].submit(loads[-1])
+    await env.cycles(600)
+    early = [line for line in lines if env.line_reads[line] > reads[line] and env.line_writes[line] == writes[line]]
+    busy = (await env.read_register(MAINT_STATUS)) & BUSY
+    for model, saved in held:
+        model.config = saved
+    await maint.wait()
+    assert await env.wait_for(lambda: all(load.done for load in loads), 5_000), "loads not complete after the flush"
+    await env.wait_idle()
+    assert busy, "the flush completed while its memory writes were held"
+    assert not early, f"{len(early)} lines read from memory ahead of the flush's write, first {early[0]:#x}"
+    check_image(env, lines)
     await finish(env)
 
 

@@ -163,6 +163,31 @@ class LineCases:
         assert env.line_reads[line] - reads == 1, f"{name}: the line was not read from memory"
         self.cases[(operation, "victim")] += 1
 
+    async def run_miss_behind_write(self, operation):
+        """A load of the line from another port while the operation's memory write of it is held."""
+        env = self.env
+        line = self.fresh_line()
+        await self.prepare(line, "dirty")
+        reads, writes = env.line_reads[line], env.line_writes[line]
+        name = f"load during a {NAMES[operation]} whose write of line {line:#x} is held"
+
+        model, saved = hold_writes(env, line)
+        await self.maint.start(operation, BY_ADDRESS, line)
+        await env.cycles(40)
+        load = Load(addr_of(line))
+        env.l1s[1].submit(load)
+        await env.cycles(300)
+        early = env.line_reads[line] - reads
+        busy = (await env.read_register(MAINT_STATUS)) & BUSY
+        model.config = saved
+        await self.maint.wait()
+        assert await env.wait_for(lambda: load.done, 5_000), f"{name}: the load did not complete"
+        assert busy, f"{name}: completed before its write was answered"
+        assert early == 0, f"{name}: the load read memory before the write"
+        assert env.line_writes[line] - writes == 1, f"{name}: {env.line_writes[line] - writes} memory writes"
+        env.reference.maint_written([line])
+        self.cases[(operation, "miss behind write")] += 1
+
 
 @cocotb.test()
 async def line_operations_under_traffic(dut):
@@ -188,6 +213,8 @@ async def line_operations_under_traffic(dut):
     await cases.run_victim(CLEAN, "dirty", address_held=True)
     await cases.run_victim(INVALIDATE, "dirty", address_held=False)
     await cases.run_victim(CLEAN_INVALIDATE, "modified", address_held=True)
+    await cases.run_miss_behind_write(CLEAN)
+    await cases.run_miss_behind_write(CLEAN_INVALIDATE)
 
     # by set and way on a way that no line has taken, in a set that the traffic leaves alone
     cases.index = 48
@@ -202,6 +229,49 @@ async def line_operations_under_traffic(dut):
     during = env.reference.completed - requests
     await stop_programs(env, stop, traffic)
     figure(dut, f"line operations under traffic = {sum(cases.cases.values())} cases, {during} requests completed")
+    await finish(env)
+
+
+@cocotb.test()
+async def line_operation_meets_load(dut):
+    env = await start_env(dut, memory_config=FAST_MEMORY, seed=56)
+    order = []
+    env.watch_memory(lambda kind, line, cycle: order.append((line, kind)))
+    maint = Maintenance(env)
+    values = ValueSource(0)
+    owner = env.l1s[0]
+    races = Counter()
+    failures = []
+
+    # a load of a dirty line with no holder, sent from 8 cycles before to 15 cycles after the command
+    for operation in (CLEAN_INVALIDATE, CLEAN):
+        for offset in range(-8, 16):
+            line = line_at(offset % 4, 64 + offset, 0x160 + operation)
+            await env.execute(0, Store(addr_of(line), values.next()))
+            assert owner.evict(line)
+            assert await env.wait_for(lambda: not owner.writebacks, 2_000)
+            del order[:]
+            await maint.aim(BY_ADDRESS, line)
+            load = Load(addr_of(line))
+            if offset < 0:
+                env.l1s[1 + offset % 7].submit(load)
+                await env.cycles(-offset)
+            await maint.start(operation, BY_ADDRESS, line, aim=False)
+            if offset >= 0:
+                await env.cycles(offset)
+                env.l1s[1 + offset % 7].submit(load)
+            errors = len(env.reference.errors)
+            await maint.wait()
+            assert await env.wait_for(lambda: load.done, 5_000), f"load {offset} cycles after the operation not done"
+            await env.cycles(100)
+            seen = tuple(kind for item, kind in order if item == line)
+            races[(operation, seen)] += 1
+            if seen not in (("write", "read"), ("write",)) or len(env.reference.errors) > errors:
+                failures.append(f"{NAMES[operation]} with a load {offset} cycles later, memory saw {'-'.join(seen)}")
+            env.reference.maint_written([line])
+    shown = ", ".join(f"{NAMES[operation]} {'-'.join(seen)} {count}" for (operation, seen), count in sorted(races.items()))
+    figure(dut, f"line operation meets a load = {shown}")
+    assert not failures, f"{len(failures)} loads got stale data or met memory out of order: {'; '.join(failures)}"
     await finish(env)
 
 

@@ -123,16 +123,22 @@ GROUPS["use_case5_lines"] = {
 CASES["use_case5"] = [
     "flush_under_traffic",
     "flush_after_traffic_empties_cache",
+    "flush_miss_behind_victim_write",
     "maintenance_status_and_interrupt",
 ]
 CASES["use_case5_lines"] = [
     "line_operations_under_traffic",
+    "line_operation_meets_load",
     "clean_operations_random_traffic",
     "partition_four_ways_under_rewrites",
 ]
 EXPECTED_FAILURES["flush_under_traffic"] = (
-    "a miss during a flush under traffic reads a line from memory before the flush has written the line's "
-    "dirty data (line 0x8001ec: AR at cycle 4553, AW at 4564), so later grants of the line carry stale data"
+    "a miss that meets the flush's clean-and-invalidate of a dirty line with no holder reads memory before the "
+    "line's write, and its grant carries the old data (lines 0x80007d, 0x800109 and 0x80021f in three flushes)"
+)
+EXPECTED_FAILURES["line_operation_meets_load"] = (
+    "a ReadShared sent in the cycle after a clean-and-invalidate by address of a dirty line with no holder reads "
+    "memory before the line's write (AR, then AW), and its GrantE carries the old data"
 )
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex

@@ -64,7 +64,7 @@ class Maintenance:
         self.env = env
         self.completed = 0
 
-    async def start(self, operation, target=BY_ADDRESS, line=0, way=0):
+    async def aim(self, target, line=0, way=0):
         env = self.env
         if target == BY_ADDRESS:
             addr = addr_of(line)
@@ -72,8 +72,12 @@ class Maintenance:
             await env.write_register(MAINT_ADDR_HI, addr >> 32)
         elif target == BY_SET_WAY:
             await env.write_register(MAINT_SET_WAY, way | set_of(line) << 8 | bank_of(line) << 24)
-        await env.write_register(MAINT_CMD, operation | target << 4)
-        return env.cycle
+
+    async def start(self, operation, target=BY_ADDRESS, line=0, way=0, aim=True):
+        if aim:
+            await self.aim(target, line, way)
+        await self.env.write_register(MAINT_CMD, operation | target << 4)
+        return self.env.cycle
 
     async def wait(self, limit=200_000, poll=16, clear=True):
         env = self.env
