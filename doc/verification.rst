@@ -507,6 +507,123 @@ stalled, an R beat with no read outstanding and an AR transfer before
 initialisation ended. It stopped the simulation each time, and passed the same
 sequence without the faults. These fault runs are not part of ``make test``.
 
+Maintenance and use case 5
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of the ``use_case5`` and ``use_case5_lines`` groups start
+maintenance operations through the control port while the L1 models run
+traffic. An operation is started by writing its target registers and then
+``MAINT_CMD``, and it is taken as complete when a read of ``MAINT_STATUS``
+finds busy clear, which must come with bit 8 of ``IRQ_STATUS`` set. Every AR
+and AW transfer of the memory masters is counted per line
+(``TopEnv.watch_memory``), so a test can tell whether the line it operates on
+was read or written.
+
+The reference model keeps, for each line that an operation has written to
+memory, the value that memory then holds. An invalidate of a dirty line
+returns the expected value of the line to that copy, because the
+specification discards the dirty data. A test takes the copy only while it can
+rule out another memory write of the line, which it checks by the AW count.
+Clean and clean-and-invalidate leave every expected value unchanged, so they
+can meet traffic on the same lines with every load and grant checked.
+
+The partition test stores to every line at each access, so a line is dirty
+whenever it can leave the L2 and each eviction writes memory. A memory write
+is then an eviction and a memory read an allocation. After set-up only port 0
+allocates in the P sets and only ports 1 to 7 in the Q sets, and each set also
+holds lines that the other partition placed there during set-up. A memory
+write or read of such a line, or a SnpInv to its only holder, is an eviction
+across partitions. When the traffic is idle, the lines that a partition has
+allocated in a set and not evicted must fit in its ways. The masks are
+rewritten only within each partition's ways, because a mask that gives a port
+another partition's ways lets it evict the lines already placed there, as the
+specification allows.
+
+.. list-table:: Maintenance and use case 5 tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``flush_under_traffic``
+     - Three whole-cache flushes, each started while the eight ports run 40%
+       loads and 60% stores over 1,024 lines. Requests must complete and lines
+       be written during each flush. Every value is checked during and after
+       the flushes, ending with a read of every line.
+   * - ``flush_after_traffic_empties_cache``
+     - A flush after the traffic has stopped, with lines modified in the L1s
+       and stale words in memory before it. Memory must then equal the
+       model's image and no L1 model may hold a line. A read of each of the
+       1,024 lines must read memory, and memory must not be written.
+   * - ``flush_miss_behind_victim_write``
+     - 32 lines dirty in the L2 with no holder, a flush with AW and W held at
+       both memory masters, and reads of the lines from four ports. No line
+       may be read from memory before its write, the flush must stay busy
+       while its writes are held, and memory must end equal to the model.
+   * - ``maintenance_status_and_interrupt``
+     - A clean written during the initialisation walk is held and completes
+       afterwards. ``irq_o`` follows maintenance done only when it is
+       enabled. Busy is set in the first read after the starting write and
+       clear once ``irq_o`` has risen. A command with a zero operation field
+       starts nothing. A command written during a flush is refused with error
+       kind 6 and the offset of ``MAINT_CMD`` captured, ``MAINT_CMD`` keeps
+       the flush, and the refused invalidate leaves its dirty line intact. A
+       clean whose memory write fails sets the write-error bit and logs kind
+       3 with the line, and the next starting write clears the bit.
+   * - ``line_operations_under_traffic``
+     - Clean, invalidate and clean-and-invalidate, by address and by set and
+       way, of a line modified in an L1, dirty in the L2 with no holder, and
+       shared by two L1s, while six ports run traffic in the same sets. The
+       two ports that set up the line allocate in one way only, so its way is
+       known. Snoops, memory writes, final L1 states and values must follow
+       the specification's operation table, and a later load must hit after a
+       clean and miss after the others. Each operation by address is also run
+       on a line whose dirty copy waits in the victim buffer with its memory
+       write held. The operation must stay busy until the write is released
+       and the line must be written exactly once. A clean and a
+       clean-and-invalidate are run with a load of the line from another port
+       while their write is held, and the load must not read memory before
+       the write. An invalidate by set and way of an invalid way must leave
+       the line alone.
+   * - ``line_operation_meets_load``
+     - A clean and a clean-and-invalidate by address of a dirty line with no
+       holder, each with a load of the line sent from 8 cycles before to 15
+       cycles after the command write. Memory must see the operation's write
+       before any read of the line, and the load must get the latest data.
+   * - ``clean_operations_random_traffic``
+     - 64 random operations while eight ports load and store 96 lines: clean
+       and clean-and-invalidate by address and by set and way of any way, and
+       invalidate by address and by set and way of lines and sets that the
+       ports only read. Some operations must write memory and some
+       invalidated lines must be read again, and every value is checked.
+   * - ``partition_four_ways_under_rewrites``
+     - Port 0 confined to four ways and ports 1 to 7 to the other twelve,
+       three phases of store traffic, and the masks rewritten every 100 to
+       300 cycles, checked as described above. Both partitions must evict
+       their own lines.
+
+.. list-table:: Maintenance figures, measured by ``make test``
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Flush after traffic over 1,024 lines
+     - 5,172 cycles, 980 lines written
+   * - Flush under traffic over 1,024 lines
+     - 5,370 to 5,388 cycles, with about 5,800 requests completed meanwhile
+   * - Clean by address of an absent line, from the command write to
+       ``irq_o``
+     - 12 cycles
+   * - Partition test
+     - 940 allocations and 941 evictions checked, 19 mask rewrites
+
+The specification gives no delay from a refused command to its bit in
+``IRQ_STATUS``, so the test allows eight cycles. ``flush_under_traffic`` and
+``line_operation_meets_load`` fail because of the design and are expected
+failures: a miss that meets a clean-and-invalidate of a dirty line with no
+holder reads memory before the line's write and is granted the old data. The
+two groups take about two minutes on two pytest workers.
+
 Cover points
 ------------
 

@@ -75,12 +75,12 @@ async def flush_under_traffic(dut):
         flushed = sum(env.line_writes.values()) - written
         assert during > 0 and flushed > 0, f"{during} requests and {flushed} memory writes during the flush"
         results.append(f"{cycles} cycles with {during} requests and {flushed} lines written")
+    figure(dut, f"flush under traffic = {'; '.join(results)}")
 
     # traffic goes on, then every line is read back
     await env.cycles(1_000)
     await stop_programs(env, stop, ports)
     await run_programs(env, {port: probe(lines[port::NUM_PORTS]) for port in ports})
-    figure(dut, f"flush under traffic = {'; '.join(results)}")
     await finish(env)
 
 
