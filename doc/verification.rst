@@ -576,8 +576,9 @@ specification allows.
        shared by two L1s, while six ports run traffic in the same sets. The
        two ports that set up the line allocate in one way only, so its way is
        known. Snoops, memory writes, final L1 states and values must follow
-       the specification's operation table, and a later load must hit after a
-       clean and miss after the others. Each operation by address is also run
+       the specification's operation table. A second clean must neither
+       snoop nor write, and a later load must hit after a clean and miss after
+       the others. Each operation by address is also run
        on a line whose dirty copy waits in the victim buffer with its memory
        write held. The operation must stay busy until the write is released
        and the line must be written exactly once. A clean and a

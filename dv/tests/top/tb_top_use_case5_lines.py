@@ -125,6 +125,13 @@ class LineCases:
             reference.maint_discarded(line, env.cycle)
         assert env.memory.line_words(line) == reference.line_value(line), f"{name}: memory differs from the model"
 
+        # a cleaned line is left clean with no owner, so a second clean neither snoops nor writes
+        if operation == CLEAN:
+            since, writes = env.cycle, env.line_writes[line]
+            await self.maint.run(CLEAN, target, line, TARGET_WAY)
+            again = [entry for port in (0, 1) for entry in snooped(env.l1s[port], line, since=since)]
+            assert not again and env.line_writes[line] == writes, f"{name}: a second clean snooped {again} or wrote"
+
         # the line is still valid after a clean and missing after the others
         await self.reader_load(line)
         missed = env.line_reads[line] - reads
