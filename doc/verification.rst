@@ -587,10 +587,18 @@ specification allows.
        the write. An invalidate by set and way of an invalid way must leave
        the line alone.
    * - ``line_operation_meets_load``
-     - A clean and a clean-and-invalidate by address of a dirty line with no
-       holder, each with a load of the line sent from 8 cycles before to 15
-       cycles after the command write. Memory must see the operation's write
-       before any read of the line, and the load must get the latest data.
+     - A clean and a clean-and-invalidate by address, and a
+       clean-and-invalidate by set and way, of a dirty line with no holder,
+       each with a load of the line sent from 8 cycles before to 15 cycles
+       after the command write. Memory must see the operation's write before
+       any read of the line, and the load must get the latest data.
+   * - ``line_operation_meets_writeback``
+     - A clean and a clean-and-invalidate by address of a line modified in an
+       L1, whose WriteBack is sent from 6 cycles before to 9 cycles after the
+       command write. The line must be written to memory exactly once with
+       the latest data, it must stay valid after a clean and be missing
+       after a clean-and-invalidate, and both a taken and a stale WriteBack
+       must be seen for each operation.
    * - ``clean_operations_random_traffic``
      - 64 random operations while eight ports load and store 96 lines: clean
        and clean-and-invalidate by address and by set and way of any way, and

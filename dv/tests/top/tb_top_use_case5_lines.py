@@ -251,19 +251,20 @@ async def line_operation_meets_load(dut):
     failures = []
 
     # a load of a dirty line with no holder, sent from 8 cycles before to 15 cycles after the command
-    for operation in (CLEAN_INVALIDATE, CLEAN):
+    await env.write_register(PORT_MASK, 1 << TARGET_WAY)
+    for operation, target in ((CLEAN_INVALIDATE, BY_ADDRESS), (CLEAN, BY_ADDRESS), (CLEAN_INVALIDATE, BY_SET_WAY)):
         for offset in range(-8, 16):
-            line = line_at(offset % 4, 64 + offset, 0x160 + operation)
+            line = line_at(offset % 4, 64 + offset, 0x160 + operation + 4 * target)
             await env.execute(0, Store(addr_of(line), values.next()))
             assert owner.evict(line)
             assert await env.wait_for(lambda: not owner.writebacks, 2_000)
             del order[:]
-            await maint.aim(BY_ADDRESS, line)
+            await maint.aim(target, line, TARGET_WAY)
             load = Load(addr_of(line))
             if offset < 0:
                 env.l1s[1 + offset % 7].submit(load)
                 await env.cycles(-offset)
-            await maint.start(operation, BY_ADDRESS, line, aim=False)
+            await maint.start(operation, target, line, aim=False)
             if offset >= 0:
                 await env.cycles(offset)
                 env.l1s[1 + offset % 7].submit(load)
@@ -272,13 +273,59 @@ async def line_operation_meets_load(dut):
             assert await env.wait_for(lambda: load.done, 5_000), f"load {offset} cycles after the operation not done"
             await env.cycles(100)
             seen = tuple(kind for item, kind in order if item == line)
-            races[(operation, seen)] += 1
+            races[(operation, target, seen)] += 1
             if seen not in (("write", "read"), ("write",)) or len(env.reference.errors) > errors:
-                failures.append(f"{NAMES[operation]} with a load {offset} cycles later, memory saw {'-'.join(seen)}")
+                failures.append(
+                    f"{NAMES[operation]} {TARGETS[target]} with a load {offset} cycles later, memory saw {'-'.join(seen)}"
+                )
             env.reference.maint_written([line])
-    shown = ", ".join(f"{NAMES[operation]} {'-'.join(seen)} {count}" for (operation, seen), count in sorted(races.items()))
+    shown = ", ".join(
+        f"{NAMES[operation]} {TARGETS[target]} {'-'.join(seen)} {count}" for (operation, target, seen), count in sorted(races.items())
+    )
     figure(dut, f"line operation meets a load = {shown}")
     assert not failures, f"{len(failures)} loads got stale data or met memory out of order: {'; '.join(failures)}"
+    await finish(env)
+
+
+@cocotb.test()
+async def line_operation_meets_writeback(dut):
+    env = await start_env(dut, memory_config=FAST_MEMORY, seed=58)
+    env.watch_memory()
+    maint = Maintenance(env)
+    values = ValueSource(0)
+    owner = env.l1s[0]
+    outcomes = Counter()
+
+    # the owner's WriteBack sent from 6 cycles before to 9 cycles after the command
+    for operation in (CLEAN, CLEAN_INVALIDATE):
+        for offset in range(-6, 10):
+            line = line_at(offset % 4, 96 + offset, 0x180 + operation)
+            await env.execute(0, Store(addr_of(line), values.next()))
+            reads, writes = env.line_reads[line], env.line_writes[line]
+            stale = owner.stats.counts.get("write_back_ack", 0)
+            await maint.aim(BY_ADDRESS, line)
+            if offset < 0:
+                assert owner.evict(line)
+                await env.cycles(-offset)
+            await maint.start(operation, BY_ADDRESS, line, aim=False)
+            if offset >= 0:
+                # a snoop that arrived first leaves nothing or an S copy to give back
+                await env.cycles(offset)
+                owner.evict(line)
+            await maint.wait()
+            await env.wait_idle()
+            name = f"{NAMES[operation]} with a WriteBack {offset} cycles later"
+            crossed = owner.stats.counts.get("write_back_ack", 0) > stale
+            outcomes[(operation, crossed)] += 1
+            assert env.line_writes[line] - writes == 1, f"{name}: {env.line_writes[line] - writes} memory writes"
+            assert env.memory.line_words(line) == env.reference.line_value(line), f"{name}: memory differs from the model"
+            env.reference.maint_written([line])
+            await env.execute(1, Load(addr_of(line)))
+            assert env.line_reads[line] - reads == int(operation != CLEAN), f"{name}: wrong validity after the operation"
+    for operation in (CLEAN, CLEAN_INVALIDATE):
+        assert outcomes[(operation, True)], f"no {NAMES[operation]} met the WriteBack in flight"
+    shown = ", ".join(f"{NAMES[operation]} {'stale' if crossed else 'taken'} {count}" for (operation, crossed), count in sorted(outcomes.items()))
+    figure(dut, f"line operation meets a WriteBack = {shown}")
     await finish(env)
 
 

@@ -129,6 +129,7 @@ CASES["use_case5"] = [
 CASES["use_case5_lines"] = [
     "line_operations_under_traffic",
     "line_operation_meets_load",
+    "line_operation_meets_writeback",
     "clean_operations_random_traffic",
     "partition_four_ways_under_rewrites",
 ]
@@ -137,8 +138,8 @@ EXPECTED_FAILURES["flush_under_traffic"] = (
     "line's write, and its grant carries the old data (lines 0x80007d, 0x800109 and 0x80021f in three flushes)"
 )
 EXPECTED_FAILURES["line_operation_meets_load"] = (
-    "a ReadShared sent in the cycle after a clean-and-invalidate by address of a dirty line with no holder reads "
-    "memory before the line's write (AR, then AW), and its GrantE carries the old data"
+    "a ReadShared sent 0 cycles after a clean-and-invalidate by address, or 0 or 1 cycles after one by set and way, "
+    "of a dirty line with no holder reads memory before the line's write (AR, then AW) and gets GrantE with old data"
 )
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
