@@ -79,7 +79,7 @@ class Maintenance:
         await self.env.write_register(MAINT_CMD, operation | target << 4)
         return self.env.cycle
 
-    async def wait(self, limit=200_000, poll=16, clear=True):
+    async def wait(self, limit=60_000, poll=16, clear=True):
         env = self.env
         start = env.cycle
         while (await env.read_register(MAINT_STATUS)) & BUSY:
@@ -94,7 +94,7 @@ class Maintenance:
         self.completed += 1
         return env.cycle - start
 
-    async def run(self, operation, target=BY_ADDRESS, line=0, way=0, limit=200_000):
+    async def run(self, operation, target=BY_ADDRESS, line=0, way=0, limit=60_000):
         start = await self.start(operation, target, line, way)
         await self.wait(limit)
         return self.env.cycle - start
