@@ -610,6 +610,13 @@ specification allows.
        three phases of store traffic, and the masks rewritten every 100 to
        300 cycles, checked as described above. Both partitions must evict
        their own lines.
+   * - ``io_class_partition_under_rewrites``
+     - I/O class 1 confined to four ways, with its mask rewritten within
+       them, writes 160 full lines over eight lines of one set in each bank,
+       while the ports keep ten dirty lines of each set in the other twelve
+       ways. No port line may be written to memory or back-invalidated, and
+       the class must evict its own lines. Full-line writes read no memory,
+       so only the evictions are checked.
 
 .. list-table:: Maintenance figures, measured by ``make test``
    :header-rows: 1
@@ -625,6 +632,8 @@ specification allows.
      - 12 cycles
    * - Partition test
      - 940 allocations and 941 evictions checked, 19 mask rewrites
+   * - I/O class partition test
+     - 160 line writes, 70 evictions of the class, 3 mask rewrites
 
 The specification gives no delay from a refused command to its bit in
 ``IRQ_STATUS``, so the test allows eight cycles. ``flush_under_traffic`` and

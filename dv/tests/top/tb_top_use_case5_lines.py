@@ -3,8 +3,9 @@ from collections import Counter, deque
 
 import cocotb
 
-from tb.l1_model import Fence, Load, Store
-from tb.protocol import NUM_PORTS, SnpOp, addr_of, bank_of
+from tb.l1_model import Fence, L1Config, Load, Store
+from tb.protocol import LINE_BYTES, NUM_PORTS, SnpOp, addr_of, bank_of
+from tb.top_env import TopEnv
 from tb.traffic import ValueSource
 from top_common import finish, snooped, start_env
 from use_case5_common import (
@@ -15,6 +16,7 @@ from use_case5_common import (
     CLEAN,
     CLEAN_INVALIDATE,
     FAST_MEMORY,
+    IO_MASK,
     INVALIDATE,
     MAINT_STATUS,
     Maintenance,
@@ -518,3 +520,74 @@ async def partition_four_ways_under_rewrites(dut):
     figure(dut, f"partition = {allocations} allocations checked, {p_evictions} P and {q_evictions} Q evictions, "
            f"{rewrites} mask rewrites under traffic")
     await finish(env)
+
+
+IO_MASKS = (0x000F, 0x0003, 0x000C, 0x0007)
+
+
+@cocotb.test()
+async def io_class_partition_under_rewrites(dut):
+    env = TopEnv(dut, L1Config(), FAST_MEMORY, seed=60)
+    dma = env.enable_dma(io_class=1)
+    await env.start()
+    await env.wait_started()
+    watch = PartitionWatch(env)
+    for l1 in env.l1s:
+        l1.snoop_log = deque(maxlen=200_000)
+    rng = random.Random(60)
+
+    # the ports place ten dirty lines in their twelve ways of each set, and I/O class 1 writes eight lines through four ways
+    port_lines = {port: [] for port in range(NUM_PORTS)}
+    io_lines = []
+    for bank in range(4):
+        for tag in range(10):
+            port_lines[tag % NUM_PORTS].append(line_at(bank, 310, 0xA00 + tag))
+        io_lines += [line_at(bank, 310, 0xB00 + tag) for tag in range(8)]
+    watch.static = {line for lines in port_lines.values() for line in lines}
+    watch.owner = {line: "port" for line in watch.static} | {line: "io" for line in io_lines}
+    for port in range(NUM_PORTS):
+        await env.write_register(PORT_MASK + 4 * port, 0xFFF0)
+    await env.write_register(IO_MASK + 4, IO_MASKS[0])
+
+    def stores(port, lines, count=1):
+        values = ValueSource(port)
+        local = random.Random(port)
+        for index in range(count * len(lines)):
+            line = lines[index] if index < len(lines) else local.choice(lines)
+            yield Store(addr_of(line) + 8 * local.randrange(8), values.next())
+        yield Fence()
+
+    await run_programs(env, {port: stores(port, lines) for port, lines in port_lines.items()})
+    assert not env.line_writes, "set-up evicted a line"
+    watch.armed = True
+    since = env.cycle
+
+    # full-line writes of class 1, which never read memory, while the ports store to their own lines
+    for port, lines in port_lines.items():
+        env.l1s[port].run(stores(port + NUM_PORTS, lines, count=20))
+    writes = []
+    rewrites = 0
+    next_rewrite = env.cycle + rng.randrange(100, 300)
+    for index in range(160):
+        while dma.outstanding() >= 8:
+            await env.cycles(4)
+        line = rng.choice(io_lines)
+        writes += dma.write_line_data(addr_of(line), rng.getrandbits(8 * LINE_BYTES).to_bytes(LINE_BYTES, "little"), ident=index % 4)
+        if env.cycle >= next_rewrite:
+            rewrites += 1
+            await env.write_register(IO_MASK + 4, IO_MASKS[rewrites % len(IO_MASKS)])
+            next_rewrite = env.cycle + rng.randrange(100, 300)
+    await dma.wait_all(writes)
+    await env.wait_for(lambda: all(l1.program is None for l1 in env.l1s), 40_000)
+    await env.wait_idle()
+    watch.check_snoops(since)
+
+    evictions = sum(env.line_writes[line] for line in io_lines)
+    assert evictions > 0, "I/O class 1 never evicted its own lines"
+
+    # the ports read the class's lines back, allocating in their own ways
+    watch.armed = False
+    await run_programs(env, {port: probe(io_lines[port::NUM_PORTS]) for port in range(NUM_PORTS)})
+    figure(dut, f"I/O class partition = {len(writes)} line writes, {evictions} evictions of the class, {rewrites} mask rewrites")
+    await finish(env)
+

@@ -132,6 +132,7 @@ CASES["use_case5_lines"] = [
     "line_operation_meets_writeback",
     "clean_operations_random_traffic",
     "partition_four_ways_under_rewrites",
+    "io_class_partition_under_rewrites",
 ]
 EXPECTED_FAILURES["flush_under_traffic"] = (
     "a miss that meets the flush's clean-and-invalidate of a dirty line with no holder reads memory before the "

@@ -9,6 +9,7 @@ from tb.traffic import ValueSource
 
 STATUS = 0x0010
 PORT_MASK = 0x0040
+IO_MASK = 0x0060
 IRQ_STATUS = 0x0080
 IRQ_ENABLE = 0x0084
 ERR_INFO = 0x0088
