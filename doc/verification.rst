@@ -617,6 +617,11 @@ specification allows.
        ways. No port line may be written to memory or back-invalidated, and
        the class must evict its own lines. Full-line writes read no memory,
        so only the evictions are checked.
+   * - ``set_fill_evicts_nothing``
+     - Stores from the eight ports to as many new lines of an empty set as
+       the way mask allows (16, and 12 under two masks), sent in rounds of
+       eight with 0 to 3 cycles between rounds. Every miss must take an
+       invalid way, so no line may be written to memory.
 
 .. list-table:: Maintenance figures, measured by ``make test``
    :header-rows: 1
@@ -636,11 +641,13 @@ specification allows.
      - 160 line writes, 70 evictions of the class, 3 mask rewrites
 
 The specification gives no delay from a refused command to its bit in
-``IRQ_STATUS``, so the test allows eight cycles. ``flush_under_traffic`` and
-``line_operation_meets_load`` fail because of the design and are expected
-failures: a miss that meets a clean-and-invalidate of a dirty line with no
-holder reads memory before the line's write and is granted the old data. The
-two groups take about two minutes on two pytest workers.
+``IRQ_STATUS``, so the test allows eight cycles. Three tests fail because of
+the design and are expected failures. In ``flush_under_traffic`` and
+``line_operation_meets_load`` a miss that meets a clean-and-invalidate of a
+dirty line with no holder reads memory before the line's write and is granted
+the old data. In ``set_fill_evicts_nothing`` misses that fill a set together
+evict a valid line while an allowed way is still invalid. The two groups take
+about three minutes on two pytest workers.
 
 Cover points
 ------------

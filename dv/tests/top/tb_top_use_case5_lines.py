@@ -591,3 +591,31 @@ async def io_class_partition_under_rewrites(dut):
     figure(dut, f"I/O class partition = {len(writes)} line writes, {evictions} evictions of the class, {rewrites} mask rewrites")
     await finish(env)
 
+
+
+@cocotb.test()
+async def set_fill_evicts_nothing(dut):
+    env = await start_env(dut, memory_config=FAST_MEMORY, seed=62)
+    env.watch_memory()
+    values = ValueSource(0)
+    fills = []
+
+    # as many stores to new lines of an empty set as the mask has ways, from all ports at once
+    trial = 0
+    for mask in (ALL_WAYS, 0xFFF0, 0x0FFF):
+        for port in range(NUM_PORTS):
+            await env.write_register(PORT_MASK + 4 * port, mask)
+        for stagger in range(4):
+            bank, set_index = trial % 4, 320 + trial
+            trial += 1
+            lines = [line_at(bank, set_index, 0xC00 + tag) for tag in range(bin(mask).count("1"))]
+            for index, line in enumerate(lines):
+                env.l1s[index % NUM_PORTS].submit(Store(addr_of(line), values.next()))
+                if index % NUM_PORTS == NUM_PORTS - 1:
+                    await env.cycles(stagger)
+            await env.wait_idle()
+            evicted = [line for line in lines if env.line_writes[line]]
+            if evicted:
+                fills.append(f"mask {mask:#06x} stagger {stagger}: {len(evicted)} evicted, first {evicted[0]:#x}")
+    assert not fills, f"a set filled to its allowed ways evicted a line: {'; '.join(fills)}"
+    await finish(env)
