@@ -613,8 +613,8 @@ specification allows.
    * - ``io_class_partition_under_rewrites``
      - I/O class 1 confined to four ways, with its mask rewritten within
        them, writes 160 full lines over eight lines of one set in each bank,
-       while the ports keep ten dirty lines of each set in the other twelve
-       ways. No port line may be written to memory or back-invalidated, and
+       while the ports fill the other twelve ways of each set with dirty
+       lines. No port line may be written to memory or back-invalidated, and
        the class must evict its own lines. Full-line writes read no memory,
        so only the evictions are checked.
    * - ``set_fill_evicts_nothing``
@@ -636,7 +636,7 @@ specification allows.
        ``irq_o``
      - 12 cycles
    * - Partition test
-     - 940 allocations and 941 evictions checked, 19 mask rewrites
+     - 934 allocations and 937 evictions checked, 19 mask rewrites
    * - I/O class partition test
      - 160 line writes, 70 evictions of the class, 3 mask rewrites
 

@@ -389,6 +389,14 @@ async def clean_operations_random_traffic(dut):
 # a port confined to four ways, with the masks rewritten under traffic
 
 
+async def place(env, lines_by_port):
+    for port, lines in lines_by_port.items():
+        values = ValueSource(port + 2 * NUM_PORTS)
+        for line in lines:
+            await env.execute(port, Store(addr_of(line), values.next()))
+    await env.wait_idle()
+
+
 class PartitionWatch:
     """Every memory read is an allocation and every memory write an eviction, because all the lines here are dirty.
 
@@ -463,13 +471,8 @@ async def partition_four_ways_under_rewrites(dut):
     for port in q_ports:
         await env.write_register(PORT_MASK + 4 * port, Q_MASKS[0])
 
-    def stores(port, lines):
-        values = ValueSource(port)
-        for line in lines:
-            yield Store(addr_of(line), values.next())
-        yield Fence()
-
-    await run_programs(env, {0: stores(0, p_static), **{port: stores(port, q_static[port]) for port in q_ports}})
+    # one store at a time, because misses that fill a set together can evict early
+    await place(env, {0: p_static, **q_static})
     assert not env.line_writes, "set-up evicted a line"
     watch.armed = True
     since = env.cycle
@@ -536,11 +539,11 @@ async def io_class_partition_under_rewrites(dut):
         l1.snoop_log = deque(maxlen=200_000)
     rng = random.Random(60)
 
-    # the ports place ten dirty lines in their twelve ways of each set, and I/O class 1 writes eight lines through four ways
+    # the ports fill their twelve ways of each set with dirty lines, and I/O class 1 writes eight lines through four ways
     port_lines = {port: [] for port in range(NUM_PORTS)}
     io_lines = []
     for bank in range(4):
-        for tag in range(10):
+        for tag in range(12):
             port_lines[tag % NUM_PORTS].append(line_at(bank, 310, 0xA00 + tag))
         io_lines += [line_at(bank, 310, 0xB00 + tag) for tag in range(8)]
     watch.static = {line for lines in port_lines.values() for line in lines}
@@ -557,7 +560,7 @@ async def io_class_partition_under_rewrites(dut):
             yield Store(addr_of(line) + 8 * local.randrange(8), values.next())
         yield Fence()
 
-    await run_programs(env, {port: stores(port, lines) for port, lines in port_lines.items()})
+    await place(env, port_lines)
     assert not env.line_writes, "set-up evicted a line"
     watch.armed = True
     since = env.cycle
