@@ -54,6 +54,7 @@ LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 	alq_sram_sp:$(SRAM_SYN):DEPTH=100,WIDTH=8 \
 	alq_rf_1r1w:$(RF_SYN):DEPTH=256,WIDTH=239,WRITE_MASK=1 \
 	alq_rf_1r1w:$(RF_SYN):DEPTH=48,WIDTH=20 \
+	alq_atomic:rtl/alq_pkg.sv+rtl/common.f+rtl/bank/alq_data_pkg.sv+rtl/bank/alq_atomic.sv: \
 	alq_bank:rtl/alq.f: \
 	alq_bank:rtl/alq.f:Ports=2,Sets=4,Ways=2,Trackers=4,Victims=2 \
 	alq_io_port:$(IO_PORT_SOURCES): \
@@ -79,7 +80,7 @@ MODEL_RUNS ?= alq_msg:ATOMICS=false,REQUESTS=1 alq_msg:ATOMICS=false,IO_REQUESTS
 # message model at two and three L1s; the last two have not been run to the end
 MODEL_FULL_RUNS ?= alq_msg:PORTS=3,LINES=1 alq_msg:PORTS=3,IO_REQUESTS=0,REQUESTS=1 alq_msg alq_msg:PORTS=3
 
-.PHONY: ci lint elab test model model-full mutants mutants-ci format format-check tools clean
+.PHONY: ci lint elab test profile model model-full mutants mutants-ci format format-check tools clean
 
 ci: lint elab test mutants-ci
 
@@ -137,6 +138,11 @@ elab: tools
 
 test:
 	$(PYTHON) -m pytest $(PYTEST_ARGS) -o cache_dir=build/.pytest_cache dv/tests
+
+# use case 1 on a build that exposes the internal queues, with the latency breakdown in the log
+profile:
+	@mkdir -p build
+	ALQ_PROFILE=1 $(PYTHON) -m pytest -s -o cache_dir=build/.pytest_cache dv/tests/top/test_top.py | tee build/profile.log
 
 model:
 	@command -v $(RUMUR) >/dev/null || { echo "error: rumur not found (apt-get install rumur)" >&2; exit 1; }

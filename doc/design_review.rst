@@ -59,8 +59,8 @@ and must fail with the counterexample whose length is given there.
        released the lock, so the lock is never free again.
      - high
      - Any other write to the held line clears the held copy.
-     - ``dv/tests/top`` ``atomic_release_by_store``, once the atomic unit is
-       built
+     - ``dv/tests/bank_unit`` ``release_by_store``, ``dv/tests/top``
+       ``atomic_release_by_store``
    * - R6
      - An I/O write woken into a miss under a one-way class mask waits for a
        way held by the next write of its ID, which waits for its commit.
@@ -184,6 +184,18 @@ and must fail with the counterexample whose length is given there.
        the L2, which the L2 sends after its reset and initialisation.
      - ``dv/tests/bank`` ``reset_under_traffic``; not in the models, which
        start after reset
+   * - C6
+     - The first write of an ID is popped by a bank and retried for lack of
+       a tracker entry. Younger writes of other IDs, popped by the same bank,
+       take its free entries and core requests chained behind them take the
+       rest, so the first write never gets an entry and no younger write can
+       commit before it.
+     - high
+     - A write is accepted when it takes its tracker entry, allocated or
+       chained, and the I/O port sends no write to a bank while an earlier
+       write popped there has not been accepted.
+     - ``dv/tests/io_port`` ``write_held_until_accepted``,
+       ``dv/tests/bank`` ``io_write_accepted_with_entry``
    * - N1
      - A full I/O write to a line that is not in the L2 but still in a
        matching victim entry commits to memory without allocating, and a

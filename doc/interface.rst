@@ -374,7 +374,7 @@ at zero, and may send only while it holds a credit. Each transfer costs one
 credit. The receiver returns a credit by a one-cycle pulse on the channel's
 credit signal, at most one per cycle.
 
-The L2 grants each L1 8 req credits and 8 srsp credits (``L2ReqCredits``,
+The L2 grants each L1 16 req credits and 8 srsp credits (``L2ReqCredits``,
 ``L2SrspCredits``). It returns them one per cycle once its reset and
 initialisation have finished. An L1 may grant the L2 between 1 and 15 credits
 on each of rsp, dat and snp (``MaxL1Credits``). It must return those initial
@@ -550,9 +550,9 @@ like any request and always works on the value left by the last write before
 it in that order, whether that write was a store returned by an L1, a
 WriteBack, a fill from memory or an earlier atomic. Bytes outside the word
 keep their value. A miss allocates a way under the requester's way mask like
-a ReadUnique. Atomics to one line that follow each other closely are served
-from a copy of the line kept beside the data array, and any other write to
-the line removes that copy first, so the outcome is always that of the array.
+a ReadUnique. Atomics to one half of a line that follow each other closely are
+served from a copy kept beside the data array, and any other write to the line
+removes that copy first, so the outcome is always that of the array.
 
 .. list-table:: Atomic status
    :header-rows: 1
@@ -572,6 +572,19 @@ the line removes that copy first, so the outcome is always that of the array.
    * - ``StatusUnsupported``
      - address not aligned to the size, or ``amo_op`` above 9
      - not performed, no snoop, ``data`` zero, logged as a protocol error
+
+.. list-table:: Atomic rates of one bank, measured by ``make test`` in
+   ``dv/tests/bank_unit/test_bank_atomic.py`` (``atomic_rates``), 2,000 cycles each
+   :header-rows: 1
+
+   * - Traffic, fetch-and-add from eight ports
+     - Atomics a cycle
+   * - to one word
+     - 0.249
+   * - to one line, alternating between its two halves
+     - 0.177
+   * - to 64 lines, one atomic a line in flight
+     - 0.994
 
 Snoops
 ~~~~~~
@@ -745,6 +758,12 @@ returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
 data returned by SnpDown is installed dirty.
 
+An I/O write is accepted by the bank when it takes its tracker entry, either
+as the line's active transaction or chained behind the line's last one. The
+bank reports the acceptance in the next cycle (``bank_io_accept_valid_o`` with
+the write tag). A write that finds no free entry is retried and stays
+unaccepted until it takes one.
+
 An I/O write holds its line from its decision until its commit. The bank
 sends the write ready (``bank_io_ready_o`` with the write tag and the tracker
 entry) once every holder has answered its SnpInv and the merge source is in the
@@ -888,6 +907,17 @@ Meeting on one address or resource
 Every accepted request completes exactly once. With every L1 returning credits
 within 100 cycles and memory answering within 1,000 cycles, a request completes
 within 20,000 cycles of its acceptance, which is the testbench's watchdog bound.
+
+A lock that orders its waiters with one fetch-and-add, such as a ticket lock
+or an array lock, is fair on this block. The fetch-and-add is issued after at
+most the 88 older requests at its pipe, is decided in its line's serial order
+and returns a distinct value, and each port holds at most one place. A port
+whose fetch-and-add has been answered therefore acquires the lock after at
+most seven acquisitions by other ports. Test&set, test-and-test&set and LR/SC
+locks do not order their waiters, so for them only the completion bound of
+each attempt applies. The use case 3 tests of ``make test``
+(``use_case3_ticket_lock`` and ``use_case3_array_lock``) check the bound of
+seven, and every use case 3 test reports the longest wait of each port.
 
 Maintenance operations
 ----------------------
@@ -1112,8 +1142,9 @@ A DMA engine that writes a buffer and then a flag with one ID therefore never
 lets a core see the flag before the buffer, whatever banks they fall in.
 
 The following rules between the port and the banks avoid deadlock and are fixed.
-A write is sent to its bank only after the previous write of its ID has been
-accepted there. A write to a line with an older I/O write in flight waits in the
+Writes are sent to the banks one at a time in the order of their last W beats,
+and a write is sent to a bank only when every earlier write sent to that bank
+has been accepted there. A write to a line with an older I/O write in flight waits in the
 port. An I/O write never waits for a way or a victim entry. A non-allocating I/O
 write that commits makes every older victim entry of its line drain-only, so
 that a later miss cannot refill the older data. When a woken request is retried
@@ -1163,7 +1194,7 @@ cycles from the line's first beat to its commit or to its last R beat. Read
 misses that take about 175 cycles of memory round trip are therefore limited to
 about 0.7 beats a cycle by the 32 read lines.
 
-.. list-table:: Throughput of the port with the banks answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
+.. list-table:: Throughput of the port with the banks accepting a write 4 to 8 cycles after its pop and answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
    :header-rows: 1
 
    * - Traffic
@@ -1174,7 +1205,7 @@ about 0.7 beats a cycle by the 32 read lines.
      -
    * - reads alone, one ID
      -
-     - 0.999
+     - 1.000
    * - writes and reads at once, one ID each
      - 1.000
      - 0.999
@@ -1182,8 +1213,9 @@ about 0.7 beats a cycle by the 32 read lines.
      - 1.000
      - 1.000
 
-The figures at the top level, through the banks and memory, are not measured
-yet.
+At the top level, through the banks and with the reads hitting in the L2, the
+same full-line bursts move 1.000 W beat and 1.000 R beat a cycle at once, from
+one ID and from eight (``dv/tests/top``, case ``io_throughput``).
 
 Errors
 ------
@@ -1212,7 +1244,7 @@ Errors
        read is also counted as uncorrectable
    * - Atomic with a misaligned address or an ``amo_op`` above 9
      - not performed, ``StatusUnsupported``, logged as a protocol error with
-       its line
+       its line and port
    * - Atomic miss with a memory read error
      - not performed, ``StatusBusError``, line not allocated, logged
    * - undefined request opcode

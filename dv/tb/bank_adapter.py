@@ -363,6 +363,10 @@ class BankAdapter:
         self.io_reads = []
         self.io_readies = []
         self.io_committed = []
+        # the port shows no write while the one this bank popped last waits for its tracker entry
+        self.io_unaccepted = None
+        self.io_accepted_tags = set()
+        self.io_accepts = []
 
     def enqueue_io(self, opcode, line, txn, mask_index=0, io_full=False):
         if bank_of(line) != self.bank:
@@ -390,6 +394,17 @@ class BankAdapter:
             self.io_commits.append(IO_COMMIT.pack(entry=entry, beat=beat, strobe=(strobe >> (32 * beat)) & (2**32 - 1),
                                                   data=pack_beat(words, beat)))
 
+    def _io_held(self, src, queue):
+        return (src == self.ports and self.io_unaccepted is not None
+                and queue[0][1].opcode == PKG.OpIoWrite)
+
+    def _io_popped(self, cycle, msg):
+        if msg.opcode != PKG.OpIoWrite:
+            return
+        if self.io_unaccepted is not None:
+            self.error(f"I/O write tag {msg.txn} popped before the acceptance of tag {self.io_unaccepted[1]}")
+        self.io_unaccepted = (cycle, msg.txn)
+
     def _drive_io(self):
         if self.io_commits:
             self._write("io_bank_commit_valid_i", 1)
@@ -399,8 +414,19 @@ class BankAdapter:
 
     def _sample_io(self):
         cycle = self.cycle
+        if self._read("bank_io_accept_valid_o"):
+            txn = self._read("bank_io_accept_txn_o")
+            if self.io_unaccepted is None or self.io_unaccepted[1] != txn:
+                self.error(f"acceptance of I/O write tag {txn}, waiting {self.io_unaccepted}")
+            else:
+                self.io_accepts.append((cycle, txn))
+                self.io_accepted_tags.add(txn)
+            self.io_unaccepted = None
         if self._read("bank_io_ready_valid_o"):
             out = IO_READY.unpack(self._read("bank_io_ready_o"))
+            if out.txn not in self.io_accepted_tags:
+                self.error(f"ready of I/O write tag {out.txn} before its acceptance")
+            self.io_accepted_tags.discard(out.txn)
             self.io_readies.append((cycle, out.txn, out.entry, Status(out.status)))
         if self.written.get("io_bank_commit_valid_i") and self._read("bank_io_commit_ready_o"):
             beat = IO_COMMIT.unpack(self.io_commits.popleft())
@@ -478,7 +504,7 @@ class BankAdapter:
         for src in range(self.sources):
             for pipe in range(PIPES):
                 queue = self.req_queues[src][pipe]
-                if queue:
+                if queue and not self._io_held(src, queue):
                     index = src * PIPES + pipe
                     valid |= 1 << index
                     heads |= queue[0][0] << (index * width)
@@ -500,7 +526,7 @@ class BankAdapter:
         self._write("ing_bank_srsp_valid_i", srsp_valid)
         self._write("ing_bank_srsp_i", srsp_data)
 
-        self._write("egr_bank_rsp_ready_i", int(self.rsp_ready()))
+        self._write("egr_bank_rsp_ready_i", pack_array([int(self.rsp_ready()) for _ in range(PIPES)], 1))
         self._write("egr_bank_dat_ready_i", pack_array([int(ready()) for ready in self.dat_ready], 1))
         self._write("egr_bank_snp_ready_i", pack_array([int(ready()) for ready in self.snp_ready], 1))
 
@@ -553,6 +579,8 @@ class BankAdapter:
                             continue
                         _, msg, _ = queue.popleft()
                         self.popped.append((cycle, src, msg))
+                        if src == self.ports:
+                            self._io_popped(cycle, msg)
                         if src < self.ports:
                             self.credits_due[src]["req"] += 1
 
@@ -569,20 +597,26 @@ class BankAdapter:
                     self.srsp_presented[port] = False
                     self.credits_due[port]["srsp"] += 1
 
-        # rsp lane
-        if self._read("bank_egr_rsp_valid_o"):
-            packed = self._read("bank_egr_rsp_o")
-            self._check_stable("rsp", packed, True)
-            if self.written["egr_bank_rsp_ready_i"]:
-                self.stalled.pop("rsp", None)
-                out = RSP.unpack(packed)
-                msg = RspMsg(RspOp(out.msg.opcode), out.msg.txn, out.msg.id, Status(out.msg.status), out.msg.data)
-                if msg.opcode in (RspOp.GRANT_M_NO_DATA, RspOp.WRITE_BACK_GO):
-                    self._check_id(msg.opcode.name, msg.id)
-                self.responses.append((cycle, out.dst, msg))
-                self._to_port(out.dst, "rsp", msg)
-        else:
-            self._check_stable("rsp", None, False)
+        # rsp outputs, one per pipe
+        rsp_valid = self._read("bank_egr_rsp_valid_o")
+        rsp_ready = self.written["egr_bank_rsp_ready_i"]
+        if rsp_valid:
+            outputs = self._read("bank_egr_rsp_o")
+        for pipe in range(PIPES):
+            name = f"rsp{pipe}"
+            if (rsp_valid >> pipe) & 1:
+                packed = (outputs >> (pipe * RSP.width)) & ((1 << RSP.width) - 1)
+                self._check_stable(name, packed, True)
+                if (rsp_ready >> pipe) & 1:
+                    self.stalled.pop(name, None)
+                    out = RSP.unpack(packed)
+                    msg = RspMsg(RspOp(out.msg.opcode), out.msg.txn, out.msg.id, Status(out.msg.status), out.msg.data)
+                    if msg.opcode in (RspOp.GRANT_M_NO_DATA, RspOp.WRITE_BACK_GO):
+                        self._check_id(msg.opcode.name, msg.id)
+                    self.responses.append((cycle, out.dst, msg))
+                    self._to_port(out.dst, "rsp", msg)
+            else:
+                self._check_stable(name, None, False)
 
         # dat lanes
         dat_valid = self._read("bank_egr_dat_valid_o")
@@ -640,8 +674,10 @@ class BankAdapter:
             fields = EVENTS.unpack(events)
             for name, value in vars(fields).items():
                 if value:
-                    for index in range(8):
-                        if (value >> index) & 1:
+                    for bit in range(value.bit_length()):
+                        if (value >> bit) & 1:
+                            # replay bits are per pipe, pipe 0 lowest, and count by cause
+                            index = bit % PKG.NumReplayCauses if name == "replay" else bit
                             key = (name, index)
                             self.event_totals[key] = self.event_totals.get(key, 0) + 1
                             for listener in self.event_listeners:
@@ -664,7 +700,9 @@ class BankAdapter:
     def _check_age_order(self, pops):
         # the oldest head of a pipe goes first, with ages compared modulo 2^16
         for pipe in range(PIPES):
-            heads = {src: self.req_queues[src][pipe][0][2] for src in range(self.sources) if self.req_queues[src][pipe]}
+            shown = self.written.get("ing_bank_req_valid_i", 0)
+            heads = {src: self.req_queues[src][pipe][0][2] for src in range(self.sources)
+                     if self.req_queues[src][pipe] and (shown >> (src * PIPES + pipe)) & 1}
             for src, age in heads.items():
                 if not (pops >> (src * PIPES + pipe)) & 1:
                     continue

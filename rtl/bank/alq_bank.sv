@@ -23,10 +23,10 @@ module alq_bank
     input srsp_msg_t [Ports-1:0] ing_bank_srsp_i,
     output logic [Ports-1:0] bank_ing_srsp_ready_o,
 
-    // toward the port egresses
-    output logic bank_egr_rsp_valid_o,
-    output bank_rsp_t bank_egr_rsp_o,
-    input logic egr_bank_rsp_ready_i,
+    // toward the port egresses, one rsp output per pipe
+    output logic [NumPipes-1:0] bank_egr_rsp_valid_o,
+    output bank_rsp_t [NumPipes-1:0] bank_egr_rsp_o,
+    input logic [NumPipes-1:0] egr_bank_rsp_ready_i,
     output logic [NumPipes-1:0] bank_egr_dat_valid_o,
     output bank_dat_t [NumPipes-1:0] bank_egr_dat_o,
     input logic [NumPipes-1:0] egr_bank_dat_ready_i,
@@ -35,6 +35,8 @@ module alq_bank
     input logic [Ports-1:0] egr_bank_snp_ready_i,
 
     // i/o port writes
+    output logic bank_io_accept_valid_o,
+    output txn_t bank_io_accept_txn_o,
     output logic bank_io_ready_valid_o,
     output io_ready_t bank_io_ready_o,
     input logic io_bank_commit_valid_i,
@@ -78,8 +80,10 @@ module alq_bank
 );
 
   localparam int unsigned Sources = Ports + 2;
-  localparam int unsigned RspDepth = 8;
+  localparam int unsigned RspDepth = 16;
   localparam int unsigned RecentCycles = 4;
+  localparam int unsigned FreeCountW = $clog2(Trackers + 1);
+  localparam int unsigned RspCountW = $clog2(RspDepth + 1);
 
   // maintenance
   logic [NumPipes-1:0] pipe_data_vb_snap;
@@ -88,8 +92,6 @@ module alq_bank
   logic data_maint_released;
 
   assign bank_maint_busy_o = trk_maint_busy || data_maint_busy;
-  localparam int unsigned FreeCountW = $clog2(Trackers + 1);
-  localparam int unsigned RspCountW = $clog2(RspDepth + 1);
 
   // arbiters and pipes
   logic [NumPipes-1:0][Sources-1:0] arb_req_valid;
@@ -177,10 +179,13 @@ module alq_bank
   logic [NumPipes-1:0] rsp_queue_pop;
   logic [NumPipes-1:0] rsp_queue_ready;
   logic [NumPipes-1:0][RspCountW-1:0] rsp_queue_count;
-  logic [NumPipes-1:0] rsp_pick;
-  logic [NumPipes-1:0] rsp_grant;
-  logic [NumPipes-1:0] rsp_held_q;
-  logic rsp_hold_q;
+
+  // atomic results
+  logic [NumPipes-1:0] data_atomic_rsp_valid;
+  bank_rsp_t [NumPipes-1:0] data_atomic_rsp;
+  logic [NumPipes-1:0] atomic_rsp_take;
+  logic [NumPipes-1:0] rsp_push_valid;
+  bank_rsp_t [NumPipes-1:0] rsp_push;
 
   // events
   logic [NumPipes-1:0] pipe_lookup;
@@ -191,6 +196,7 @@ module alq_bank
   logic [NumPipes-1:0] pipe_victim_hit;
   logic [NumPipes-1:0] pipe_err_valid;
   line_addr_t [NumPipes-1:0] pipe_err_line;
+  logic [NumPipes-1:0][PortW-1:0] pipe_err_port;
   wait_vec_t wait_events;
   wait_vec_t wait_recent;
   wait_vec_t [RecentCycles-1:0] wait_history_q;
@@ -208,6 +214,8 @@ module alq_bank
   logic data_trk_io_wr_ready;
   logic data_trk_io_accept_valid;
   logic [EntryW-1:0] data_trk_io_accept_entry;
+  logic [NumPipes-1:0] pipe_io_accept;
+  txn_t io_accept_txn;
 
   // initialisation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,9 +264,15 @@ module alq_bank
       assign bank_ing_req_pop_o[source][pipe] = arb_pop[pipe][source];
     end
 
-    // every operation in flight may still add one rsp message
-    assign issue_allow[pipe] = init_done_q
+    // every operation in flight may still add one rsp message, and so may a waiting atomic result
+    assign issue_allow[pipe] = init_done_q && (32'(rsp_queue_count[pipe])
+        + 32'(pipe_op_count[pipe]) + 32'(data_atomic_rsp_valid[pipe])) < RspDepth;
+
+    // an atomic result takes a cycle in which P3 pushes nothing
+    assign atomic_rsp_take[pipe] = data_atomic_rsp_valid[pipe] && !pipe_rsp_valid[pipe]
         && (32'(rsp_queue_count[pipe]) + 32'(pipe_op_count[pipe])) < RspDepth;
+    assign rsp_push_valid[pipe] = pipe_rsp_valid[pipe] || atomic_rsp_take[pipe];
+    assign rsp_push[pipe] = pipe_rsp_valid[pipe] ? pipe_rsp[pipe] : data_atomic_rsp[pipe];
 
     alq_bank_arb #(
         .Ports(Ports)
@@ -345,6 +359,7 @@ module alq_bank
         .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
         .pipe_err_valid_o            (pipe_err_valid[pipe]),
         .pipe_err_line_o             (pipe_err_line[pipe]),
+        .pipe_err_port_o             (pipe_err_port[pipe]),
         .maint_pipe_valid_i          (maint_bank_valid_i[pipe]),
         .maint_pipe_op_i             (maint_bank_op_i[pipe]),
         .pipe_maint_take_o           (bank_maint_take_o[pipe]),
@@ -361,9 +376,9 @@ module alq_bank
     ) u_rsp_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(pipe_rsp_valid[pipe]),
+        .push_valid_i(rsp_push_valid[pipe]),
         .push_ready_o(rsp_queue_ready[pipe]),
-        .push_data_i (pipe_rsp[pipe]),
+        .push_data_i (rsp_push[pipe]),
         .pop_valid_o (rsp_queue_valid[pipe]),
         .pop_ready_i (rsp_queue_pop[pipe]),
         .pop_data_o  (rsp_queue[pipe]),
@@ -371,32 +386,10 @@ module alq_bank
     );
   end
 
-  // rsp output, one message a cycle, held until accepted
-  alq_arb_rr #(
-      .N(NumPipes)
-  ) u_rsp_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(rsp_queue_valid),
-      .grant_o  (rsp_grant),
-      .accept_i (egr_bank_rsp_ready_i && !rsp_hold_q)
-  );
-
-  assign rsp_pick = rsp_hold_q ? rsp_held_q : rsp_grant;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_hold_q <= 1'b0;
-      rsp_held_q <= '0;
-    end else begin
-      rsp_hold_q <= bank_egr_rsp_valid_o && !egr_bank_rsp_ready_i;
-      rsp_held_q <= rsp_pick;
-    end
-  end
-
-  assign bank_egr_rsp_valid_o = rsp_pick != '0;
-  assign bank_egr_rsp_o = rsp_pick[1] ? rsp_queue[1] : rsp_queue[0];
-  assign rsp_queue_pop = egr_bank_rsp_ready_i ? rsp_pick : '0;
+  // rsp outputs, each pipe's queue head offered until taken
+  assign bank_egr_rsp_valid_o = rsp_queue_valid;
+  assign bank_egr_rsp_o = rsp_queue;
+  assign rsp_queue_pop = egr_bank_rsp_ready_i & rsp_queue_valid;
 
   alq_tracker #(
       .Ports   (Ports),
@@ -557,10 +550,39 @@ module alq_bank
       .data_ctrl_ecc_uncorrected_o(data_ctrl_ecc_uncorrected),
       .data_ctrl_err_valid_o      (data_ctrl_err_valid),
       .data_ctrl_err_o            (data_ctrl_err),
+      .data_pipe_amo_rsp_valid_o  (data_atomic_rsp_valid),
+      .data_pipe_amo_rsp_o        (data_atomic_rsp),
+      .pipe_data_amo_rsp_ready_i  (atomic_rsp_take),
       .pipe_data_vb_snap_i        (pipe_data_vb_snap),
       .data_maint_busy_o          (data_maint_busy),
       .data_maint_released_o      (data_maint_released)
   );
+
+  // i/o write acceptance: the write has taken its tracker entry at P3, allocated or chained
+  always_comb begin
+    io_accept_txn = pipe_trk_cmd[0].txn;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      pipe_io_accept[pipe] = pipe_trk_cmd[pipe].valid && pipe_trk_cmd[pipe].alloc
+          && pipe_trk_cmd[pipe].opcode == OpIoWrite;
+      if (pipe_io_accept[pipe]) begin
+        io_accept_txn = pipe_trk_cmd[pipe].txn;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_io_accept_valid_o <= 1'b0;
+    end else begin
+      bank_io_accept_valid_o <= pipe_io_accept != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_io_accept != '0) begin
+      bank_io_accept_txn_o <= io_accept_txn;
+    end
+  end
 
   // event pulses
   always_comb begin
@@ -570,7 +592,7 @@ module alq_bank
     events.miss = pipe_miss;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       if (pipe_arb_replay_valid[pipe]) begin
-        events.replay[pipe_arb_replay[pipe].cause] = 1'b1;
+        events.replay[pipe][pipe_arb_replay[pipe].cause] = 1'b1;
       end
     end
     events.snoop = snp_sent;
@@ -603,6 +625,7 @@ module alq_bank
     for (int pipe = NumPipes - 1; pipe >= 0; pipe--) begin
       if (pipe_err_valid[pipe]) begin
         control_report.line = pipe_err_line[pipe];
+        control_report.word = pipe_err_port[pipe];
       end
     end
   end

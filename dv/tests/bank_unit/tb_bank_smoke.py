@@ -63,7 +63,7 @@ MEM_WR = Struct(("line", 42), ("tag", 6))
 MEM_WDAT = Struct(("beat", 1), ("poison", 4), ("data", 256))
 MEM_DONE = Struct(("tag", 6), ("error", 1))
 EVENTS = Struct(
-    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 6), ("snoop", 1), ("back_invalidate", 1),
+    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 12), ("snoop", 1), ("back_invalidate", 1),
     ("writeback", 1), ("victim_hit", 1), ("ecc_corrected", 2), ("ecc_uncorrected", 2),
 )
 REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain")
@@ -337,7 +337,7 @@ class BankBench:
         dut.ing_bank_req_i.value = 0
         dut.ing_bank_srsp_valid_i.value = 0
         dut.ing_bank_srsp_i.value = 0
-        dut.egr_bank_rsp_ready_i.value = 1
+        dut.egr_bank_rsp_ready_i.value = (1 << NUM_PIPES) - 1
         dut.egr_bank_dat_ready_i.value = 3
         dut.egr_bank_snp_ready_i.value = (1 << self.ports) - 1
         dut.mem_bank_rd_ready_i.value = 1
@@ -407,7 +407,7 @@ class BankBench:
 
         # egress and memory readiness
         dat_ready = sum(int(rng.random() >= self.backpressure) << pipe for pipe in range(NUM_PIPES))
-        rsp_ready = int(rng.random() >= self.backpressure)
+        rsp_ready = sum(int(rng.random() >= self.backpressure) << pipe for pipe in range(NUM_PIPES))
         snp_ready = sum(int(rng.random() >= self.backpressure) << port for port in range(self.ports))
         dut.egr_bank_dat_ready_i.value = dat_ready
         dut.egr_bank_rsp_ready_i.value = rsp_ready
@@ -450,12 +450,17 @@ class BankBench:
                 l1.srsp.popleft()
 
         # rsp, dat and snp toward the l1s
-        if int(dut.bank_egr_rsp_valid_o.value) and rsp_ready:
-            rsp = BANK_RSP.unpack(int(dut.bank_egr_rsp_o.value))
-            for line, (kind, txn) in self.l1s[rsp["dst"]].pending.items():
-                if txn == rsp["txn"]:
-                    self.log(line, f"rsp {rsp['opcode']} to port {rsp['dst']} id {rsp['id']}")
-            self.l1s[rsp["dst"]].on_rsp(rsp)
+        rsp_taken = int(dut.bank_egr_rsp_valid_o.value) & rsp_ready
+        if rsp_taken:
+            outputs = unpack_array(BANK_RSP, int(dut.bank_egr_rsp_o.value), NUM_PIPES)
+            for pipe in range(NUM_PIPES):
+                if not (rsp_taken >> pipe) & 1:
+                    continue
+                rsp = outputs[pipe]
+                for line, (kind, txn) in self.l1s[rsp["dst"]].pending.items():
+                    if txn == rsp["txn"]:
+                        self.log(line, f"rsp {rsp['opcode']} to port {rsp['dst']} id {rsp['id']}")
+                self.l1s[rsp["dst"]].on_rsp(rsp)
         dat_valid = int(dut.bank_egr_dat_valid_o.value)
         dats = unpack_array(BANK_DAT, int(dut.bank_egr_dat_o.value), NUM_PIPES)
         for pipe in range(NUM_PIPES):
@@ -503,7 +508,8 @@ class BankBench:
         for name in ("snoop", "back_invalidate", "writeback", "victim_hit"):
             self.counts[name] += events[name]
         for index, cause in enumerate(REPLAY_CAUSES):
-            self.counts[cause] += (events["replay"] >> index) & 1
+            for pipe in range(2):
+                self.counts[cause] += (events["replay"] >> (6 * pipe + index)) & 1
         if int(dut.bank_ctrl_err_valid_o.value):
             report = ERR.unpack(int(dut.bank_ctrl_err_o.value))
             self.errors.append(report)
@@ -639,20 +645,6 @@ async def prefetch_takeover(dut):
         if delay < 20:
             # taken over: the demand is granted by the fill and never looks the line up
             assert bench.counts["hit"] == hits, delay
-    assert not bench.protocol_errors(), bench.protocol_errors()
-
-
-@cocotb.test()
-async def atomic_unsupported(dut):
-    """An atomic is answered without effect until the atomic unit exists."""
-    bench = BankBench(dut, seed=10, lines=[])
-    await bench.start()
-    line = line_of(0xA00, 0)
-    bench.issue(0, line, OP_READ_UNIQUE)
-    await bench.drain()
-    bench.issue(1, line, OP_ATOMIC)
-    await bench.drain()
-    assert bench.l1s[0].holds(line) == "M"
     assert not bench.protocol_errors(), bench.protocol_errors()
 
 

@@ -3,6 +3,7 @@ from collections import deque
 from types import SimpleNamespace
 
 from cocotb.triggers import FallingEdge
+from tb.bank_pkg import PKG
 
 NUM_BANKS = 4
 NUM_PIPES = 2
@@ -17,54 +18,11 @@ ENTRIES = 48
 AGE_SPAN = 0x4000
 
 
-class Layout:
-    """A packed struct, first field most significant."""
-
-    def __init__(self, *fields):
-        self.fields = []
-        offset = sum(width for _, width in fields)
-        self.width = offset
-        for name, width in fields:
-            offset -= width
-            self.fields.append((name, offset, width))
-
-    def pack(self, **values):
-        packed = 0
-        for name, offset, width in self.fields:
-            packed |= (values.get(name, 0) & ((1 << width) - 1)) << offset
-        return packed
-
-    def unpack(self, packed):
-        return SimpleNamespace(
-            **{name: (packed >> offset) & ((1 << width) - 1) for name, offset, width in self.fields}
-        )
-
-
-BANK_REQ = Layout(
-    ("opcode", 4),
-    ("src", 4),
-    ("line", LINE_BITS),
-    ("offset", 6),
-    ("txn", 5),
-    ("amo_op", 4),
-    ("amo_size64", 1),
-    ("operand", 64),
-    ("compare", 64),
-    ("mask_index", 3),
-    ("io_full", 1),
-    ("age", 16),
-)
-IO_READY = Layout(("txn", 5), ("entry", 6), ("status", 2))
-IO_COMMIT = Layout(("entry", 6), ("beat", 1), ("strobe", 32), ("data", 256))
-DAT_MSG = Layout(
-    ("opcode", 2),
-    ("txn", 5),
-    ("id", 8),
-    ("beat", 1),
-    ("status", 2),
-    ("poison", 4),
-    ("data", 256),
-)
+# message layouts as the package declares them
+BANK_REQ = PKG.bank_req_t
+IO_READY = PKG.io_ready_t
+IO_COMMIT = PKG.io_commit_t
+DAT_MSG = PKG.dat_msg_t
 
 
 def bank_of(line):
@@ -120,6 +78,11 @@ class BankModel:
         self.commits = []
         self.on_commit = None
         self.check_class = True
+        # a write is accepted when it takes its tracker entry, a few cycles after its pop, and a bank that
+        # pops slowly is also short of entries now and then, so it accepts some writes much later
+        self.accept_latency = (4, 8)
+        self.accept_late = (0.05 if pop_rate < 1.0 else 0.0, (40, 200))
+        self.next_write_line = None
         self.reset_state()
 
     def reset_state(self):
@@ -134,9 +97,10 @@ class BankModel:
         self.write_tags = set()
         self.commit_open = [None] * NUM_BANKS
         self.classes = {}
+        self.unaccepted = [None] * NUM_BANKS
         self.stats = {
             "reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0, "pops_held": 0,
-            "commits_held": 0,
+            "commits_held": 0, "accepted": 0, "late_accepts": 0, "held": 0,
         }
 
     def fail(self, text):
@@ -148,6 +112,13 @@ class BankModel:
     def _latency(self):
         low, high = self.latency
         return self.rng.randint(low, high)
+
+    def _accept_due(self):
+        rate, (low, high) = self.accept_late
+        if self.rng.random() < rate:
+            self.stats["late_accepts"] += 1
+            return self.cycle + self.rng.randint(low, high)
+        return self.cycle + self.rng.randint(*self.accept_latency)
 
     # requests
     def _pop(self, queue, req):
@@ -184,6 +155,12 @@ class BankModel:
             if not self.free_entries[bank]:
                 self.fail("bank out of entries")
                 return
+            if self.unaccepted[bank] is not None:
+                self.fail(f"write to line {req.line:#x} popped by bank {bank} before the acceptance of tag "
+                          f"{self.unaccepted[bank][1]}")
+            accept_due = self._accept_due()
+            self.unaccepted[bank] = (accept_due, req.txn)
+            due = max(due, accept_due + 1)
             entry = self.free_entries[bank].pop(0)
             status = STATUS_BUS_ERROR if (req.line in self.fill_fail and not req.io_full) else STATUS_OK
             self.entries[bank][entry] = SimpleNamespace(
@@ -257,6 +234,10 @@ class BankModel:
             valid = int(dut.io_bank_req_valid_o.value)
             heads = int(dut.io_bank_req_o.value)
             pop_bits = 0
+            if self.next_write_line is not None:
+                line = self.next_write_line()
+                if line is not None and self.unaccepted[bank_of(line)] is not None:
+                    self.stats["held"] += 1
             for queue in range(NUM_BANKS * NUM_PIPES):
                 if not (valid >> queue) & 1:
                     if queue in self.shown:
@@ -269,6 +250,9 @@ class BankModel:
                 req = BANK_REQ.unpack(raw)
                 if req.opcode == OP_IO_WRITE and req.line in self.write_lines:
                     self.fail(f"write to line {req.line:#x} shown with an older write in flight")
+                if req.opcode == OP_IO_WRITE and self.unaccepted[queue // NUM_PIPES] is not None:
+                    self.fail(f"write to line {req.line:#x} shown to bank {queue // NUM_PIPES} before the "
+                              f"acceptance of tag {self.unaccepted[queue // NUM_PIPES][1]}")
                 if self.rng.random() < self.pop_rate:
                     pop_bits |= 1 << queue
                     self.shown.pop(queue, None)
@@ -289,6 +273,15 @@ class BankModel:
                     self._commit(bank, IO_COMMIT.unpack(int(dut.io_bank_commit_o.value)))
                 elif (commit_valid >> bank) & 1:
                     self.stats["commits_held"] += 1
+
+            # acceptance of the write waiting for its entry
+            accept_out = [None] * NUM_BANKS
+            for bank in range(NUM_BANKS):
+                waiting = self.unaccepted[bank]
+                if waiting is not None and waiting[0] <= self.cycle:
+                    accept_out[bank] = waiting[1]
+                    self.unaccepted[bank] = None
+                    self.stats["accepted"] += 1
 
             # write ready, one per bank a cycle
             ready_out = [None] * NUM_BANKS
@@ -318,10 +311,18 @@ class BankModel:
                     self.stats["dat_beats"] += 1
                     if not any(pending[1] == txn for pending in self.dat_pending):
                         self.read_tags.discard(txn)
-            self._drive(pop_bits, commit_ready, ready_out, dat)
+            self._drive(pop_bits, commit_ready, ready_out, dat, accept_out)
 
-    def _drive(self, pop_bits, commit_ready, ready_out, dat):
+    def _drive(self, pop_bits, commit_ready, ready_out, dat, accept_out=None):
         dut = self.dut
+        accept_valid = 0
+        accept_txn = 0
+        for bank, txn in enumerate(accept_out or []):
+            if txn is not None:
+                accept_valid |= 1 << bank
+                accept_txn |= txn << (bank * 5)
+        dut.bank_io_accept_valid_i.value = accept_valid
+        dut.bank_io_accept_txn_i.value = accept_txn
         dut.bank_io_req_pop_i.value = pop_bits
         dut.bank_io_commit_ready_i.value = commit_ready
         valid = 0
