@@ -819,16 +819,17 @@ specification allows.
    * - Figure
      - Measured
    * - Flush after traffic over 1,024 lines
-     - 5,172 cycles, 980 lines written
+     - 5,154 cycles, 980 lines written
    * - Flush under traffic over 1,024 lines
-     - 5,370 to 5,388 cycles, with about 5,800 requests completed meanwhile
+     - 5,406 to 5,460 cycles, with 5,561 to 5,814 requests completed
+       meanwhile
    * - Clean by address of an absent line, from the command write to
        ``irq_o``
      - 12 cycles
    * - Partition test
-     - 934 allocations and 937 evictions checked, 19 mask rewrites
+     - 961 allocations and 986 evictions checked, 20 mask rewrites
    * - I/O class partition test
-     - 160 line writes, 70 evictions of the class, 3 mask rewrites
+     - 160 line writes, 73 evictions of the class, 3 mask rewrites
 
 The specification gives no delay from a refused command to its bit in
 ``IRQ_STATUS``, so the test allows eight cycles. Three tests fail because of
