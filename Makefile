@@ -186,3 +186,4 @@ clean:
 	rm -rf build
 
 include syn/synth.mk
+include dv/formal/formal.mk

@@ -1,0 +1,278 @@
+module alq_bank_env
+  import alq_pkg::*;
+  import alq_bank_pkg::*;
+#(
+    parameter int unsigned Ports = NumPorts,
+    parameter int unsigned Trackers = NumTrackers,
+    parameter logic [BankW-1:0] BankId = '0,
+    localparam int unsigned Txns = 1 << TxnW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [Ports+1:0][NumPipes-1:0] ing_bank_req_valid_i,
+    input bank_req_t [Ports+1:0][NumPipes-1:0] ing_bank_req_i,
+    input logic [Ports+1:0][NumPipes-1:0] bank_ing_req_pop_o,
+    input logic [Ports-1:0] ing_bank_srsp_valid_i,
+    input srsp_msg_t [Ports-1:0] ing_bank_srsp_i,
+    input logic [Ports-1:0] bank_ing_srsp_ready_o,
+    input logic [NumPipes-1:0] bank_egr_rsp_valid_o,
+    input bank_rsp_t [NumPipes-1:0] bank_egr_rsp_o,
+    input logic [NumPipes-1:0] egr_bank_rsp_ready_i,
+    input logic [NumPipes-1:0] bank_egr_dat_valid_o,
+    input bank_dat_t [NumPipes-1:0] bank_egr_dat_o,
+    input logic [NumPipes-1:0] egr_bank_dat_ready_i,
+    input logic [Ports-1:0] bank_egr_snp_valid_o,
+    input snp_msg_t bank_egr_snp_o,
+    input logic [Ports-1:0] egr_bank_snp_ready_i,
+    input logic io_bank_commit_valid_i,
+    input logic bank_mem_rd_valid_o,
+    input mem_rd_req_t bank_mem_rd_o,
+    input logic mem_bank_rd_ready_i,
+    input logic mem_bank_rdat_valid_i,
+    input mem_rd_dat_t mem_bank_rdat_i,
+    input logic mem_bank_wr_done_valid_i,
+    input way_mask_t [Ports-1:0] ctrl_bank_port_mask_i,
+    input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
+    input ecc_inject_t ctrl_bank_inject_i
+);
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // each port keeps one request open, as an L1 with one line in flight does
+  logic [Ports-1:0] open_q;
+  logic [Ports-1:0] opened;
+  logic [Ports-1:0] answered;
+  logic [Ports-1:0] grant_due_q;
+  logic [Ports-1:0][IdW-1:0] grant_id_q;
+  logic [Ports-1:0] snoop_due_q;
+  logic [Ports-1:0][IdW-1:0] snoop_id_q;
+  logic [Ports-1:0] grant_seen;
+  logic [Ports-1:0][IdW-1:0] grant_seen_id;
+
+  always_comb begin
+    opened = '0;
+    answered = '0;
+    grant_seen = '0;
+    grant_seen_id = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      opened[port] = bank_ing_req_pop_o[port] != '0;
+    end
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (bank_egr_rsp_valid_o[pipe] && egr_bank_rsp_ready_i[pipe]
+          && 32'(bank_egr_rsp_o[pipe].dst) < Ports) begin
+        answered[bank_egr_rsp_o[pipe].dst] = 1'b1;
+        if (bank_egr_rsp_o[pipe].msg.opcode == RspGrantMNoData) begin
+          grant_seen[bank_egr_rsp_o[pipe].dst] = 1'b1;
+          grant_seen_id[bank_egr_rsp_o[pipe].dst] = bank_egr_rsp_o[pipe].msg.id;
+        end
+      end
+      if (bank_egr_dat_valid_o[pipe] && egr_bank_dat_ready_i[pipe] && !bank_egr_dat_o[pipe].to_io
+          && 32'(bank_egr_dat_o[pipe].dst) < Ports && bank_egr_dat_o[pipe].msg.beat) begin
+        answered[bank_egr_dat_o[pipe].dst] = 1'b1;
+        grant_seen[bank_egr_dat_o[pipe].dst] = 1'b1;
+        grant_seen_id[bank_egr_dat_o[pipe].dst] = bank_egr_dat_o[pipe].msg.id;
+      end
+    end
+  end
+
+  logic [Ports-1:0] ack_sent;
+  logic [Ports-1:0] snoop_answered;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      ack_sent[port] = ing_bank_srsp_valid_i[port] && bank_ing_srsp_ready_o[port]
+          && ing_bank_srsp_i[port].opcode == SrspCompAck;
+      snoop_answered[port] = ing_bank_srsp_valid_i[port] && bank_ing_srsp_ready_o[port]
+          && ing_bank_srsp_i[port].opcode == SrspSnpAck;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      grant_due_q <= '0;
+      snoop_due_q <= '0;
+    end else begin
+      open_q <= (open_q & ~answered) | opened;
+      grant_due_q <= (grant_due_q & ~ack_sent) | grant_seen;
+      snoop_due_q <= (snoop_due_q & ~snoop_answered) | (bank_egr_snp_valid_o & egr_bank_snp_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (grant_seen[port]) begin
+        grant_id_q[port] <= grant_seen_id[port];
+      end
+      if (bank_egr_snp_valid_o[port] && egr_bank_snp_ready_i[port]) begin
+        snoop_id_q[port] <= bank_egr_snp_o.id;
+      end
+    end
+  end
+
+  // memory reads in flight, answered by two beats in order
+  logic [Trackers-1:0] read_open_q;
+  logic [Trackers-1:0] second_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_open_q <= '0;
+      second_beat_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (mem_bank_rdat_valid_i && mem_bank_rdat_i.entry == EntryW'(entry)) begin
+          second_beat_q[entry] <= !mem_bank_rdat_i.beat;
+          if (mem_bank_rdat_i.beat) begin
+            read_open_q[entry] <= 1'b0;
+          end
+        end else if (bank_mem_rd_valid_o && mem_bank_rd_ready_i
+                     && bank_mem_rd_o.entry == EntryW'(entry)) begin
+          read_open_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+
+    // all ways open to every source, no error injection
+    assume (ctrl_bank_port_mask_i == '1 && ctrl_bank_io_mask_i == '1);
+    assume (ctrl_bank_inject_i == '0);
+
+    // the i/o port and the prefetcher stay idle
+    assume (ing_bank_req_valid_i[Ports] == '0 && ing_bank_req_valid_i[Ports+1] == '0);
+    assume (!io_bank_commit_valid_i);
+
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (ing_bank_req_valid_i[port][pipe]) begin
+          // a coherent request of this port, to one of sixteen lines of this bank in its pipe
+          assume (!open_q[port] && ing_bank_req_valid_i[port][1-pipe] == 1'b0);
+          assume (ing_bank_req_i[port][pipe].src == SrcW'(port));
+          assume (ing_bank_req_i[port][pipe].opcode inside {OpReadShared, OpReadUnique,
+                                                            OpUpgrade, OpEvict});
+          assume (ing_bank_req_i[port][pipe].line[LineW-1:6] == '0);
+          assume (ing_bank_req_i[port][pipe].line[2] == 1'(pipe));
+          assume (bank_of(ing_bank_req_i[port][pipe].line) == BankId);
+          assume (ing_bank_req_i[port][pipe].offset == '0);
+          assume (ing_bank_req_i[port][pipe].amo_op == AmoSwap);
+          assume (ing_bank_req_i[port][pipe].mask_index == '0);
+          assume (!ing_bank_req_i[port][pipe].io_full);
+        end
+      end
+
+      // srsp flits: an acknowledgment of the last grant or a clean answer to the last snoop,
+      // held until taken, and one snoop at a time in the L1
+      if (ing_bank_srsp_valid_i[port]) begin
+        assume (ing_bank_srsp_i[port].opcode inside {SrspCompAck, SrspSnpAck});
+        assume (ing_bank_srsp_i[port].beat == 1'b0 && ing_bank_srsp_i[port].dirty == 1'b0);
+        assume (ing_bank_srsp_i[port].poison == '0);
+        if (ing_bank_srsp_i[port].opcode == SrspCompAck) begin
+          assume (grant_due_q[port] && ing_bank_srsp_i[port].id == grant_id_q[port]);
+        end else begin
+          assume (snoop_due_q[port] && ing_bank_srsp_i[port].id == snoop_id_q[port]);
+        end
+      end
+      assume (!egr_bank_snp_ready_i[port] || !snoop_due_q[port]);
+    end
+
+    // memory returns only open reads, two beats each, without error
+    if (mem_bank_rdat_valid_i) begin
+      assume (32'(mem_bank_rdat_i.entry) < Trackers);
+      assume (read_open_q[mem_bank_rdat_i.entry[$clog2(Trackers)-1:0]]);
+      assume (mem_bank_rdat_i.beat == second_beat_q[mem_bank_rdat_i.entry[$clog2(Trackers)-1:0]]);
+      assume (!mem_bank_rdat_i.error && mem_bank_rdat_i.poison == '0);
+    end
+    assume (!mem_bank_wr_done_valid_i);
+  end
+
+  // queue heads and srsp flits stay until taken
+  logic [Ports+1:0][NumPipes-1:0] held_valid_q;
+  bank_req_t [Ports+1:0][NumPipes-1:0] held_req_q;
+  logic [Ports-1:0] srsp_held_q;
+  srsp_msg_t [Ports-1:0] srsp_msg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+      srsp_held_q  <= '0;
+    end else begin
+      held_valid_q <= ing_bank_req_valid_i & ~bank_ing_req_pop_o;
+      srsp_held_q  <= ing_bank_srsp_valid_i & ~bank_ing_srsp_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_req_q <= ing_bank_req_i;
+    srsp_msg_q <= ing_bank_srsp_i;
+  end
+
+  always_comb begin
+    for (int unsigned source = 0; source < Ports + 2; source++) begin
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (held_valid_q[source][pipe]) begin
+          assume (ing_bank_req_valid_i[source][pipe]
+                  && ing_bank_req_i[source][pipe] == held_req_q[source][pipe]);
+        end
+      end
+    end
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (srsp_held_q[port]) begin
+        assume (ing_bank_srsp_valid_i[port] && ing_bank_srsp_i[port] == srsp_msg_q[port]);
+      end
+    end
+  end
+
+  // the run reaches a decided miss and an answer
+  always_comb begin
+    if (started_q && rst_ni) begin
+      cover (bank_mem_rd_valid_o);
+      cover (bank_egr_rsp_valid_o != '0);
+    end
+  end
+
+  logic unused;
+  assign unused = ^{egr_bank_rsp_ready_i, Txns};
+
+endmodule
+
+bind alq_bank alq_bank_env #(
+    .Ports   (Ports),
+    .Trackers(Trackers),
+    .BankId  (BankId)
+) u_alq_bank_env (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .ing_bank_req_valid_i    (ing_bank_req_valid_i),
+    .ing_bank_req_i          (ing_bank_req_i),
+    .bank_ing_req_pop_o      (bank_ing_req_pop_o),
+    .ing_bank_srsp_valid_i   (ing_bank_srsp_valid_i),
+    .ing_bank_srsp_i         (ing_bank_srsp_i),
+    .bank_ing_srsp_ready_o   (bank_ing_srsp_ready_o),
+    .bank_egr_rsp_valid_o    (bank_egr_rsp_valid_o),
+    .bank_egr_rsp_o          (bank_egr_rsp_o),
+    .egr_bank_rsp_ready_i    (egr_bank_rsp_ready_i),
+    .bank_egr_dat_valid_o    (bank_egr_dat_valid_o),
+    .bank_egr_dat_o          (bank_egr_dat_o),
+    .egr_bank_dat_ready_i    (egr_bank_dat_ready_i),
+    .bank_egr_snp_valid_o    (bank_egr_snp_valid_o),
+    .bank_egr_snp_o          (bank_egr_snp_o),
+    .egr_bank_snp_ready_i    (egr_bank_snp_ready_i),
+    .io_bank_commit_valid_i  (io_bank_commit_valid_i),
+    .bank_mem_rd_valid_o     (bank_mem_rd_valid_o),
+    .bank_mem_rd_o           (bank_mem_rd_o),
+    .mem_bank_rd_ready_i     (mem_bank_rd_ready_i),
+    .mem_bank_rdat_valid_i   (mem_bank_rdat_valid_i),
+    .mem_bank_rdat_i         (mem_bank_rdat_i),
+    .mem_bank_wr_done_valid_i(mem_bank_wr_done_valid_i),
+    .ctrl_bank_port_mask_i   (ctrl_bank_port_mask_i),
+    .ctrl_bank_io_mask_i     (ctrl_bank_io_mask_i),
+    .ctrl_bank_inject_i      (ctrl_bank_inject_i)
+);
