@@ -752,6 +752,202 @@ database to ``coverage_bank_<test>.yml`` in its build folder.
 The atomic cover points are sampled only in the atomic tests, the only bank
 tests that send atomics.
 
+Formal proofs
+-------------
+
+SymbiYosys proves the tracker and the bank's decisions at the reduced size of
+two ports, four sets, two ways, four trackers and two victim entries.
+``make formal`` runs each proof from ``dv/formal`` in its own folder under
+``build/formal`` and prints one line per run with its result, its depth and
+its time. It fails when a run fails, errors, times out or ends undecided.
+
+Every property is written twice in a checker module of ``rtl/bank/check``:
+once as a concurrent assertion, which every bank and top-level test checks in
+Verilator, and once as an immediate assertion under ``FORMAL``, the form that
+Yosys reads. The two forms test the same signal, which the module computes
+once. The assumptions about the units' surroundings are in harness modules in
+``dv/formal``, bound into the unit under proof, and are never compiled into a
+simulation.
+
+.. list-table:: Properties
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Statement
+   * - ``one_head_per_line``
+     - Two active tracker entries of one line are never both at the head
+   * - ``waiting_entry_is_chained``
+     - An active entry that is not the head waits in the chained phase
+   * - ``chained_entry_follows_active_same_line``
+     - A waiting entry's predecessor is a tracker entry of the same line that
+       still holds the line
+   * - ``one_successor_per_linked_entry``
+     - An active entry that has a successor has exactly one, and one without
+       has none
+   * - ``chained_entry_follows_older``, ``head_is_oldest_active``
+     - Entries of a line are chained, and reach the head, in the order they
+       were allocated. An I/O write moved ahead of a wake that found no way
+       counts as the oldest entry of its line from then on.
+   * - ``arrival_order_is_strict``
+     - The checker's record of allocation order is a strict order
+   * - ``woken_after_release``
+     - A waiting entry is at the head and asks to re-enter its pipe in the
+       cycle after its predecessor releases the line
+   * - ``offer_is_free``, ``offers_differ``
+     - The entries offered to the two pipes are free and differ
+   * - ``never_allocated_twice``, ``freed_once``, ``nothing_lost``
+     - An entry is allocated only while free and freed only while allocated,
+       and the tracker's valid entries are exactly those allocated and not
+       yet freed
+   * - ``reentry_within_bound``
+     - An entry that may re-enter is taken before its pipe takes as many other
+       entries as the tracker has
+   * - ``memory_read_within_bound``
+     - A pending memory read is issued before as many reads of other entries
+       are issued as the tracker has entries
+   * - ``directory_owner_is_sole_sharer``
+     - A directory entry written at P3 with an owner is valid and has the
+       owner as its only sharer
+   * - ``directory_holders_are_ports``, ``directory_invalid_way_has_no_holder``
+     - A written entry names only existing ports, and an invalid way has no
+       holder
+   * - ``exclusive_grant_to_sole_owner``
+     - A GrantE, GrantM or GrantM without data to an L1 writes the directory
+       with the receiver as owner and only sharer, in the way of the grant
+   * - ``shared_grant_without_owner``
+     - A GrantS writes the directory with the receiver as a sharer and no owner
+   * - ``holder_dropped_only_when_snooped``
+     - A first pass removes a holder other than the requester only when it
+       snoops that holder in the same decision
+   * - ``resume_drops_only_snooped_holders``
+     - A resumed transaction removes only the requester's record or holders
+       that its snoop reached
+   * - ``answer_once_to_open_request``, ``pop_only_presented_request``
+     - Every rsp message and the first beat of every grant on dat answers an
+       open request of its port and txn, once, and a request is taken only
+       while presented
+   * - ``request_txn_not_reused``
+     - An L1 never reuses the txn of an open request (a testbench check, run
+       only in simulation)
+
+.. list-table:: Proof runs, measured on a shared machine under heavy load
+   :header-rows: 1
+   :widths: 22 34 14 16 14
+
+   * - Run
+     - Unit and properties
+     - Engine
+     - Result
+     - Time
+   * - ``alq_bank_decide``
+     - ``alq_bank_decide``, the directory and grant properties
+     - smtbmc yices, k-induction
+     - pass, unbounded
+     - 10 s
+   * - ``alq_tracker:bmc``
+     - ``alq_tracker``, every tracker property
+     - abc bmc3
+     - pass, 10 cycles from reset
+     - 65 s
+   * - ``alq_tracker:cover``
+     - ``alq_tracker``, a wake, an I/O write moved ahead of a wake, and a
+       reused entry
+     - smtbmc yices
+     - reached at cycles 4, 8 and 3
+     - 12 s
+   * - ``alq_tracker:accept_race``
+     - ``alq_tracker``, the race below left in
+     - smtbmc yices
+     - fails as expected at cycle 5
+     - 11 s
+   * - ``alq_tracker:read_hold``
+     - ``alq_tracker``, memory read backpressure left in
+     - smtbmc yices
+     - fails as expected at cycle 7
+     - 23 s
+   * - ``alq_bank:bmc``
+     - ``alq_bank``, every property of the three checkers
+     - smtbmc yices
+     - pass, 10 cycles from reset
+     - 223 s
+   * - ``alq_bank:cover``, by hand
+     - ``alq_bank``, a memory read and an rsp message leave the bank
+     - smtbmc yices
+     - reached at cycle 9
+     - 324 s
+   * - ``alq_tracker:prove``, by hand
+     - ``alq_tracker``, every property but the two bounds
+     - abc pdr
+     - undecided after 15 minutes
+     -
+
+The two expected failures are design faults, each kept as a run that must
+fail until it is fixed (``expect fail`` in its ``.sby`` task), with only the
+property that its trace breaks left in:
+
+* ``accept_race``: an I/O write that found no way holds its line until memory
+  accepts its write. A request of that line that reaches P3 in the cycle of
+  the acceptance sees the write as the live tail, because ``trk_release_o``
+  names only acknowledged entries, and chains onto it. The write then
+  releases the line and the request is never woken, which hangs the line.
+* ``read_hold``: the memory read arbiter moves on only when a read is accepted
+  in the cycle it is first offered. A read that memory held and then took
+  leaves the arbiter where it was, so the same entry can win again, and a
+  pending read has no bound in reads of other entries while memory holds off
+  reads.
+
+Assumptions
+~~~~~~~~~~~
+
+The tracker harness stands in for the two lookup pipes and the rest of the
+bank. Reset is asserted in the first cycle only. A pipe takes an entry only
+when offered and returns it at P3 four cycles later with exactly one command
+whose phase matches the kind of the pass. A request allocates the entry
+offered to its pipe, behind the line's live tail as the pipes see it at P3
+(acknowledged entries excluded), or as the head when there is none, and only
+lines of the pipe's half of the sets are used. The I/O port keeps one write per
+line. Snoop completions, slot events, acknowledgments, commits and accepted
+memory writes name entries in the phase that waits for them, never an entry
+inside a pipe. L1s acknowledge only grants, as the L1 obligations of the
+interface specification require. Outside its own run, the acceptance race is
+excluded and memory takes every read in the cycle it is offered.
+
+The decision harness drives ``alq_bank_decide`` with any operation, state row
+and resource state that the pipe can present: the ways of the row keep the
+directory rules, a hit names a valid way, a resumed transaction holds a valid
+way and snooped every other holder on its first pass, and each request kind
+makes only the passes it can make. The directory rules hold for the arrays
+because they are cleared at reset and every row write keeps them, which the
+same properties check in the bank run and in simulation.
+
+The bank harness drives ``alq_bank`` from its ports. Each port has at most one
+request open, to sixteen lines of the bank (four tags in each of the four
+sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. Queue heads
+and srsp flits stay until taken. An L1 acknowledges its last grant, answers
+its last snoop with ``SrspSnpAck`` and holds one snoop at a time. Memory
+returns the two beats of each open read in order and without error. The I/O
+port, the prefetcher and error injection are idle, and every way mask is open.
+
+Not proved
+~~~~~~~~~~
+
+The tracker properties are bounded at 10 cycles from reset. The k-induction
+of the tracker does not close with the harness invariants written so far, and
+PDR did not finish in 15 minutes. The bounds on re-entry and memory reads are
+counted in grants to other entries. That a transaction frees its entry within
+a bound is not stated, because it depends on the L1s, memory and both pipes.
+
+The bank run at 10 cycles reaches the first decisions of the first requests:
+its cover run shows a memory read and an rsp message leaving the bank at cycle
+9. No snoop, resume or grant on dat is reached, so the grant and directory
+rules rest on the unbounded proof of ``alq_bank_decide`` and on simulation.
+WriteBacks, atomics, I/O requests, prefetches, memory errors and reset under
+traffic are not driven in any proof.
+
+The mutant equivalence proofs of rows 12 (eqy) and 31 (SymbiYosys) of the
+mutant table run with ``make formal-mutants``, outside ``make formal``.
+
 Design review findings
 ----------------------
 

@@ -77,7 +77,10 @@ packages (Debian's build tools, and the pinned Python packages of
 | `make test` | pytest over `dv/tests`: unit tests, the bank testbench and the top-level testbench, fixed seeds, assertions on, random initial state |
 | `make mutants-ci` | the mutants of `dv/mutants/mutants.tsv` marked for CI, each on a copy of the repository |
 
-Outside CI: `make model` runs the rumur models of the protocol (the message
+Outside CI: `make formal` runs the SymbiYosys proofs of the tracker and of
+the bank's decisions at two ports, four sets, two ways and four trackers (about
+six minutes), `make formal-mutants` the equivalence proofs of mutants 12 and
+31, `make model` runs the rumur models of the protocol (the message
 model in four configurations and the pipeline model), `make model-full` the
 longer message-model runs, `make profile` the use case 1 latency breakdown on
 a build with the internal queues visible, and `make mutants` every mutant.
@@ -115,6 +118,9 @@ requirements.
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
 | Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
+| Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset; two known faults reproduced | `make formal` (`alq_tracker`) |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims | proved | no failure in 10 cycles from reset, which reaches the first decisions only | `make formal` (`alq_bank`) |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 
 ## Known issues
@@ -135,8 +141,11 @@ requirements.
 | A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. ECC injection applies to slot writes only, never to an atomic's row write. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
-| Two equivalence proofs of mutants are run by hand | The proofs of rows 12 (eqy) and 31 (SymbiYosys) are not run by any make target. |
+| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 takes about 15 minutes. |
+| A request can chain onto an I/O write in the cycle memory accepts the write, and is then never woken | The pipes see only acknowledged entries as releasing (`trk_release_o`). Shown by the expected-failure run `alq_tracker:accept_race` of `make formal`. |
+| A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
+| The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
 | The arm-at-reset block is repeated in the checkers | About 25 checker modules arm their assertions with their own copy of one of two variants. |
-| Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
+| Coverage, `make formal` and `make pnr` are not part of CI yet | `make formal` exists and passes outside `make ci`. The maintenance operations are the last unit still missing at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
