@@ -778,7 +778,11 @@ simulation.
    * - ``one_head_per_line``
      - Two active tracker entries of one line are never both at the head
    * - ``waiting_entry_is_chained``
-     - An active entry that is not the head waits in the chained phase
+     - An active entry that is not the head waits in the chained phase, and
+       an entry in the chained phase holds its line
+   * - ``released_entry_holds_no_line``
+     - An entry that is free, draining or waiting for its victim unlock no
+       longer holds its line
    * - ``chained_entry_follows_active_same_line``
      - A waiting entry's predecessor is a tracker entry of the same line that
        still holds the line
@@ -932,8 +936,10 @@ port, the prefetcher and error injection are idle, and every way mask is open.
 Not proved
 ~~~~~~~~~~
 
-The tracker properties are bounded at 10 cycles from reset. The k-induction
-of the tracker does not close with the harness invariants written so far, and
+The tracker properties are bounded at 10 cycles from reset. The harness
+carries invariants that tie its model of the pipes and the I/O port to the
+tracker's state, checked as assertions in every run, but k-induction at depth
+5 still fails on states of the I/O write registers that no run reaches, and
 PDR did not finish in 15 minutes. The bounds on re-entry and memory reads are
 counted in grants to other entries. That a transaction frees its entry within
 a bound is not stated, because it depends on the L1s, memory and both pipes.

@@ -43,7 +43,10 @@ module alq_tracker_env
     input logic bank_mem_rd_valid_o,
     input logic mem_bank_rd_ready_i,
     input logic bank_io_ready_valid_o,
-    input io_ready_t bank_io_ready_o
+    input io_ready_t bank_io_ready_o,
+    input logic [Trackers-1:0] io_mem_q,
+    input bank_op_e [Trackers-1:0] opcode_q,
+    input logic [Trackers-1:0] io_ready_q
 );
 
   // reset in the first cycle only
@@ -306,6 +309,15 @@ module alq_tracker_env
   always_comb begin
     if (started_q) begin
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (phase_q[entry] != PhaseFree) begin
+          assert (io_write_q[entry] == (opcode_q[entry] == OpIoWrite));
+          for (int unsigned other = 0; other < Trackers; other++) begin
+            if (other != entry && phase_q[other] != PhaseFree && io_write_q[entry]
+                && io_write_q[other]) begin
+              assert (trk_line_o[other] != trk_line_o[entry]);
+            end
+          end
+        end
         if (reenter_q[entry]) begin
           assert (phase_q[entry] == phase_of(kind_q[entry]));
           assert (kind_q[entry] != KindWake || head_q[entry]);
@@ -317,9 +329,27 @@ module alq_tracker_env
           assert (phase_q[entry] == PhaseSnoop && !reenter_q[entry] && !in_pipe[entry]
                   && !snoop_done_q[entry]);
         end
+        if (io_ready_q[entry] || (bank_io_ready_valid_o && bank_io_ready_o.entry == EntryW'(entry)))
+        begin
+          assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
+                  && !in_pipe[entry] && !io_write_sent_q[entry] && !ready_shown_q[entry]
+                  && !io_mem_q[entry]);
+        end
+        if (io_ready_q[entry]) begin
+          assert (!(bank_io_ready_valid_o && bank_io_ready_o.entry == EntryW'(entry)));
+        end
         if (ready_shown_q[entry]) begin
           assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
                   && !in_pipe[entry] && !io_write_sent_q[entry]);
+        end
+        if (trk_data_io_wr_valid_o && trk_data_io_wr_o.tag == EntryW'(entry)) begin
+          assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
+                  && !in_pipe[entry] && !io_write_sent_q[entry] && !ready_shown_q[entry]);
+        end
+        if (io_mem_q[entry]) begin
+          assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
+                  && !in_pipe[entry] && !io_write_sent_q[entry] && !ready_shown_q[entry]
+                  && !(trk_data_io_wr_valid_o && trk_data_io_wr_o.tag == EntryW'(entry)));
         end
         if (io_write_sent_q[entry]) begin
           assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
@@ -518,60 +548,8 @@ bind alq_tracker alq_tracker_env #(
     .bank_mem_rd_valid_o           (bank_mem_rd_valid_o),
     .mem_bank_rd_ready_i           (mem_bank_rd_ready_i),
     .bank_io_ready_valid_o         (bank_io_ready_valid_o),
-    .bank_io_ready_o               (bank_io_ready_o)
-);
-
-module alq_tracker_io_env
-  import alq_pkg::*;
-  import alq_bank_pkg::*;
-#(
-    parameter int unsigned Trackers = NumTrackers,
-    localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1
-) (
-    input logic rst_ni,
-    input trk_phase_e [Trackers-1:0] phase_i,
-    input logic [Trackers-1:0] reenter_i,
-    input logic [Trackers-1:0] io_mem_q,
-    input logic [Trackers-1:0] io_ready_q,
-    input logic io_offer_valid_q,
-    input logic [EntryW-1:0] io_offer_entry_q
-);
-
-  // the phase an entry waits in before each kind of pass
-  function automatic trk_phase_e phase_of(op_kind_e kind);
-    unique case (kind)
-      KindWake: return PhaseChained;
-      KindResume: return PhaseSnoop;
-      KindWbInstall: return PhaseWbData;
-      default: return PhaseFill;
-    endcase
-  endfunction
-
-  // induction helpers: memory writes and offers belong to waiting i/o writes
-  always_comb begin
-    if (rst_ni) begin
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (io_mem_q[entry] || io_ready_q[entry]) begin
-          assert (phase_i[entry] == PhaseWbData && !reenter_i[entry]);
-        end
-      end
-      if (io_offer_valid_q) begin
-        assert (32'(io_offer_entry_q) < Trackers);
-        assert (phase_i[io_offer_entry_q[IndexW-1:0]] == PhaseWbData);
-      end
-    end
-  end
-
-endmodule
-
-bind alq_tracker_io alq_tracker_io_env #(
-    .Trackers(Trackers)
-) u_alq_tracker_io_env (
-    .rst_ni          (rst_ni),
-    .phase_i         (phase_i),
-    .reenter_i       (reenter_i),
-    .io_mem_q        (io_mem_q),
-    .io_ready_q      (io_ready_q),
-    .io_offer_valid_q(io_offer_valid_q),
-    .io_offer_entry_q(io_offer_entry_q)
+    .bank_io_ready_o               (bank_io_ready_o),
+    .io_mem_q                      (u_io.io_mem_q),
+    .opcode_q                      (opcode_q),
+    .io_ready_q                    (u_io.io_ready_q)
 );

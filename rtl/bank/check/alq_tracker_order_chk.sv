@@ -174,6 +174,7 @@ module alq_tracker_order_chk
 
   // property terms
   logic order_not_strict;
+  logic released_holder;
   logic waiter_not_chained;
   logic successor_count;
   logic two_heads;
@@ -196,15 +197,27 @@ module alq_tracker_order_chk
         if (older_q[first][second] && (first == second || older_q[second][first])) begin
           order_not_strict = 1'b1;
         end
+        for (int unsigned third = 0; third < Trackers; third++) begin
+          if (valid[first] && valid[second] && valid[third] && older_q[first][second]
+              && older_q[second][third] && !older_q[first][third]
+              && line_q[first] == line_q[second] && line_q[second] == line_q[third]) begin
+            order_not_strict = 1'b1;
+          end
+        end
       end
     end
   end
 
   always_comb begin
+    released_holder = 1'b0;
     waiter_not_chained = 1'b0;
     successor_count = 1'b0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (active_q[entry] && !head_q[entry] && phase_q[entry] != PhaseChained) begin
+      if (active_q[entry] && phase_q[entry] inside {PhaseFree, PhaseDrain, PhaseUnlock}) begin
+        released_holder = 1'b1;
+      end
+      if ((phase_q[entry] == PhaseChained && !active_q[entry])
+          || (active_q[entry] && !head_q[entry] && phase_q[entry] != PhaseChained)) begin
         waiter_not_chained = 1'b1;
       end
       if (active_q[entry] && successors[entry] != CountW'(has_next_q[entry])) begin
@@ -267,6 +280,9 @@ module alq_tracker_order_chk
   assign allocation_lost = valid != allocated_q;
 
 `ifndef FORMAL
+  released_entry_holds_no_line :
+  assert property (@(posedge clk_i) disable iff (idle) !released_holder);
+
   arrival_order_is_strict :
   assert property (@(posedge clk_i) disable iff (idle) !order_not_strict);
 
@@ -314,6 +330,7 @@ module alq_tracker_order_chk
 `else
   always_comb begin
     if (!idle) begin
+      released_entry_holds_no_line : assert (!released_holder);
       arrival_order_is_strict : assert (!order_not_strict);
       waiting_entry_is_chained : assert (!waiter_not_chained);
       one_successor_per_linked_entry : assert (!successor_count);
