@@ -228,3 +228,4 @@ clean:
 
 include syn/synth.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
