@@ -1,4 +1,5 @@
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -100,6 +101,8 @@ class PackedPorts:
         self.srsp_sent = 0
         self.on_req = None
         self.on_dat = None
+        self.on_rsp = None
+        self.on_snp = None
         self.on_error = None
 
     def protocol_error(self, cycle, port, text):
@@ -144,8 +147,11 @@ class PackedPorts:
                     self.protocol_error(cycle, port, f"snp opcode {raw}")
                     continue
                 line = line_of(_field(addr, port, 48))
-                ports[port].snp.append(SnpMsg(SNP_OPS[raw], line, _field(ids, port, 8)))
+                message = SnpMsg(SNP_OPS[raw], line, _field(ids, port, 8))
+                ports[port].snp.append(message)
                 self.snoops += 1
+                if self.on_snp is not None:
+                    self.on_snp(port, message, cycle)
 
         valid = self.read_rsp["valid"]()
         if valid:
@@ -164,6 +170,8 @@ class PackedPorts:
                 )
                 ports[port].rsp.append(message)
                 self.rsp_messages += 1
+                if self.on_rsp is not None:
+                    self.on_rsp(port, message, cycle)
 
         valid = self.read_dat["valid"]()
         if valid:
@@ -321,8 +329,11 @@ class TopEnv:
         self._loop = None
         self.apb = None
         self.cycle_hooks = []
+        # called with the sampled outputs of both memory masters, before the memory models answer them
+        self.memory_hooks = []
         self.waiters = []
         self.dma = None
+        self.memory_watch = None
 
     # latency of first grant beat
 
@@ -393,8 +404,12 @@ class TopEnv:
         if not in_reset:
             self.packed.sample(cycle)
         sampled = [pins.sample(model.drive) for pins, model in zip(self.pins, self.axi)]
+        if self.memory_watch is not None:
+            self.memory_watch(sampled, cycle)
         for l1 in self.l1s:
             l1.step(cycle)
+        for hook in self.memory_hooks:
+            hook(cycle, sampled)
         for model, values in zip(self.axi, sampled):
             if in_reset:
                 drive = model.drive
@@ -512,6 +527,26 @@ class TopEnv:
     def poison_word(self, addr):
         self.memory.poison.add(addr & ~7)
         self.reference.poison.add(addr & ~7)
+
+    # memory accesses per line, for the maintenance and way-partition checks
+
+    def watch_memory(self, on_access=None):
+        """Counts the AR and AW transfers of each line from now on and passes each to on_access(kind, line, cycle)."""
+        self.line_reads = Counter()
+        self.line_writes = Counter()
+        channels = (("ar", "read", self.line_reads), ("aw", "write", self.line_writes))
+
+        def watch(sampled, cycle):
+            for values in sampled:
+                for channel, kind, counts in channels:
+                    fields = values.get(channel)
+                    if fields is not None:
+                        line = line_of(fields["addr"])
+                        counts[line] += 1
+                        if on_access is not None:
+                            on_access(kind, line, cycle)
+
+        self.memory_watch = watch
 
     # DMA engine on the I/O slave, off unless a test enables it
 
