@@ -887,7 +887,10 @@ covers the five cycles from a take to the count of its result, and holds a
 returned one for eight cycles while the walk goes on past it.
 
 At P2 an operation by set and way takes its line address from the tag of its
-way, and from then on it is an operation by address on that line. P3 decides
+way, and from then on it is an operation by address on that line. A request
+whose line matches a maintenance operation one stage ahead is replayed at
+once, because that operation may have moved the line into a victim entry that
+the request's P2 could not see yet. P3 decides
 it in this order.
 
 #. A same-set tag write in the previous four cycles returns it.

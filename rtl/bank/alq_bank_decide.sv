@@ -11,6 +11,7 @@ module alq_bank_decide
     input pipe_op_t op_i,
     input logic [SetW-1:0] set_i,
     input logic set_conflict_i,
+    input logic behind_maint_i,
 
     // lookup result
     input logic hit_i,
@@ -277,6 +278,11 @@ module alq_bank_decide
           rsp_o.msg.id = '0;
           rsp_o.msg.status = StatusUnsupported;
         end else if (set_conflict_i) begin
+          retry = 1'b1;
+          retry_cause = ReplaySetAlloc;
+        end else if (op_i.kind == KindRequest && behind_maint_i) begin
+          // A line operation just ahead may have moved the line into a victim entry that
+          // P2 could not see yet, so the request looks the line up again.
           retry = 1'b1;
           retry_cause = ReplaySetAlloc;
         end else if (op_i.kind == KindRequest && op_i.req.opcode == OpEvict) begin

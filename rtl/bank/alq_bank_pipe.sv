@@ -205,6 +205,7 @@ module alq_bank_pipe
   logic [3:0] p3_vb_refill_idx_q;
   logic p3_vb_drain_q;
   logic p3_same_line_q;
+  logic p3_behind_maint_q;
 
   // P3 decision
   state_hist_t [HistDepth-1:0] state_hist_q;
@@ -501,6 +502,7 @@ module alq_bank_pipe
       p3_vb_refill_idx_q <= p2_vb_refill_idx;
       p3_vb_drain_q <= p2_vb_drain_match != '0;
       p3_same_line_q <= p3_valid_q && p3_op_q.req.line == p2_line;
+      p3_behind_maint_q <= p3_valid_q && p3_op_q.req.line == p2_line && p3_op_q.req.src == SrcMaint;
     end
   end
 
@@ -624,6 +626,7 @@ module alq_bank_pipe
       .op_i              (p3_op_q),
       .set_i             (p3_set),
       .set_conflict_i    (p3_set_conflict),
+      .behind_maint_i    (p3_behind_maint_q),
       .hit_i             (p3_hit),
       .hit_way_i         (WayW'(p3_hit_way)),
       .hit_dir_i         (p3_hit_dir),

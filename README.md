@@ -171,7 +171,7 @@ so one run of each stands for both versions.
 | Issue | Reason |
 |---|---|
 | Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
-| The flush of a full dirty cache does not complete | `flush_time_full_cache` fills the 2 MiB cache with dirty lines and was still busy 260,000 cycles after the flush command, against a bound of 40,960 cycles (32,768 lines at the one line a cycle of the two memory masters, plus a quarter). The simulation ran several times faster than while lines were moving, which points to a hang rather than a slow walk. The cause has not been found. A flush after random traffic completes, so neither full-cache figure is measured. The test is an expected failure. |
+| The flush of a full dirty cache does not complete | `flush_time_full_cache` fills the 2 MiB cache with dirty lines, and the flush was still busy 400,000 cycles after its command, against a bound of 40,960 cycles (32,768 lines at the one line a cycle of the two memory masters, plus a quarter). The simulation ran several times faster than while lines were moving, which points to a hang rather than a slow walk. The cause has not been found. A flush after random traffic completes, so neither full-cache figure is measured. The test is an expected failure. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths run from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank), and the snoop engine keeps its own copy of each entry's line address. |
