@@ -785,7 +785,9 @@ bounds:
 * whether ``BANK_BACK_INVALIDATES`` counts victim lines or SnpInv messages,
 * whether ``PF_USED`` counts a request whose prefetch was dropped,
 * whether ``PORT_REQUESTS`` counts a request with an undefined opcode,
-* how often a request is replayed, which depends on pipe timing.
+* how often a request is replayed, which depends on pipe timing,
+* whether the line operations of a maintenance operation and their snoops
+  count as lookups, snoops or back-invalidations.
 
 .. list-table:: Event counter tests
    :header-rows: 1
@@ -831,6 +833,12 @@ bounds:
        held by two sharers. Each count must match one of the readings that
        the specification leaves open. One snoop and one back-invalidation
        were counted for each.
+   * - ``counters_maintenance``
+     - A clean of an M line, an invalidate of an E line, a
+       clean-and-invalidate of a dirty line whose memory write fails, and a
+       flush. The memory counts and ``CNT_MEM_WRITE_ERR`` must be exact, and
+       the bank counts must keep their bounds. The register chapter defines
+       no counter of its own for the maintenance operations.
    * - ``counters_errors``
      - Injected single-bit and double-bit errors, three failed line reads,
        two failed writes and five protocol errors.

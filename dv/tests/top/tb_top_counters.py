@@ -57,6 +57,14 @@ PF_DISTANCE = 0x0204
 PF_THRESHOLD = 0x0208
 PF_DISTANCE_RESET = 8
 PF_THRESHOLD_RESET = 36
+MAINT_CMD = 0x0300
+MAINT_ADDR_LO = 0x0304
+MAINT_ADDR_HI = 0x0308
+MAINT_STATUS = 0x0310
+MAINT_CLEAN = 0x01
+MAINT_INVALIDATE = 0x02
+MAINT_CLEAN_INVALIDATE = 0x03
+MAINT_FLUSH = 0x23
 WAY_MASK_ALL = 0xFFFF
 INJECT_BASE = 0x00C0
 SET_LINES = SET_STRIDE // 64
@@ -725,6 +733,58 @@ async def counters_io(dut):
         for name in REPLAYS:
             check.exact(f"{name} of bank {bank}", counts[(name, bank)], 0)
     check.exact("requests from the cores", sum(tally.requests), 0)
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_maintenance(dut):
+    env, tally, check = await counting(dut)
+    bank = 2
+    owned, shared, dirty, clean = (bank_line(bank, index, base=0x9_0000) for index in range(4))
+    await env.execute(0, Store(addr_of(owned), 0xA1))
+    await env.execute(1, Load(addr_of(shared)))
+    await env.execute(2, Store(addr_of(dirty), 0xC1))
+    await give_up(env, 2, dirty)
+    await env.execute(3, Load(addr_of(clean)))
+    await give_up(env, 3, clean)
+    await env.wait_idle()
+    await clear_counters(env)
+    tally.clear()
+
+    async def operate(command, line=None):
+        if line is not None:
+            await env.write_register(MAINT_ADDR_LO, addr_of(line) & 0xFFFF_FFC0)
+            await env.write_register(MAINT_ADDR_HI, addr_of(line) >> 32)
+        await env.write_register(MAINT_CMD, command)
+        deadline = env.cycle + 40_000
+        while await env.read_register(MAINT_STATUS) & 1:
+            assert env.cycle < deadline, f"maintenance command {command:#x} still busy"
+            await env.cycles(50)
+        await env.wait_idle()
+
+    # a clean of an M line (SnpDown and a write), an invalidate of an E line (SnpInv, no write),
+    # a clean-and-invalidate of a dirty line with no holder whose write fails, and a flush
+    for model in env.axi:
+        model.inject_write_error(dirty)
+    await operate(MAINT_CLEAN, owned)
+    await operate(MAINT_INVALIDATE, shared)
+    await operate(MAINT_CLEAN_INVALIDATE, dirty)
+    write_error = await env.read_register(MAINT_STATUS) >> 1 & 1
+    await operate(MAINT_FLUSH)
+
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
+    check.exact("memory writes of the operations", tally.write_beats[bank >> 1], 4)
+    check.exact("CNT_MEM_WRITE_ERR", counts["mem_write_err"], sum(tally.failed_writes))
+    check.exact("failed writes seen", sum(tally.failed_writes), 1)
+    check.exact("MAINT_STATUS write error", write_error, 1)
+    check.exact("requests from the cores", sum(tally.requests), 0)
+    check.exact(f"BANK_WRITEBACKS({bank})", counts[("writebacks", bank)], 0)
+    dut._log.info(
+        f"maintenance in bank {bank}: {tally.bank_snoops(bank)} snoop messages; "
+        + ", ".join(f"{name} {counts[(name, bank)]}" for name in BANK_EVENTS)
+    )
     check.verdict()
     await finish(env)
 

@@ -147,6 +147,7 @@ CASES["counters"] = [
     "counters_prefetch",
     "counters_io",
     "counters_snoop_targets",
+    "counters_maintenance",
     "counters_errors",
 ]
 EXPECTED_FAILURES["counters_lookups_of_writebacks_and_evicts"] = (
