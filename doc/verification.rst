@@ -89,7 +89,9 @@ interface around one bank.
        ``ing_bank_req_valid_i`` and ``ing_bank_req_i``. A request is queued
        with its age stamp when the L1 sends it against a req credit, leaves
        the queue when ``bank_ing_req_pop_o`` is asserted, and returns its
-       credit then.
+       credit then. As in the ingress, a port shows only its oldest atomic,
+       once it heads its queue, and drives its operands on
+       ``ing_bank_amo_i``.
    * - srsp
      - One queue per port with a random valid pattern, each flit costing an
        srsp credit that is returned when the bank accepts it.
@@ -477,11 +479,14 @@ package, an independent implementation of the operations.
        another line of the same pipe. A forwarded start must have been held
        back for a row read three cycles earlier at least once.
    * - ``random_few_lines``, ``random_one_set``
-     - Random requests and fetch-and-adds from eight ports to six lines, and
-       to twenty lines of one set with evictions, back-invalidations and
-       victim refills. Stores leave the counter word alone, every grant must
-       show a count between the atomics answered and sent, and the old values
-       must be exactly the counts.
+     - Random requests and fetch-and-adds of random 16-bit operands from
+       eight ports to six lines, and to twenty lines of one set with
+       evictions, back-invalidations and victim refills. Stores leave the
+       counter word alone, every grant must show a sum between those of the
+       atomics answered and sent, and each old value must be the sum of the
+       operands ordered before it. The one-set run must replay more than 50
+       atomics and hold two operand slots of an arbiter at once in more than
+       50 cycles.
    * - ``atomic_errors``
      - Misaligned and unknown atomics, a double-bit error injected into the
        atomic's word, an atomic to another word of that row, and a memory
@@ -847,6 +852,149 @@ Every counter test passes except the expected failure named above. In the
 sequential test each bank counts 9 lookups for its 11 requests, the two
 missing being its Evict and its WriteBack.
 
+Maintenance and use case 5
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of the ``use_case5`` and ``use_case5_lines`` groups start
+maintenance operations through the control port while the L1 models run
+traffic. An operation is started by writing its target registers and then
+``MAINT_CMD``, and it is taken as complete when a read of ``MAINT_STATUS``
+finds busy clear, which must come with bit 8 of ``IRQ_STATUS`` set. Every AR
+and AW transfer of the memory masters is counted per line
+(``TopEnv.watch_memory``), so a test can tell whether the line it operates on
+was read or written.
+
+The reference model keeps, for each line that an operation has written to
+memory, the value that memory then holds. An invalidate of a dirty line
+returns the expected value of the line to that copy, because the
+specification discards the dirty data. A test takes the copy only while it can
+rule out another memory write of the line, which it checks by the AW count.
+Clean and clean-and-invalidate leave every expected value unchanged, so they
+can meet traffic on the same lines with every load and grant checked.
+
+The partition test stores to every line at each access, so a line is dirty
+whenever it can leave the L2 and each eviction writes memory. A memory write
+is then an eviction and a memory read an allocation. After set-up only port 0
+allocates in the P sets and only ports 1 to 7 in the Q sets, and each set also
+holds lines that the other partition placed there during set-up. A memory
+write or read of such a line, or a SnpInv to its only holder, is an eviction
+across partitions. When the traffic is idle, the lines that a partition has
+allocated in a set and not evicted must fit in its ways. The masks are
+rewritten only within each partition's ways, because a mask that gives a port
+another partition's ways lets it evict the lines already placed there, as the
+specification allows.
+
+.. list-table:: Maintenance and use case 5 tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``flush_under_traffic``
+     - Three whole-cache flushes, each started while the eight ports run 40%
+       loads and 60% stores over 1,024 lines. Requests must complete and lines
+       be written during each flush. Every value is checked during and after
+       the flushes, ending with a read of every line.
+   * - ``flush_after_traffic_empties_cache``
+     - A flush after the traffic has stopped, with lines modified in the L1s
+       and stale words in memory before it. Memory must then equal the
+       model's image and no L1 model may hold a line. A read of each of the
+       1,024 lines must read memory, and memory must not be written.
+   * - ``flush_miss_behind_victim_write``
+     - 32 lines dirty in the L2 with no holder, a flush with AW and W held at
+       both memory masters, and reads of the lines from four ports. No line
+       may be read from memory before its write, the flush must stay busy
+       while its writes are held, and memory must end equal to the model.
+   * - ``maintenance_status_and_interrupt``
+     - A clean written during the initialisation walk is held and completes
+       afterwards. ``irq_o`` follows maintenance done only when it is
+       enabled. Busy is set in the first read after the starting write and
+       clear once ``irq_o`` has risen. A command with a zero operation field
+       starts nothing. A command written during a flush is refused with error
+       kind 6 and the offset of ``MAINT_CMD`` captured, ``MAINT_CMD`` keeps
+       the flush, and the refused invalidate leaves its dirty line intact. A
+       clean whose memory write fails sets the write-error bit and logs kind
+       3 with the line, and the next starting write clears the bit.
+   * - ``line_operations_under_traffic``
+     - Clean, invalidate and clean-and-invalidate, by address and by set and
+       way, of a line modified in an L1, dirty in the L2 with no holder, and
+       shared by two L1s, while six ports run traffic in the same sets. The
+       two ports that set up the line allocate in one way only, so its way is
+       known. Snoops, memory writes, final L1 states and values must follow
+       the specification's operation table. A second clean must neither
+       snoop nor write, and a later load must hit after a clean and miss after
+       the others. Each operation by address is also run
+       on a line whose dirty copy waits in the victim buffer with its memory
+       write held. The operation must stay busy until the write is released
+       and the line must be written exactly once. A clean and a
+       clean-and-invalidate are run with a load of the line from another port
+       while their write is held, and the load must not read memory before
+       the write. An invalidate by set and way of an invalid way must leave
+       the line alone.
+   * - ``line_operation_meets_load``
+     - A clean and a clean-and-invalidate by address, and a
+       clean-and-invalidate by set and way, of a dirty line with no holder,
+       each with a load of the line sent from 8 cycles before to 15 cycles
+       after the command write. Memory must see the operation's write before
+       any read of the line, and the load must get the latest data.
+   * - ``line_operation_meets_writeback``
+     - A clean and a clean-and-invalidate by address of a line modified in an
+       L1, whose WriteBack is sent from 6 cycles before to 9 cycles after the
+       command write. The line must be written to memory exactly once with
+       the latest data, it must stay valid after a clean and be missing
+       after a clean-and-invalidate, and both a taken and a stale WriteBack
+       must be seen for each operation.
+   * - ``clean_operations_random_traffic``
+     - 64 random operations while eight ports load and store 96 lines: clean
+       and clean-and-invalidate by address and by set and way of any way, and
+       invalidate by address and by set and way of lines and sets that the
+       ports only read. Some operations must write memory and some
+       invalidated lines must be read again, and every value is checked.
+   * - ``partition_four_ways_under_rewrites``
+     - Port 0 confined to four ways and ports 1 to 7 to the other twelve,
+       three phases of store traffic, and the masks rewritten every 100 to
+       300 cycles, checked as described above. Both partitions must evict
+       their own lines.
+   * - ``io_class_partition_under_rewrites``
+     - I/O class 1 confined to four ways, with its mask rewritten within
+       them, writes 160 full lines over eight lines of one set in each bank,
+       while the ports fill the other twelve ways of each set with dirty
+       lines. No port line may be written to memory or back-invalidated, and
+       the class must evict its own lines. Full-line writes read no memory,
+       so only the evictions are checked.
+   * - ``set_fill_evicts_nothing``
+     - Stores from the eight ports to as many new lines of an empty set as
+       the way mask allows (16, and 12 under two masks), sent in rounds of
+       eight with 0 to 3 cycles between rounds. Every miss must take an
+       invalid way, so no line may be written to memory.
+
+.. list-table:: Maintenance figures, measured by ``make test``
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Flush after traffic over 1,024 lines
+     - 5,154 cycles, 980 lines written
+   * - Flush under traffic over 1,024 lines
+     - 5,406 to 5,460 cycles, with 5,561 to 5,814 requests completed
+       meanwhile
+   * - Clean by address of an absent line, from the command write to
+       ``irq_o``
+     - 12 cycles
+   * - Partition test
+     - 961 allocations and 986 evictions checked, 20 mask rewrites
+   * - I/O class partition test
+     - 160 line writes, 73 evictions of the class, 3 mask rewrites
+
+The specification gives no delay from a refused command to its bit in
+``IRQ_STATUS``, so the test allows eight cycles. Three tests fail because of
+the design and are expected failures. In ``flush_under_traffic`` and
+``line_operation_meets_load`` a miss that meets a clean-and-invalidate of a
+dirty line with no holder reads memory before the line's write and is granted
+the old data. In ``set_fill_evicts_nothing`` misses that fill a set together
+evict a valid line while an allowed way is still invalid. The two groups take
+about three minutes on two pytest workers.
+
 Cover points
 ------------
 
@@ -901,6 +1049,208 @@ database to ``coverage_bank_<test>.yml`` in its build folder.
 
 The atomic cover points are sampled only in the atomic tests, the only bank
 tests that send atomics.
+
+Formal proofs
+-------------
+
+SymbiYosys proves the tracker and the bank's decisions at the reduced size of
+two ports, four sets, two ways, four trackers and two victim entries.
+``make formal`` runs each proof from ``dv/formal`` in its own folder under
+``build/formal`` and prints one line per run with its result, its depth and
+its time. It fails when a run fails, errors, times out or ends undecided.
+
+Every property is written twice in a checker module of ``rtl/bank/check``:
+once as a concurrent assertion, which every bank and top-level test checks in
+Verilator, and once as an immediate assertion under ``FORMAL``, the form that
+Yosys reads. The two forms test the same signal, which the module computes
+once. The assumptions about the units' surroundings are in harness modules in
+``dv/formal``, bound into the unit under proof, and are never compiled into a
+simulation.
+
+.. list-table:: Properties
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Statement
+   * - ``one_head_per_line``
+     - Two active tracker entries of one line are never both at the head
+   * - ``waiting_entry_is_chained``
+     - An active entry that is not the head waits in the chained phase, and
+       an entry in the chained phase holds its line
+   * - ``released_entry_holds_no_line``
+     - An entry that is free, draining or waiting for its victim unlock no
+       longer holds its line
+   * - ``chained_entry_follows_active_same_line``
+     - A waiting entry's predecessor is a tracker entry of the same line that
+       still holds the line
+   * - ``one_successor_per_linked_entry``
+     - An active entry that has a successor has exactly one, and one without
+       has none
+   * - ``chained_entry_follows_older``, ``head_is_oldest_active``
+     - Entries of a line are chained, and reach the head, in the order they
+       were allocated. An I/O write moved ahead of a wake that found no way
+       counts as the oldest entry of its line from then on.
+   * - ``arrival_order_is_strict``
+     - The checker's record of allocation order is a strict order
+   * - ``woken_after_release``
+     - A waiting entry is at the head and asks to re-enter its pipe in the
+       cycle after its predecessor releases the line
+   * - ``offer_is_free``, ``offers_differ``
+     - The entries offered to the two pipes are free and differ
+   * - ``never_allocated_twice``, ``freed_once``, ``nothing_lost``
+     - An entry is allocated only while free and freed only while allocated,
+       and the tracker's valid entries are exactly those allocated and not
+       yet freed
+   * - ``reentry_within_bound``
+     - An entry that may re-enter is taken before its pipe takes as many other
+       entries as the tracker has
+   * - ``memory_read_within_bound``
+     - A pending memory read is issued before as many reads of other entries
+       are issued as the tracker has entries
+   * - ``directory_owner_is_sole_sharer``
+     - A directory entry written at P3 with an owner is valid and has the
+       owner as its only sharer
+   * - ``directory_holders_are_ports``, ``directory_invalid_way_has_no_holder``
+     - A written entry names only existing ports, and an invalid way has no
+       holder
+   * - ``exclusive_grant_to_sole_owner``
+     - A GrantE, GrantM or GrantM without data to an L1 writes the directory
+       with the receiver as owner and only sharer, in the way of the grant
+   * - ``shared_grant_without_owner``
+     - A GrantS writes the directory with the receiver as a sharer and no owner
+   * - ``holder_dropped_only_when_snooped``
+     - A first pass removes a holder other than the requester only when it
+       snoops that holder in the same decision
+   * - ``resume_drops_only_snooped_holders``
+     - A resumed transaction removes only the requester's record or holders
+       that its snoop reached
+   * - ``answer_once_to_open_request``, ``pop_only_presented_request``
+     - Every rsp message and the first beat of every grant on dat answers an
+       open request of its port and txn, once, and a request is taken only
+       while presented
+   * - ``request_txn_not_reused``
+     - An L1 never reuses the txn of an open request (a testbench check, run
+       only in simulation)
+
+.. list-table:: Proof runs, measured on a shared machine under heavy load
+   :header-rows: 1
+   :widths: 22 34 14 16 14
+
+   * - Run
+     - Unit and properties
+     - Engine
+     - Result
+     - Time
+   * - ``alq_bank_decide``
+     - ``alq_bank_decide``, the directory and grant properties
+     - smtbmc yices, k-induction
+     - pass, unbounded
+     - 10 s
+   * - ``alq_tracker:bmc``
+     - ``alq_tracker``, every tracker property
+     - abc bmc3
+     - pass, 10 cycles from reset
+     - 65 s
+   * - ``alq_tracker:cover``
+     - ``alq_tracker``, a wake, an I/O write moved ahead of a wake, and a
+       reused entry
+     - smtbmc yices
+     - reached at cycles 4, 8 and 3
+     - 12 s
+   * - ``alq_tracker:accept_race``
+     - ``alq_tracker``, the race below left in
+     - smtbmc yices
+     - fails as expected at cycle 5
+     - 11 s
+   * - ``alq_tracker:read_hold``
+     - ``alq_tracker``, memory read backpressure left in
+     - smtbmc yices
+     - fails as expected at cycle 7
+     - 23 s
+   * - ``alq_bank:bmc``
+     - ``alq_bank``, every property of the three checkers
+     - smtbmc yices
+     - pass, 10 cycles from reset
+     - 223 s
+   * - ``alq_bank:cover``, by hand
+     - ``alq_bank``, a memory read and an rsp message leave the bank
+     - smtbmc yices
+     - reached at cycle 9
+     - 324 s
+   * - ``alq_tracker:prove``, by hand
+     - ``alq_tracker``, every property but the two bounds
+     - abc pdr
+     - undecided after 15 minutes
+     -
+
+The two expected failures are design faults, each kept as a run that must
+fail until it is fixed (``expect fail`` in its ``.sby`` task), with only the
+property that its trace breaks left in:
+
+* ``accept_race``: an I/O write that found no way holds its line until memory
+  accepts its write. A request of that line that reaches P3 in the cycle of
+  the acceptance sees the write as the live tail, because ``trk_release_o``
+  names only acknowledged entries, and chains onto it. The write then
+  releases the line and the request is never woken, which hangs the line.
+* ``read_hold``: the memory read arbiter moves on only when a read is accepted
+  in the cycle it is first offered. A read that memory held and then took
+  leaves the arbiter where it was, so the same entry can win again, and a
+  pending read has no bound in reads of other entries while memory holds off
+  reads.
+
+Assumptions
+~~~~~~~~~~~
+
+The tracker harness stands in for the two lookup pipes and the rest of the
+bank. Reset is asserted in the first cycle only. A pipe takes an entry only
+when offered and returns it at P3 four cycles later with exactly one command
+whose phase matches the kind of the pass. A request allocates the entry
+offered to its pipe, behind the line's live tail as the pipes see it at P3
+(acknowledged entries excluded), or as the head when there is none, and only
+lines of the pipe's half of the sets are used. The I/O port keeps one write per
+line. Snoop completions, slot events, acknowledgments, commits and accepted
+memory writes name entries in the phase that waits for them, never an entry
+inside a pipe. L1s acknowledge only grants, as the L1 obligations of the
+interface specification require. Outside its own run, the acceptance race is
+excluded and memory takes every read in the cycle it is offered.
+
+The decision harness drives ``alq_bank_decide`` with any operation, state row
+and resource state that the pipe can present: the ways of the row keep the
+directory rules, a hit names a valid way, a resumed transaction holds a valid
+way and snooped every other holder on its first pass, and each request kind
+makes only the passes it can make. The directory rules hold for the arrays
+because they are cleared at reset and every row write keeps them, which the
+same properties check in the bank run and in simulation.
+
+The bank harness drives ``alq_bank`` from its ports. Each port has at most one
+request open, to sixteen lines of the bank (four tags in each of the four
+sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. Queue heads
+and srsp flits stay until taken. An L1 acknowledges its last grant, answers
+its last snoop with ``SrspSnpAck`` and holds one snoop at a time. Memory
+returns the two beats of each open read in order and without error. The I/O
+port, the prefetcher and error injection are idle, and every way mask is open.
+
+Not proved
+~~~~~~~~~~
+
+The tracker properties are bounded at 10 cycles from reset. The harness
+carries invariants that tie its model of the pipes and the I/O port to the
+tracker's state, checked as assertions in every run, but k-induction at depth
+5 still fails on states of the I/O write registers that no run reaches, and
+PDR did not finish in 15 minutes. The bounds on re-entry and memory reads are
+counted in grants to other entries. That a transaction frees its entry within
+a bound is not stated, because it depends on the L1s, memory and both pipes.
+
+The bank run at 10 cycles reaches the first decisions of the first requests:
+its cover run shows a memory read and an rsp message leaving the bank at cycle
+9. No snoop, resume or grant on dat is reached, so the grant and directory
+rules rest on the unbounded proof of ``alq_bank_decide`` and on simulation.
+WriteBacks, atomics, I/O requests, prefetches, memory errors and reset under
+traffic are not driven in any proof.
+
+The mutant equivalence proofs of rows 12 (eqy) and 31 (SymbiYosys) of the
+mutant table run with ``make formal-mutants``, outside ``make formal``.
 
 Design review findings
 ----------------------

@@ -154,6 +154,42 @@ EXPECTED_FAILURES["counters_lookups_of_writebacks_and_evicts"] = (
     "an Evict and a WriteBack, each decided at P3 from its line's tag and directory entry, leave BANK_LOOKUPS "
     "unchanged, while the register chapter counts every operation looked up in either pipe"
 )
+# use case 5: maintenance and repartitioning under traffic, in two groups that run side by side
+GROUPS["use_case5"] = {
+    "modules": ["tb_top_use_case5"],
+    "seed": 15,
+}
+GROUPS["use_case5_lines"] = {
+    "modules": ["tb_top_use_case5_lines"],
+    "seed": 16,
+}
+CASES["use_case5"] = [
+    "flush_under_traffic",
+    "flush_after_traffic_empties_cache",
+    "flush_miss_behind_victim_write",
+    "maintenance_status_and_interrupt",
+]
+CASES["use_case5_lines"] = [
+    "line_operations_under_traffic",
+    "line_operation_meets_load",
+    "line_operation_meets_writeback",
+    "clean_operations_random_traffic",
+    "partition_four_ways_under_rewrites",
+    "io_class_partition_under_rewrites",
+    "set_fill_evicts_nothing",
+]
+EXPECTED_FAILURES["flush_under_traffic"] = (
+    "a miss that meets the flush's clean-and-invalidate of a dirty line with no holder reads memory before the "
+    "line's write, and its grant carries the old data"
+)
+EXPECTED_FAILURES["line_operation_meets_load"] = (
+    "a ReadShared sent 0 cycles after a clean-and-invalidate by address, or 0 or 1 cycles after one by set and way, "
+    "of a dirty line with no holder reads memory before the line's write (AR, then AW) and gets GrantE with old data"
+)
+EXPECTED_FAILURES["set_fill_evicts_nothing"] = (
+    "stores from the eight ports to as many new lines of an empty set as the mask allows evict one of them although "
+    "an allowed way is still invalid (mask 0xffff with one cycle between rounds of eight stores: line 0xc00504)"
+)
 
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"]}

@@ -19,6 +19,7 @@ RSP_MSG = PKG.rsp_msg_t
 DAT_MSG = PKG.dat_msg_t
 SNP_MSG = PKG.snp_msg_t
 ERR_REPORT = PKG.err_report_t
+AMO_VALUE = PKG.amo_value_t
 
 
 def pipe_of(line):
