@@ -752,6 +752,135 @@ database to ``coverage_bank_<test>.yml`` in its build folder.
 The atomic cover points are sampled only in the atomic tests, the only bank
 tests that send atomics.
 
+``make coverage`` merges the databases of every bank test with
+cocotb-coverage's ``merge_coverage`` and fails unless every bin of every cover
+point above has been hit. A bin that the bank testbench cannot reach is listed
+as a known gap in ``dv/coverage/cover_point_gaps.txt`` with its reason, and
+the check also fails when a listed gap is hit, so that the list stays short.
+The memory read and write errors of ``bank.error`` are the two gaps listed,
+because the memory interface logs them and the bank testbench replaces it.
+The top-level ``memory_error_counts`` checks their counts instead.
+
+The directed test ``atomic_spaced_chains`` (in
+``dv/tests/bank/tb_bank_coverage_gaps.py``, at sizes small4 and full) presents
+same-line atomics of mixed operations from every port 2, 3, 4 and 5 cycles
+apart. A serial order must explain every old value, and at least two pairs
+must be popped exactly 3 and exactly 4 cycles apart, the two distances of
+``bank.atomic.same_line_distance`` that no other test reached.
+
+Code coverage
+-------------
+
+Line and branch coverage is measured on the simulations of the test suite
+itself. With ``ALQ_COVERAGE=1`` in the environment, every model is built with
+``--coverage-line`` and ``--coverage-user`` and every simulation writes its
+own data file to ``build/coverage/data``, because tests share build folders.
+Verilator's line coverage counts each statement block and each arm of every
+``if``, ``case`` item and conditional operator, and these arms are the
+branches reported below. Toggle coverage is not collected. The RTL has no
+``cover property`` yet, so user coverage adds no points.
+
+``make coverage`` runs the whole suite once in this way, merges the data files
+with ``verilator_coverage --write`` and ``--write-info``, and
+``dv/coverage/report.py`` sums the lcov records per source file, which is
+the unit of the table below. The report fails when the lines or the branches
+of all units together are below 90%, when an RTL file with procedural code has
+no record, or when a record cannot be parsed. It names every unit below 90%
+and lists the uncovered lines and branch arms in
+``build/coverage/uncovered.txt``. ``make coverage COVERAGE_RUN=0`` reports on
+the data of an earlier run with ``ALQ_COVERAGE=1``. Note that the unit tests
+name their sources by absolute path and the other builds by relative path, so
+the report merges the two records of a file.
+
+Exclusions are kept in ``dv/coverage/exclusions.vlt``, a Verilator control
+file that only coverage builds read. Each entry must sit under a comment that
+gives its reason, or the report fails. A line range is given by number and
+must be moved with any edit of its file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Excluded
+     - Reason
+   * - every checker module (``*_chk.sv``)
+     - bound assertions and their own bookkeeping, not design logic
+   * - ``pick_shape`` in the synthesis views of ``alq_sram_sp`` and
+       ``alq_rf_1r1w``
+     - a constant function, evaluated when the model is elaborated and never
+       at run time
+   * - ``next_beat_addr`` of ``alq_io_pkg`` and ``last_phase`` of
+       ``alq_subbank``
+     - functions called only from continuous assignments, which Verilator
+       counts once per call site at start-up and whose case arms it never
+       counts. ``dma_random_bursts`` checks the first on every burst type,
+       and the bank data tests check the second through the sub-bank queue
+       timing.
+
+The figures below come from one run of the whole suite with coverage (213
+tests passed and 4 expected failures, at two pytest workers), on the RTL as
+it stood before the maintenance operations were added, so they do not cover
+``alq_maint`` or the maintenance paths of the bank and of ``alq_ctrl``. The
+package rows are not shown, because two versions of ``alq_pkg`` were built
+during that run, but the total includes them. The two functions called from continuous assignments were
+excluded after the run. Every unit not listed reached 100% of its lines and
+branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Unit
+     - Lines
+     - Branch arms
+     - Not reached
+   * - ``alq_bank_decide``
+     - 596 of 596
+     - 657 of 659
+     - an Upgrade that takes over a prefetch
+   * - ``alq_bank_pipe``
+     - 179 of 179
+     - 221 of 222
+     - one arm of a conditional operator
+   * - ``alq_subbank``
+     - 112 of 115
+     - 132 of 135
+     - the arms of ``last_phase``, excluded since
+   * - ``alq_tracker``
+     - 257 of 260
+     - 303 of 307
+     - a same-cycle bypass that unlinks an entry
+   * - ``alq_ctrl``
+     - 235 of 241
+     - 83 of 86
+     - the prefetcher distance and threshold registers, written and read
+       by ``prefetch_settings`` since
+   * - ``alq_mem_if``
+     - 156 of 156
+     - 95 of 96
+     - one ``else`` arm
+   * - ``alq_port_ingress``
+     - 64 of 65
+     - 74 of 76
+     - saturation of the protocol-error report count
+   * - all units
+     - 3,151 of 3,174 (99.3%)
+     - 3,115 of 3,131 (99.5%)
+     -
+
+``prefetch_settings`` (in ``dv/tests/ctrl/tb_ctrl_coverage_gaps.py``) checks
+the reset values of ``PF_CTRL``, ``PF_DISTANCE`` and ``PF_THRESHOLD``, the
+read-back of written values under the field masks, the outputs they drive and
+a write whose strobe for the field is low, against the register header. At
+least ten writes must change an output.
+
+Instrumentation costs about a third more processor time. On a loaded machine
+the top-level model took 789 s to build with coverage against 613 s without,
+the ``directed`` group took 156 s against 114 s to simulate, and the
+full-size bank random test 28.3 s against 21.4 s. The whole run with coverage
+took 112 minutes at two workers on a machine shared with other jobs, so it
+gives no figure for CI.
+
 Design review findings
 ----------------------
 
@@ -918,4 +1047,4 @@ leaves ``results.xml`` and one coverage database per test
 The bank suite takes about three and a half minutes from a clean tree on eight
 cores, and about two and a quarter minutes when the models are already built.
 The top-level tests named above for R5, R10 to R13 and R15 do not
-exist yet, and no coverage goal is checked for the bank cover points yet.
+exist yet.

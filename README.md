@@ -81,6 +81,9 @@ Outside CI: `make model` runs the rumur models of the protocol (the message
 model in four configurations and the pipeline model), `make model-full` the
 longer message-model runs, `make profile` the use case 1 latency breakdown on
 a build with the internal queues visible, and `make mutants` every mutant.
+`make coverage` runs the whole suite once with Verilator line coverage and
+checks the lines and branches of the RTL against 90% and every bin of the bank
+cover points, as the verification document's section Code coverage describes.
 `make synth` synthesizes and times the units one by one on ASAP7 with the
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control
 and bank, each at full size), because the whole top, estimated from the units
@@ -116,6 +119,7 @@ requirements.
 | Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.3% of lines and 99.5% of branch arms, every bin hit but the two listed gaps | `make coverage` (on the RTL before the maintenance operations) |
 
 ## Known issues
 
@@ -142,5 +146,6 @@ requirements.
 | Two equivalence proofs of mutants are run by hand | The proofs of rows 12 (eqy) and 31 (SymbiYosys) are not run by any make target. |
 | The arm-at-reset block is repeated in the checkers | About 25 checker modules arm their assertions with their own copy of one of two variants. |
 | Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
+| Coverage has not been measured on the maintenance operations | The figures come from one run of the suite before `alq_maint` and the maintenance paths of the bank and control were added. A run with coverage takes about a third more processor time than `make test`. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
