@@ -788,7 +788,9 @@ of all units together are below 90%, when an RTL file with procedural code has
 no record, or when a record cannot be parsed. It names every unit below 90%
 and lists the uncovered lines and branch arms in
 ``build/coverage/uncovered.txt``. ``make coverage COVERAGE_RUN=0`` reports on
-the data of an earlier run with ``ALQ_COVERAGE=1``. Note that the unit tests
+the data of an earlier run with ``ALQ_COVERAGE=1``. The coverage builds use
+the build folders of ``make test``, so every model is rebuilt when one target
+follows the other. Note that the unit tests
 name their sources by absolute path and the other builds by relative path, so
 the report merges the two records of a file.
 

@@ -171,18 +171,20 @@ def check_cover_points():
             gaps[(fields[0], fields[1])] = fields[2]
 
     unhit = []
+    hits = {}
     for name in COVER_POINTS + sorted(set(database) - set(COVER_POINTS)):
         item = database.get(name)
         if item is None:
             unhit.append(f"{name}: never sampled")
             continue
-        if "bins:_hits" not in item:
-            continue
-        for bin_name, hits in item["bins:_hits"].items():
-            if hits < item.get("at_least", 1) and (name, str(bin_name)) not in gaps:
+        for bin_name, count in item.get("bins:_hits", {}).items():
+            hits[(name, str(bin_name))] = count
+            if count < item.get("at_least", 1) and (name, str(bin_name)) not in gaps:
                 unhit.append(f"{name} {bin_name}")
-    hit_gaps = [f"{name} {bin_name}" for name, bin_name in gaps
-                if database.get(name, {}).get("bins:_hits", {}).get(bin_name, 0)]
+    unknown = [" ".join(gap) for gap in gaps if gap not in hits]
+    if unknown:
+        raise ReportError(f"{GAPS.name} names bins that do not exist: {', '.join(unknown)}")
+    hit_gaps = [" ".join(gap) for gap in gaps if hits[gap]]
 
     print(f"\ncover points: {len(files)} databases, {len(COVER_POINTS)} listed, {len(gaps)} known gaps")
     for gap, reason in gaps.items():
