@@ -1078,9 +1078,10 @@ of all units together are below 90%, when an RTL file with procedural code has
 no record, or when a record cannot be parsed. It names every unit below 90%
 and lists the uncovered lines and branch arms in
 ``build/coverage/uncovered.txt``. ``make coverage COVERAGE_RUN=0`` reports on
-the data of an earlier run with ``ALQ_COVERAGE=1``. The coverage builds use
-the build folders of ``make test``, so every model is rebuilt when one target
-follows the other. Note that the unit tests
+the data of an earlier run with ``ALQ_COVERAGE=1``. Models shared under
+``build/models`` are kept apart by their build settings, which include the
+coverage options, but the other build folders are those of ``make test``, so
+their models are rebuilt when one target follows the other. Note that the unit tests
 name their sources by absolute path and the other builds by relative path, so
 the report merges the two records of a file.
 
