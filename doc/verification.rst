@@ -1161,6 +1161,39 @@ branches.
      - 3,115 of 3,131 (99.5%)
      -
 
+A second run, after the maintenance operations were added, covered only the
+bank and control tests (80 passed and 2 expected failures). Every bin of the
+cover points was hit but the two listed gaps. Its figures for the units that
+the maintenance operations changed are below, without the top-level tests,
+which reach the prefetch paths of ``alq_bank_decide``. The whole suite has not
+been run with coverage since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Lines
+     - Branch arms
+   * - ``alq_maint``
+     - 76 of 76
+     - 32 of 32
+   * - ``alq_ctrl``
+     - 305 of 307
+     - 108 of 110
+   * - ``alq_bank_decide``
+     - 724 of 746
+     - 799 of 828
+   * - ``alq_victim_buffer``
+     - 200 of 200
+     - 271 of 271
+   * - ``alq_bank_pipe``
+     - 194 of 194
+     - 238 of 239
+   * - bank and control units together
+     - 2,721 of 2,755 (98.8%)
+     - 2,787 of 2,833 (98.4%)
+
 ``prefetch_settings`` (in ``dv/tests/ctrl/tb_ctrl_coverage_gaps.py``) checks
 the reset values of ``PF_CTRL``, ``PF_DISTANCE`` and ``PF_THRESHOLD``, the
 read-back of written values under the field masks, the outputs they drive and

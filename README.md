@@ -192,6 +192,6 @@ so one run of each stands for both versions.
 | A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
 | The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
 | Coverage, `make formal` and `make pnr` are not part of CI yet | `make formal` exists and passes outside `make ci`. The maintenance operations are the last unit still missing at the top level. |
-| Coverage has not been measured on the maintenance operations | The figures come from one run of the suite before `alq_maint` and the maintenance paths of the bank and control were added. A run with coverage takes about a third more processor time than `make test`. |
+| The whole suite has not been run with coverage since the maintenance operations were added | The full figures come from a run before `alq_maint` and the maintenance paths of the bank and control were added. A later run of the bank and control tests alone gave 98.8% of lines and 98.4% of branch arms of those units, `alq_maint` at 100%. A run with coverage takes about a third more processor time than `make test`. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
