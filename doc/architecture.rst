@@ -1319,10 +1319,16 @@ figures below are from that target. Cells exclude the macros.
      - +847
    * - control
      - 1
-     - 18,916
-     - 3,128
+     - 19,448
+     - 3,194
      - 0
-     - +818
+     - +599
+   * - maintenance engine
+     - 1
+     - 10,740
+     - 1,924
+     - 0
+     - +881
    * - prefetcher
      - 1
      - 23,871
@@ -1357,22 +1363,22 @@ contains the victim buffer and the two atomic units.
      - +17
    * - lookup pipe
      - 2
-     - 33,456
+     - 35,599
      - 4,788
      - 13
-     - +34
+     - −148
    * - data path
      - 1
-     - 168,386
-     - 29,763
+     - 170,832
+     - 29,859
      - 75
-     - +168
+     - +181
    * - victim buffer
      - 1
-     - 21,871
-     - 3,448
+     - 22,148
+     - 3,544
      - 6
-     - +276
+     - +202
    * - atomic unit
      - 2
      - 10,608
@@ -1382,16 +1388,21 @@ contains the victim buffer and the two atomic units.
 
 The bank misses the clock. Its worst path runs from a tracker entry's phase
 through the tracker's free-entry and wake logic into its own wait state, and
-the same logic feeds the replay wake events of the bank arbiters. Every other
-unit and part meets 480 MHz. The tracker and the snoop engine have not been
-synthesized alone.
+the same logic feeds the replay wake events of the bank arbiters. The lookup
+pipe alone misses by 148 ps on a path from the tracker's release input
+through the P3 decision to the tracker command output. It met the clock with
+34 ps to spare before the maintenance decisions were added. In the bank the
+release comes from the tracker's acknowledgment logic and the command feeds
+the tracker's entry update, so this path adds to the tracker paths above.
+Every other unit and part meets 480 MHz. The tracker and the snoop engine
+have not been synthesized alone.
 
 The units add up to about 1.9 million cells for the whole block before the
 four trackers and snoop engines are counted, which is why ``make synth``
 runs them one by one. The bank parts account for about 57% of that, the
 eight port ingresses for 21%, the eight port egresses for 11%, the two memory
-interfaces for 5%, and the I/O port, the prefetcher and the control unit for
-the rest. Within a bank the data path is the largest part, and the registered
+interfaces for 5%, and the I/O port, the prefetcher, the control unit and
+the maintenance engine for the rest. Within a bank the data path is the largest part, and the registered
 inputs and outputs of its eight sub-bank wrappers alone take 4,608
 flip-flops. Every array above 4,096 bits is in macros. The largest flip-flop
 arrays are the tracker's pair of 42-bit line addresses per entry (4,032 bits)
@@ -1406,7 +1417,8 @@ and eight replay slots of operands became a sixteen-entry queue and eight
 slots. The saving is in the selects. An ingress now reads one operand queue
 head instead of eight 217-bit queue heads, and fell from 66,829 to 49,955
 cells. The arbiter fell from 18,108 to 17,413 cells and the lookup pipe from
-35,488 to 33,456, which saves about 157,000 cells over the block.
+35,488 to 33,456 (both before the maintenance operations were added), which
+saves about 157,000 cells over the block.
 
 Two copies of this kind remain. A DaAtomic command still carries its
 operation and operands (139 bits) through the sub-bank command queues, so

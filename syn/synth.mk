@@ -13,6 +13,7 @@ SYNTH_BUILDS ?= \
 	alq_mem_if:alq_mem_if: \
 	alq_ctrl:alq_ctrl: \
 	alq_prefetch:alq_prefetch: \
+	alq_maint:alq_maint: \
 	alq_bank_arb:alq_bank_arb: \
 	alq_bank_pipe:alq_bank_pipe: \
 	alq_bank_data:alq_bank_data: \

@@ -110,7 +110,7 @@ requirements.
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -465 ps (missed), 296,619, 40,737, 95 | `make synth` (bank as it stood before the atomic unit, the I/O handling and the arbiter changes) |
-| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more | `make synth`, see the table below |
+| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more, except the lookup pipe at -148 ps (missed) | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
@@ -133,19 +133,24 @@ operand and compare value.
 | Port egress | `alq_port_egress:alq_port_egress:` | 26,277 | 3,536 | 0 | +471 ps |
 | I/O port | `alq_io_port:alq_io_port:` | 56,655 | 9,518 | 10 | +528 ps |
 | Memory interface | `alq_mem_if:alq_mem_if:` | 49,195 | 7,002 | 1 | +847 ps |
-| Control | `alq_ctrl:alq_ctrl:` | 18,916 | 3,128 | 0 | +818 ps |
+| Control | `alq_ctrl:alq_ctrl:` | 19,448 | 3,194 | 0 | +599 ps |
+| Maintenance engine | `alq_maint:alq_maint:` | 10,740 | 1,924 | 0 | +881 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 23,871 | 3,168 | 0 | +557 ps |
 | Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
 | Bank arbiter, operands in every entry | `alq_bank_arb:alq_bank_arb:` | 18,108 | 1,762 | 0 | +41 ps |
-| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 33,456 | 4,788 | 13 | +34 ps |
-| Lookup pipe, operands in every entry | `alq_bank_pipe:alq_bank_pipe:` | 35,488 | 5,288 | 13 | +47 ps |
-| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 168,386 | 29,763 | 75 | +168 ps |
-| Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,871 | 3,448 | 6 | +276 ps |
+| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,599 | 4,788 | 13 | -148 ps (missed) |
+| Lookup pipe, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 33,456 | 4,788 | 13 | +34 ps |
+| Lookup pipe, operands in every entry, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 35,488 | 5,288 | 13 | +47 ps |
+| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 170,832 | 29,859 | 75 | +181 ps |
+| Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 22,148 | 3,544 | 6 | +202 ps |
 | Atomic unit | `alq_atomic:alq_atomic:` | 10,608 | 1,867 | 0 | +1,111 ps |
 
 The tracker and the snoop engine were not synthesized alone. The data path,
 victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
-so one run of each stands for both versions.
+so one run of each stands for both versions. The lookup pipe alone misses
+480 MHz by 148 ps on a path from the tracker's release input through the P3
+decision to the tracker command output, with a
+quarter cycle of external delay at each end.
 
 ## Known issues
 
