@@ -1,7 +1,11 @@
+import fcntl
+import hashlib
 import inspect
 import os
+import re
 import shutil
 import sys
+import uuid
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -20,6 +24,24 @@ BUILD_ARGS = [
     "--x-assign",
     "unique",
 ]
+
+
+# coverage builds: ALQ_COVERAGE=1 adds line and user coverage to every model, and each run
+# writes its own data file, because tests share build folders
+COVERAGE = os.environ.get("ALQ_COVERAGE", "0") not in ("", "0")
+COVERAGE_BUILD_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_EXCLUSIONS = "dv/coverage/exclusions.vlt"
+COVERAGE_DATA = "build/coverage/data"
+
+
+def coverage_plusargs(test_module: str) -> list[str]:
+    if not COVERAGE:
+        return []
+    folder = REPO_ROOT / COVERAGE_DATA
+    folder.mkdir(parents=True, exist_ok=True)
+    test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    name = re.sub(r"[^A-Za-z0-9.-]+", "_", f"{test}_{test_module}").strip("_")[-120:]
+    return [f"+verilator+coverage+file+{folder / name}_{uuid.uuid4().hex[:8]}.dat"]
 
 
 class SimFailure(AssertionError):
@@ -90,9 +112,9 @@ def build_sim(
     ports_only: bool = False,
     jobs: int | None = None,
     opt_fast: str | None = None,
-) -> None:
+    shared: bool = False,
+) -> Path:
     build_path = _check_build_dir(build_dir)
-    build_path.mkdir(parents=True, exist_ok=True)
 
     # package first, then the common list, then the caller's lists and files
     package = repo_path(PACKAGE)
@@ -109,9 +131,20 @@ def build_sim(
         if not Path(source).is_file():
             raise FileNotFoundError(source)
     build_args += list(extra_build_args)
+    if COVERAGE:
+        build_args += [*COVERAGE_BUILD_ARGS, COVERAGE_EXCLUSIONS]
 
     if repo_path(WAIVERS).is_file():
         build_args.append(WAIVERS)
+
+    # Tests with the same build settings share one model under build/models. A later build of it
+    # under the lock finds Verilator's output up to date and costs a second or two.
+    if shared:
+        settings = (toplevel, build_args, source_files, parameters, defines, timescale, waves, ports_only, opt_fast)
+        digest = hashlib.sha1(repr(settings).encode()).hexdigest()[:12]
+        build_path = _check_build_dir(f"build/models/{toplevel}_{digest}")
+    build_path.mkdir(parents=True, exist_ok=True)
+
     if ports_only:
         # rewritten only on a change, so that an unchanged design skips Verilator and make
         visible = build_path / "ports_only.vlt"
@@ -129,21 +162,24 @@ def build_sim(
         runner = _TunedVerilator(ports_only, jobs or build_jobs(), opt_fast)
     else:
         runner = get_runner("verilator")
-    try:
-        runner.build(
-            sources=source_files,
-            hdl_toplevel=toplevel,
-            build_args=build_args,
-            parameters=dict(parameters or {}),
-            defines=dict(defines or {}),
-            build_dir=build_path,
-            cwd=REPO_ROOT,
-            timescale=tuple(timescale),
-            waves=waves,
-            always=True,
-        )
-    except (SystemExit, RuntimeError) as error:
-        raise BuildFailure(f"{toplevel}: build failed ({error})") from None
+    with open(build_path.parent / f"{build_path.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            runner.build(
+                sources=source_files,
+                hdl_toplevel=toplevel,
+                build_args=build_args,
+                parameters=dict(parameters or {}),
+                defines=dict(defines or {}),
+                build_dir=build_path,
+                cwd=REPO_ROOT,
+                timescale=tuple(timescale),
+                waves=waves,
+                always=True,
+            )
+        except (SystemExit, RuntimeError) as error:
+            raise BuildFailure(f"{toplevel}: build failed ({error})") from None
+    return build_path
 
 
 def run_sim(
@@ -171,7 +207,7 @@ def run_sim(
         module_dir = repo_path(test_dir)
 
     if build:
-        build_sim(
+        build_path = build_sim(
             toplevel,
             build_dir,
             sources=sources,
@@ -182,13 +218,15 @@ def run_sim(
             timescale=timescale,
             waves=waves,
             common_list=common_list,
+            shared=True,
         )
-    build_path = _check_build_dir(build_dir)
+    else:
+        build_path = _check_build_dir(build_dir)
     if not (build_path / toplevel).is_file():
-        raise BuildFailure(f"{toplevel}: no simulator in {build_dir}")
+        raise BuildFailure(f"{toplevel}: no simulator in {build_path.relative_to(REPO_ROOT)}")
 
     # a run from a shared build keeps its results in its own directory
-    run_path = build_path if run_dir is None else _check_build_dir(run_dir)
+    run_path = _check_build_dir(build_dir if run_dir is None else run_dir)
     run_path.mkdir(parents=True, exist_ok=True)
     results = run_path / "results.xml"
     if results.exists():
@@ -205,7 +243,12 @@ def run_sim(
             hdl_toplevel=toplevel,
             hdl_toplevel_lang="verilog",
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            plusargs=[
+                "+verilator+rand+reset+2",
+                f"+verilator+seed+{seed}",
+                *plusargs,
+                *coverage_plusargs(test_module),
+            ],
             build_dir=build_path,
             test_dir=run_path,
             results_xml=str(results),
