@@ -150,4 +150,4 @@ requirements.
 | Two equivalence proofs of mutants are run by hand | The proofs of rows 12 (eqy) and 31 (SymbiYosys) are not run by any make target. |
 | Coverage, formal proofs and `make pnr` are not part of CI yet | The maintenance operations are the last unit still missing at the top level. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
+| CI has not been timed at ten minutes | `make ci` runs lint, elaboration, the tests and the CI mutants side by side and starts the top build first. It was timed only with `CORES=3` on an 8-core machine busy with other jobs (load average about 40), where the longest chain was the top model build (17 to 22 minutes) followed by the use case 2 group (about 20 minutes), and the top's elaboration spent 55% of its 4.4 CPU minutes in the Yosys `check` pass. The serial `make ci` took 17 minutes on 8 cores from a fresh clone. |
