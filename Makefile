@@ -227,3 +227,5 @@ clean:
 	rm -rf build
 
 include syn/synth.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk

@@ -582,7 +582,7 @@ removes that copy first, so the outcome is always that of the array.
    * - to one word
      - 0.249
    * - to one line, alternating between its two halves
-     - 0.177
+     - 0.173
    * - to 64 lines, one atomic a line in flight
      - 0.994
 
@@ -752,7 +752,7 @@ I/O requests come from the I/O port and are never recorded as holders, so
 they need no acknowledgment. An I/O request carries the port's read or write
 tag in ``txn``, the I/O class in ``mask_index``, and ``io_full`` for a write
 whose 64 strobes are all set (zero for a read). Its ``offset`` and its atomic
-fields (``amo_op``, ``amo_size64``, ``operand`` and ``compare``) are zero. An I/O read returns the line on the I/O port's
+fields (``amo_op``, ``amo_size64`` and ``amo_slot``) are zero. An I/O read returns the line on the I/O port's
 read data, two beats with the read tag, ``StatusBusError`` when memory
 returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
@@ -858,7 +858,9 @@ Meeting on one address or resource
      - the oldest first by arrival cycle, a replayed request keeping its age;
        same-cycle arrivals in a free order. A request at the head of its
        queue is therefore issued after at most the requests older than it at
-       that pipe: 8 per source and 8 replayed, 88 at full size
+       that pipe: 8 per source and 8 replayed, 88 at full size. A port offers
+       one atomic at a time, in arrival order, so an atomic also waits until
+       every older atomic of its port has been issued
    * - a way-mask write while requests are in flight
      - applies to allocations decided after the write; a line is never moved
    * - atomics from several ports to one line
