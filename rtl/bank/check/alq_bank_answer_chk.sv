@@ -17,23 +17,21 @@ module alq_bank_answer_chk
     input logic [NumPipes-1:0] egr_bank_dat_ready_i
 );
 
-  // checks start at the first reset
-  logic armed_q;
   logic idle;
-
-  initial armed_q = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed_q <= 1'b1;
-    end
-  end
 
   // the proofs apply reset in their first cycle and keep no history before it
 `ifdef FORMAL
   assign idle = !rst_ni;
 `else
-  assign idle = !rst_ni || !armed_q;
+  logic armed;
+
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
+
+  assign idle = !armed;
 `endif
 
   // open requests of each port by txn, opened at the pop and closed by the answer

@@ -31,23 +31,21 @@ module alq_tracker_order_chk
     input logic mem_bank_rd_ready_i
 );
 
-  // checks start at the first reset
-  logic armed_q;
   logic idle;
-
-  initial armed_q = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed_q <= 1'b1;
-    end
-  end
 
   // the proofs apply reset in their first cycle and keep no history before it
 `ifdef FORMAL
   assign idle = !rst_ni;
 `else
-  assign idle = !rst_ni || !armed_q;
+  logic armed;
+
+  alq_chk_arm u_arm (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .armed_o(armed)
+  );
+
+  assign idle = !armed;
 `endif
 
   // allocations, wakes and moves by entry

@@ -159,18 +159,18 @@ module alq_port_ingress_chk
   end
 
   a_amo_push_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) amo_push |-> amo_push_ready);
+  assert property (@(posedge clk_i) disable iff (!armed) amo_push |-> amo_push_ready);
   a_amo_one_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) $onehot0(atomic_offered));
+  assert property (@(posedge clk_i) disable iff (!armed) $onehot0(atomic_offered));
   a_amo_pop_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       amo_pop == ((atomic_offered & bank_ing_req_pop_i) != '0));
   a_amo_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) int'(amo_count) == $countones(
+  assert property (@(posedge clk_i) disable iff (!armed) int'(amo_count) == $countones(
       entry_atomic & ~entry_free_q
   ));
   a_amo_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
+  assert property (@(posedge clk_i) disable iff (!armed)
       atomic_offered != '0 && !amo_pop |=> $stable(
       ing_bank_amo_o
   ));
