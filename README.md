@@ -92,6 +92,9 @@ six minutes), `make formal-mutants` the equivalence proofs of mutants 12 and
 model in four configurations and the pipeline model), `make model-full` the
 longer message-model runs, `make profile` the use case 1 latency breakdown on
 a build with the internal queues visible, and `make mutants` every mutant.
+`make coverage` runs the whole suite once with Verilator line coverage and
+checks the lines and branches of the RTL against 90% and every bin of the bank
+cover points, as the verification document's section Code coverage describes.
 `make synth` synthesizes and times the units one by one on ASAP7 with the
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
 prefetcher and bank, each at full size, and the bank's arbiter, lookup pipe,
@@ -131,6 +134,7 @@ requirements.
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset; two known faults reproduced | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims | proved | no failure in 10 cycles from reset, which reaches the first decisions only | `make formal` (`alq_bank`) |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.3% of lines and 99.5% of branch arms, every bin hit but the two listed gaps | `make coverage` (on the RTL before the maintenance operations) |
 
 ### Synthesis of the units
 
@@ -188,5 +192,6 @@ so one run of each stands for both versions.
 | A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
 | The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
 | Coverage, `make formal` and `make pnr` are not part of CI yet | `make formal` exists and passes outside `make ci`. The maintenance operations are the last unit still missing at the top level. |
+| The whole suite has not been run with coverage since the maintenance operations were added | The full figures come from a run before `alq_maint` and the maintenance paths of the bank and control were added. A later run of the bank and control tests alone gave 98.8% of lines and 98.4% of branch arms of those units, `alq_maint` at 100%. A run with coverage takes about a third more processor time than `make test`. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI has not been timed at ten minutes | `make ci` runs lint, elaboration, the tests and the CI mutants side by side and starts the top build first. It was timed only with `CORES=3` on an 8-core machine busy with other jobs (load average about 40), where the longest chain was the top model build (17 to 22 minutes) followed by the use case 2 group (about 20 minutes), and the top's elaboration spent 55% of its 4.4 CPU minutes in the Yosys `check` pass. The serial `make ci` took 17 minutes on 8 cores from a fresh clone. |
