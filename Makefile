@@ -90,11 +90,12 @@ MODEL_FULL_RUNS ?= alq_msg:PORTS=3,LINES=1 alq_msg:PORTS=3,IO_REQUESTS=0,REQUEST
 
 # make ci runs its parts side by side, each with its own log under build/ci, and prints the
 # result of every part; a new part is added to CI_PARTS with its share of the cores below
-CI_PARTS ?= lint elab test mutants-ci
+CI_PARTS ?= lint elab coverage formal mutants-ci
 CI_SIDE_JOBS := $(shell echo $$(( ($(CORES) + 3) / 4 )))
 CI_ARGS_lint := -j$(CI_SIDE_JOBS) -O
 CI_ARGS_elab := -j$(CI_SIDE_JOBS) -O
 CI_ARGS_test := PYTEST_ARGS="-n $(CORES)"
+CI_ARGS_coverage := PYTEST_ARGS="-n $(CORES)"
 CI_ARGS_mutants-ci := MUTANT_JOBS=$(CI_SIDE_JOBS)
 CI_STEPS := $(addprefix ci-,$(CI_PARTS))
 

@@ -79,25 +79,23 @@ and time of each, and fails if any of them fails:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every common unit, the bank at full and at reduced size, and the top |
 | `make elab` | Yosys reads each common unit and the whole top from the synthesis file list and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | pytest over `dv/tests`: unit tests, the bank testbench and the top-level testbench, fixed seeds, assertions on, random initial state |
+| `make coverage` | `make test` (pytest over `dv/tests`: unit tests, the bank testbench and the top-level testbench, fixed seeds, assertions on, random initial state) with every model built for line coverage, then the check of the RTL's lines and branches against 90% and of every bin of the bank cover points, as the verification document's section Code coverage describes |
+| `make formal` | the SymbiYosys proofs of the tracker and of the bank at two ports, four sets, two ways and four trackers |
 | `make mutants-ci` | the mutants of `dv/mutants/mutants.tsv` marked for CI, each on a copy of the repository |
 
-The tests get one pytest worker per core (`nproc`, or `CORES=N` on the make
-command line), and lint, elaboration and the mutants a quarter of the cores
-each. Tests with the same build settings share one Verilator model under
+The suite runs once, with coverage, so `make test` is the same run without
+the instrumentation. The tests get one pytest worker per core (`nproc`, or
+`CORES=N` on the make command line), lint, elaboration and the mutants a
+quarter of the cores each, and the proofs one core. Tests with the same build settings share one Verilator model under
 `build/models/`. The first case of each top-level group is handed out first,
 one per worker, because it waits for the top build, the longest in the suite.
 
-Outside CI: `make formal` runs the SymbiYosys proofs of the tracker and of
-the bank's decisions at two ports, four sets, two ways and four trackers (about
-six minutes), `make formal-mutants` the equivalence proofs of mutants 12 and
-31, `make model` runs the rumur models of the protocol (the message
+Outside CI: `make formal-mutants` runs the equivalence proofs of mutants 12
+and 31, `make model` runs the rumur models of the protocol (the message
 model in four configurations and the pipeline model), `make model-full` the
 longer message-model runs, `make profile` the use case 1 latency breakdown on
 a build with the internal queues visible, and `make mutants` every mutant.
-`make coverage` runs the whole suite once with Verilator line coverage and
-checks the lines and branches of the RTL against 90% and every bin of the bank
-cover points, as the verification document's section Code coverage describes.
+
 `make synth` synthesizes and times the units one by one on ASAP7 with the
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
 prefetcher and bank, each at full size, and the bank's arbiter, lookup pipe,
