@@ -1336,8 +1336,11 @@ simulation.
    * - ``alq_bank:bmc``
      - ``alq_bank``, every property of the three checkers
      - smtbmc yices
-     - pass, 10 cycles from reset
-     - 223 s
+     - passed 10 cycles from reset before the maintenance operations and
+       the operand shrink were merged, and now fails
+       ``answer_once_to_open_request`` at step 9 (kept as ``expect fail``
+       until the trace is analysed)
+     - 99 to 233 s
    * - ``alq_bank:cover``, by hand
      - ``alq_bank``, a memory read and an rsp message leave the bank
      - smtbmc yices

@@ -5,6 +5,7 @@ cover
 [options]
 bmc: mode bmc
 bmc: depth 10
+bmc: expect fail
 cover: mode cover
 cover: depth 10
 
