@@ -137,7 +137,7 @@ requirements.
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset; two known faults reproduced | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims | proved | no failure in 10 cycles from reset, which reaches the first decisions only | `make formal` (`alq_bank`) |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.3% of lines and 99.5% of branch arms, every bin hit but the two listed gaps | `make coverage` (on the RTL before the maintenance operations) |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,497 of 3,501) and 99.7% of branch arms (3,437 of 3,448), every bin hit but the two listed gaps | `make coverage` (153 runs) |
 
 ### Synthesis of the units
 
@@ -203,7 +203,6 @@ quarter cycle of external delay at each end.
 | A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
 | The whole-bank proof fails `answer_once_to_open_request` at step 9 | With the maintenance operations and the operand shrink merged, `alq_bank:bmc` finds an rsp message that answers no open request of its port in the ninth cycle from reset. It passed before those merges. Whether the bank or the proof's environment (which offers ReadShared, ReadUnique, Upgrade and Evict) is at fault has not been analysed, so the run is kept as an expected failure. |
 | The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
-| Coverage, `make formal` and `make pnr` are not part of CI yet | `make formal` exists and passes outside `make ci`. Every unit, the maintenance operations included, now runs at the top level. |
-| The whole suite has not been run with coverage since the maintenance operations were added | The full figures come from a run before `alq_maint` and the maintenance paths of the bank and control were added. A later run of the bank and control tests alone gave 98.8% of lines and 98.4% of branch arms of those units, `alq_maint` at 100%. A run with coverage takes about a third more processor time than `make test`. |
+| `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI has not been timed at ten minutes | `make ci` runs lint, elaboration, the tests and the CI mutants side by side and starts the top build first. It was timed only with `CORES=3` on an 8-core machine busy with other jobs (load average about 40), where the longest chain was the top model build (17 to 22 minutes) followed by the use case 2 group (about 20 minutes), and the top's elaboration spent 55% of its 4.4 CPU minutes in the Yosys `check` pass. The serial `make ci` took 17 minutes on 8 cores from a fresh clone. |
+| CI takes about half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=4`, beside a second CI run for most of the time, the parts took: lint 170 s, elaboration 658 s, proofs 399 s, mutants 1,488 s with one job, and the suite with coverage 1,879 s, most of it behind the top build. Coverage costs about a third more processor time than `make test`. |
