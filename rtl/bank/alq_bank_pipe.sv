@@ -180,6 +180,7 @@ module alq_bank_pipe
   logic [Ways-1:0] p2_valid_ways;
   logic [Ways-1:0] p2_allowed;
   logic [Ways-1:0] p2_ahead_ways;
+  logic p3_may_allocate;
   logic [Ways-1:0] p2_victim_onehot;
   logic [WayBits-1:0] p2_victim_way;
   logic p2_victim_none;
@@ -269,6 +270,10 @@ module alq_bank_pipe
   logic ahead_hold_valid_q;
   logic [RowBits-1:0] ahead_hold_row_q;
   logic [WayBits-1:0] ahead_hold_way_q;
+  logic ahead_vb_valid_q;
+  logic [3:0] ahead_vb_victim_q;
+  logic p3_vb_refill;
+  logic [3:0] p3_vb_refill_idx;
 
   // issue, completions first
   assign can_issue = init_done && !tag_write_q && issue_allow_i;
@@ -421,11 +426,15 @@ module alq_bank_pipe
     end
   end
 
+  // only a request or a wake can retag its victim way, so only theirs is reserved
+  assign p3_may_allocate = p3_op_q.kind inside {KindRequest, KindWake}
+      && p3_op_q.req.src != SrcMaint;
+
   always_comb begin
     p2_ahead_ways = '0;
     if (p3_valid_q && row_of(p3_op_q.req.line) == row_of(p2_op_q.req.line)) begin
       p2_ahead_ways = p3_tag_match_q;
-      if (p3_victim_valid_q) begin
+      if (p3_victim_valid_q && p3_may_allocate) begin
         p2_ahead_ways[p3_victim_way_q] = 1'b1;
       end
       if (p3_op_q.way_valid) begin
@@ -583,6 +592,18 @@ module alq_bank_pipe
 
   assign p3_tail_prefetch = trk_prefetch_i[p3_tail_entry[IndexW-1:0]];
 
+  // A maintenance operation that moved the line to a matchable victim entry in the last cycle
+  // is not yet in the victim buffer view that P2 read, so a miss of the line right behind it
+  // refills from that entry here instead of reading memory ahead of the entry's write.
+  always_comb begin
+    p3_vb_refill = p3_vb_refill_q;
+    p3_vb_refill_idx = p3_vb_refill_idx_q;
+    if (p3_same_line_q && ahead_vb_valid_q) begin
+      p3_vb_refill = 1'b1;
+      p3_vb_refill_idx = ahead_vb_victim_q;
+    end
+  end
+
   // sub-bank credits
   assign p3_subbank = p3_set[SubbankW-1:0];
   assign p3_credit_ok = credit_q[p3_subbank] != '0;
@@ -626,8 +647,8 @@ module alq_bank_pipe
       .tail_entry_i      (p3_tail_entry),
       .tail_prefetch_i   (p3_tail_prefetch),
       .victim_locked_i   (p3_vlock_q),
-      .vb_refill_i       (p3_vb_refill_q),
-      .vb_refill_victim_i(p3_vb_refill_idx_q),
+      .vb_refill_i       (p3_vb_refill),
+      .vb_refill_victim_i(p3_vb_refill_idx),
       .vb_drain_i        (p3_vb_drain_q),
       .alloc_valid_i     (trk_alloc_valid_i),
       .alloc_entry_i     (trk_alloc_entry_i),
@@ -734,7 +755,10 @@ module alq_bank_pipe
     if (!rst_ni) begin
       ahead_alloc_valid_q <= 1'b0;
       ahead_hold_valid_q  <= 1'b0;
+      ahead_vb_valid_q    <= 1'b0;
     end else begin
+      ahead_vb_valid_q <= p3_valid_q && decide_vb_alloc_valid && pipe_data_vb_alloc_o.maint
+          && !pipe_data_vb_alloc_o.drain_only;
       ahead_alloc_valid_q <= (p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.alloc
           && !pipe_trk_cmd_o.release_line) || trk_pipe_bypass_tail_valid_i;
       ahead_hold_valid_q <= p3_valid_q && pipe_trk_cmd_o.valid && pipe_trk_cmd_o.way_valid
@@ -748,6 +772,7 @@ module alq_bank_pipe
           pipe_trk_cmd_o.entry;
       ahead_hold_row_q <= row_of(p3_op_q.req.line);
       ahead_hold_way_q <= pipe_trk_cmd_o.way[WayBits-1:0];
+      ahead_vb_victim_q <= pipe_data_vb_alloc_o.victim;
     end
   end
 

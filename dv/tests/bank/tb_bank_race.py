@@ -1,0 +1,161 @@
+import inspect
+
+import cocotb
+
+from tb.bank_adapter import pipe_of
+from tb.bank_env import BankEnv
+from tb.protocol import ReqOp
+
+RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
+
+CLEAN_INVAL = 14
+HELPER = 3
+READER = 1
+LIMIT = 5000
+
+# a maintenance result and a miss event of the pipe are seen this many cycles apart when the
+# two operations leave P3 in consecutive cycles
+NEXT_DECISION = 2
+
+
+async def started(dut, **options):
+    name = inspect.stack()[1].function
+    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
+    await env.start()
+    return env
+
+
+def watch_misses(env):
+    misses = []
+    env.adapter.event_listeners.append(
+        lambda name, index: misses.append((env.cycle, index)) if name == "miss" else None)
+    return misses
+
+
+async def dirty_without_holder(env, line):
+    await env.access(HELPER, RU, line)
+    env.agents[HELPER].store(line)
+    await env.release(line)
+
+
+async def empty_set(env, set_index):
+    lanes = env.adapter.maint
+    for way in range(env.adapter.ways):
+        lanes.issue(CLEAN_INVAL, set_index=set_index, way=way)
+    await env.wait_for(lanes.idle, LIMIT, "set emptied")
+
+
+async def operation_meets_read(env, by_way, lead, misses):
+    """One clean-and-invalidate of a dirty line and a ReadShared of it, the read sent lead cycles
+    before the operation (negative lead: after). Returns the cycles between the two decisions."""
+    lanes = env.adapter.maint
+    set_index = 1
+    if by_way:
+        await empty_set(env, set_index)
+    line = env.fresh_line(set_index)
+    await dirty_without_holder(env, line)
+    await env.cycles(20)
+
+    pipe = pipe_of(line)
+    results_before = len(lanes.results)
+    misses_before = len(misses)
+    writes_before = len(env.memory.write_log)
+    request = None
+    if lead > 0:
+        request = env.agents[READER].issue(RS, line)
+        await env.cycles(lead)
+    if by_way:
+        # the line took the lowest free way, so that way's operation is sent last
+        for way in reversed(range(env.adapter.ways)):
+            lanes.issue(CLEAN_INVAL, set_index=set_index, way=way)
+    else:
+        lanes.issue(CLEAN_INVAL, line=line)
+    if lead <= 0:
+        await env.cycles(-lead)
+        request = env.agents[READER].issue(RS, line)
+    await env.run(request)
+    await env.wait_for(lanes.idle, LIMIT, "operation completion")
+
+    # the operation of the line, decided without a retry
+    decided = [cycle for cycle, result_pipe, op, retried in lanes.results[results_before:]
+               if result_pipe == pipe and not retried and op.line == line]
+    read_misses = [cycle for cycle, index in misses[misses_before:] if index == pipe]
+    written = [entry for entry in env.memory.write_log[writes_before:] if entry[1] == line]
+    assert written, f"the dirty line {line:#x} was not written"
+    assert request.words == env.check.value(line)[0], f"the read of {line:#x} returned old data"
+    await env.release(line)
+    if not decided or not read_misses:
+        return None
+    return read_misses[0] - decided[0]
+
+
+async def operation_meets_load(dut, by_way):
+    env = await started(dut)
+    misses = watch_misses(env)
+    gaps = []
+    for lead in range(-2, 9):
+        gaps.append(await operation_meets_read(env, by_way, lead, misses))
+    dut._log.info(f"decision gaps by lead: {gaps}")
+    assert NEXT_DECISION in gaps, "no read was decided in the cycle after the operation"
+    await env.finish()
+
+
+@cocotb.test()
+async def line_operation_meets_load(dut):
+    """A clean-and-invalidate by address moves the dirty line to a victim entry, and a read of
+    the line decided in the next cycle refills from that entry."""
+    await operation_meets_load(dut, by_way=False)
+
+
+@cocotb.test()
+async def way_operation_meets_load(dut):
+    """The same with the operation by set and way."""
+    await operation_meets_load(dut, by_way=True)
+
+
+@cocotb.test()
+async def set_fill_evicts_nothing(dut):
+    """Read-unique misses to as many new lines of an empty set as the way mask allows, sent from
+    every port in rounds a few cycles apart, fill the set without an eviction."""
+    env = await started(dut)
+    ports, ways = env.adapter.ports, env.adapter.ways
+    every = (1 << ways) - 1
+    quarter = max(1, ways // 4)
+    most_open = 0
+    trial = 0
+    for mask in (every, every ^ ((1 << quarter) - 1), every >> quarter):
+        for port in range(ports):
+            env.adapter.set_port_mask(port, mask)
+        for stagger in range(4):
+            set_index = trial % env.adapter.sets
+            if trial >= env.adapter.sets:
+                await empty_set(env, set_index)
+            trial += 1
+            lines = [env.fresh_line(set_index) for _ in range(bin(mask).count("1"))]
+            start = env.cycle
+            writes_before = len(env.memory.write_log)
+            requests = []
+            for index, line in enumerate(lines):
+                requests.append(env.agents[index % ports].issue(RU, line))
+                if index % ports == ports - 1:
+                    await env.cycles(stagger)
+            while not all(request.finished is not None for request in requests):
+                most_open = max(most_open, sum(request.finished is None for request in requests))
+                await env.cycles(1)
+            await env.run(*requests)
+
+            text = f"mask {mask:#x} stagger {stagger}"
+            snooped = [(port, line) for line in lines for port, _ in env.snoops_since(start, line)]
+            assert not snooped, f"{text}: filling the set snooped {snooped}"
+            written = [entry[1] for entry in env.memory.write_log[writes_before:]]
+            assert not written, f"{text}: filling the set wrote {[hex(line) for line in written]}"
+            reads = {entry[1] for entry in env.memory.read_log if entry[0] >= start}
+            assert reads == set(lines), f"{text}: not every line was read from memory"
+            for line in lines:
+                await env.release(line)
+    for port in range(ports):
+        env.adapter.set_port_mask(port, every)
+
+    # every fill of a round was in flight at once
+    assert most_open >= min(ports, ways), f"at most {most_open} fills were in flight together"
+    await env.finish()
