@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work began. Each finding below was
 shown with a concrete failing case and fixed in the architecture, and the
 second group settles cases that the first review left open. Findings N1 to N4
-were found by the protocol models. The model runs named here are those of
+were found by the protocol models, and findings S1 to S3 by the use case 5
+tests in simulation. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -235,3 +236,33 @@ and must fail with the counterexample whose length is given there.
        not.
      - ``alq_msg`` (``FIX_IO_WRITE_UNMATCH``), ``dv/tests/bank``
        ``io_write_over_victim``
+   * - S1
+     - A clean-and-invalidate by address or by set and way moves a dirty line
+       with no holder to a victim entry, and a ReadShared of the line decided
+       at P3 in the next cycle does not yet see the entry. It reads memory
+       ahead of the entry's write and is granted the old data.
+     - high
+     - A miss one stage behind an operation of its line that allocated a
+       matchable victim entry refills from that entry. An operation no longer
+       reserves the victim way chosen for it in P2, which left the read behind
+       it with no way and no event to wake it.
+     - ``dv/tests/bank`` ``line_operation_meets_load`` and
+       ``way_operation_meets_load`` at both sizes, and ``dv/tests/top``
+       ``line_operation_meets_load``
+   * - S2
+     - The same crossing during a whole-cache flush under traffic loses the
+       latest data of the line.
+     - high
+     - As S1.
+     - ``dv/tests/top`` ``flush_under_traffic``
+   * - S3
+     - Misses to as many new lines of an empty set as it has ways, sent from
+       every port together, evict one of them. A completion at P3, such as a
+       fill, reserves the victim way computed for it in P2 although it never
+       allocates, so
+       the miss one stage behind finds the last invalid way excluded and
+       takes the pseudo-LRU way of a valid line.
+     - medium
+     - Only a request or a wake at P3 reserves its victim way.
+     - ``dv/tests/bank`` ``set_fill_evicts_nothing`` at both sizes, and
+       ``dv/tests/top`` ``set_fill_evicts_nothing``

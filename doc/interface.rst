@@ -792,11 +792,13 @@ Requests of every other source use the mask of I/O class 0.
 
 A miss allocates a way in the set under the requester's way mask, choosing an
 invalid way first and otherwise the pseudo-LRU way among the allowed ways that
-no transaction holds. When the victim line has L1 holders, every holder is sent
-SnpInv (back-invalidation) and the victim line stays locked until the last
-response. Dirty victim data, from the L2 copy or from a snoop response, is
-written to memory. A request to the victim line waits until the lock is
-released and then misses.
+no transaction holds. A way taken by a miss whose fill is in flight counts as
+held, so misses of one set that meet in the pipes fill every allowed invalid
+way before any of them evicts a line. When the victim line has L1 holders,
+every holder is sent SnpInv (back-invalidation) and the victim line stays
+locked until the last response. Dirty victim data, from the L2 copy or from a
+snoop response, is written to memory. A request to the victim line waits until
+the lock is released and then misses.
 
 WriteBack and Evict never wait behind another transaction. Evict removes p from
 the directory when it is decided, whatever else is in progress on the line. A
@@ -999,6 +1001,12 @@ sent, no line is valid and memory holds the latest data of every line.
      - the victim entry's memory write is neither cancelled nor repeated, and
        the operation completes after that write has been answered; this holds
        for invalidate too
+   * - a request that misses on a line whose dirty copy a clean-and-invalidate
+       has moved to a victim entry, from the cycle after the operation is
+       decided
+     - the request is decided after the operation and refills from the victim
+       entry, so memory never sees a read of the line ahead of the entry's
+       write
    * - an operation by set and way on a way whose line has an active
        transaction
      - waits behind that transaction and is then applied to the same line by

@@ -987,13 +987,8 @@ specification allows.
      - 160 line writes, 73 evictions of the class, 3 mask rewrites
 
 The specification gives no delay from a refused command to its bit in
-``IRQ_STATUS``, so the test allows eight cycles. Three tests fail because of
-the design and are expected failures. In ``flush_under_traffic`` and
-``line_operation_meets_load`` a miss that meets a clean-and-invalidate of a
-dirty line with no holder reads memory before the line's write and is granted
-the old data. In ``set_fill_evicts_nothing`` misses that fill a set together
-evict a valid line while an allowed way is still invalid. The two groups take
-about three minutes on two pytest workers.
+``IRQ_STATUS``, so the test allows eight cycles. Every test of the two groups
+passes. The two groups take about two to three minutes on two pytest workers.
 
 Cover points
 ------------

@@ -178,18 +178,6 @@ CASES["use_case5_lines"] = [
     "io_class_partition_under_rewrites",
     "set_fill_evicts_nothing",
 ]
-EXPECTED_FAILURES["flush_under_traffic"] = (
-    "a miss that meets the flush's clean-and-invalidate of a dirty line with no holder reads memory before the "
-    "line's write, and its grant carries the old data"
-)
-EXPECTED_FAILURES["line_operation_meets_load"] = (
-    "a ReadShared sent 0 cycles after a clean-and-invalidate by address, or 0 or 1 cycles after one by set and way, "
-    "of a dirty line with no holder reads memory before the line's write (AR, then AW) and gets GrantE with old data"
-)
-EXPECTED_FAILURES["set_fill_evicts_nothing"] = (
-    "stores from the eight ports to as many new lines of an empty set as the mask allows evict one of them although "
-    "an allowed way is still invalid (mask 0xffff with one cycle between rounds of eight stores: line 0xc00504)"
-)
 
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
