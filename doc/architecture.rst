@@ -240,8 +240,12 @@ before P3. Each cause has an event counter.
      - the victim is dirty or has an owner and no victim entry is offered
      - a victim entry freed
    * - ReplayWaysBusy
-     - no allowed way is free
+     - no allowed way is free, and tracker entries hold every allowed way
      - a tracker entry freed, a line released or an I/O write chained
+   * - ReplayWaysBusy
+     - no allowed way is free, but some allowed way is held only by the
+       operation in P3 or the one that left P3 in the previous cycle
+     - at once
    * - ReplayWaysBusy
      - the line is locked as the victim of a back-invalidation
      - a back-invalidation completed
@@ -872,15 +876,21 @@ into line operations. An operation by address goes to the pipe of its line in
 its bank. An operation by set and way, or each step of a whole-cache walk,
 goes to the pipe of its set and carries the set in its line field and the way
 in its way field. The walk runs a counter per bank over sets and ways and
-offers each pipe one operation a cycle. A pipe issues re-entries first, then a
-maintenance operation, then new requests. An operation
-that P3 cannot decide yet (same-set tag write, no tracker entry, no victim
-entry, full sub-bank queue) is returned to the engine, which keeps up to four
-operations per pipe in flight or waiting for reissue and holds a returned one
-for eight cycles.
+offers each pipe one operation a cycle. A pipe issues re-entries first. When
+a maintenance operation and a new request are both offered, the pipe issues
+them in turn, so that traffic keeps half of the pipe during a walk and a
+request at the head of its queue waits at most one slot per older request.
+An operation that P3 cannot decide yet (same-set tag write, no tracker entry,
+no victim entry, full sub-bank queue) is returned to the engine. The engine
+keeps up to six operations per pipe in flight or waiting for reissue, which
+covers the five cycles from a take to the count of its result, and holds a
+returned one for eight cycles while the walk goes on past it.
 
 At P2 an operation by set and way takes its line address from the tag of its
-way, and from then on it is an operation by address on that line. P3 decides
+way, and from then on it is an operation by address on that line. A request
+whose line matches a maintenance operation one stage ahead is replayed at
+once, because that operation may have moved the line into a victim entry that
+the request's P2 could not see yet. P3 decides
 it in this order.
 
 #. A same-set tag write in the previous four cycles returns it.
@@ -898,17 +908,22 @@ it in this order.
    made clean or invalid. An invalidate only makes the line invalid.
 
 A clean's victim entry is drain-only, because the line stays in the L2 and a
-later eviction of it may create a second entry. Each victim entry counts its
-memory writes between AW and B. Every P3 decision of a maintenance operation
-takes a snapshot of the victim buffer: each entry that is valid or has a write
-open is held in the snapshot until it has been freed and its writes have been
-answered, and a freed entry in the snapshot is not reused before that. A line
-whose dirty copy has left the L2 is therefore covered without a line match,
-at the cost of also waiting for unrelated victim writes of that moment. The
-bank reports itself busy while it holds a maintenance tracker entry or a
-victim entry in the snapshot. The engine completes an operation when every
-line operation has been decided and every bank has stayed idle for four
-cycles.
+later eviction of it may create a second entry. A victim entry is freed when
+its data has been accepted on W, as for any victim, and not held until B, so
+a walk over dirty lines can reuse the 16 entries of a bank as fast as the
+memory interface takes their data.
+
+Completion takes two steps. Once every lane of the engine is empty and no bank
+holds a maintenance tracker entry, which every bank reports as busy, the
+engine waits four idle cycles and then sends a drain to every bank. Each
+victim entry counts its memory writes between AW and B. At the drain, every
+entry that is valid or has a write open is held until it has been freed and
+its writes have been answered, and a held entry is not reused before that, so
+the writes counted on its tag are its own. Every write that an operation
+caused or found was in flight or waiting in the buffer at that moment, so a
+line whose dirty copy has left the L2 is covered without a line match. The
+bank is busy while it holds such an entry, and the engine completes the
+operation once every bank has again stayed idle for four cycles.
 
 Ordering and forward progress
 -----------------------------
@@ -1319,10 +1334,16 @@ figures below are from that target. Cells exclude the macros.
      - +847
    * - control
      - 1
-     - 18,916
-     - 3,128
+     - 19,448
+     - 3,194
      - 0
-     - +818
+     - +599
+   * - maintenance engine
+     - 1
+     - 10,740
+     - 1,924
+     - 0
+     - +881
    * - prefetcher
      - 1
      - 23,871
@@ -1357,22 +1378,22 @@ contains the victim buffer and the two atomic units.
      - +17
    * - lookup pipe
      - 2
-     - 33,456
+     - 35,599
      - 4,788
      - 13
-     - +34
+     - −148
    * - data path
      - 1
-     - 168,386
-     - 29,763
+     - 170,832
+     - 29,859
      - 75
-     - +168
+     - +181
    * - victim buffer
      - 1
-     - 21,871
-     - 3,448
+     - 22,148
+     - 3,544
      - 6
-     - +276
+     - +202
    * - atomic unit
      - 2
      - 10,608
@@ -1382,16 +1403,21 @@ contains the victim buffer and the two atomic units.
 
 The bank misses the clock. Its worst path runs from a tracker entry's phase
 through the tracker's free-entry and wake logic into its own wait state, and
-the same logic feeds the replay wake events of the bank arbiters. Every other
-unit and part meets 480 MHz. The tracker and the snoop engine have not been
-synthesized alone.
+the same logic feeds the replay wake events of the bank arbiters. The lookup
+pipe alone misses by 148 ps on a path from the tracker's release input
+through the P3 decision to the tracker command output. It met the clock with
+34 ps to spare before the maintenance decisions were added. In the bank the
+release comes from the tracker's acknowledgment logic and the command feeds
+the tracker's entry update, so this path adds to the tracker paths above.
+Every other unit and part meets 480 MHz. The tracker and the snoop engine
+have not been synthesized alone.
 
 The units add up to about 1.9 million cells for the whole block before the
 four trackers and snoop engines are counted, which is why ``make synth``
 runs them one by one. The bank parts account for about 57% of that, the
 eight port ingresses for 21%, the eight port egresses for 11%, the two memory
-interfaces for 5%, and the I/O port, the prefetcher and the control unit for
-the rest. Within a bank the data path is the largest part, and the registered
+interfaces for 5%, and the I/O port, the prefetcher, the control unit and
+the maintenance engine for the rest. Within a bank the data path is the largest part, and the registered
 inputs and outputs of its eight sub-bank wrappers alone take 4,608
 flip-flops. Every array above 4,096 bits is in macros. The largest flip-flop
 arrays are the tracker's pair of 42-bit line addresses per entry (4,032 bits)
@@ -1406,7 +1432,8 @@ and eight replay slots of operands became a sixteen-entry queue and eight
 slots. The saving is in the selects. An ingress now reads one operand queue
 head instead of eight 217-bit queue heads, and fell from 66,829 to 49,955
 cells. The arbiter fell from 18,108 to 17,413 cells and the lookup pipe from
-35,488 to 33,456, which saves about 157,000 cells over the block.
+35,488 to 33,456 (both before the maintenance operations were added), which
+saves about 157,000 cells over the block.
 
 Two copies of this kind remain. A DaAtomic command still carries its
 operation and operands (139 bits) through the sub-bank command queues, so
@@ -1416,13 +1443,6 @@ entry (2,016 bits a bank), which it could read from the tracker instead. The
 bank arbiter's 153 age compares can become an age matrix once the ingress
 offers the age of the entry behind each queue head, because the row of the
 next head must be known in the cycle it shows to keep the order exact.
-
-Not built yet
--------------
-
-The maintenance operations are built as described under Maintenance, but
-the whole-cache flush of a dirty cache and maintenance operations alternating
-with requests in one pipe have known faults, so they are not yet complete.
 
 Protocol models
 ---------------

@@ -13,9 +13,10 @@ HELPER = 3
 READER = 1
 LIMIT = 5000
 
-# a maintenance result and a miss event of the pipe are seen this many cycles apart when the
-# two operations leave P3 in consecutive cycles
+# a maintenance result and a miss or replay event are seen this many cycles apart when the two
+# operations leave P3 in consecutive cycles
 NEXT_DECISION = 2
+SET_ALLOC = 0
 
 
 async def started(dut, **options):
@@ -25,11 +26,18 @@ async def started(dut, **options):
     return env
 
 
-def watch_misses(env):
-    misses = []
-    env.adapter.event_listeners.append(
-        lambda name, index: misses.append((env.cycle, index)) if name == "miss" else None)
-    return misses
+def watch_decisions(env):
+    """Misses by pipe, and set-allocation replays, which carry no pipe, as pipe None."""
+    decisions = []
+
+    def seen(name, index):
+        if name == "miss":
+            decisions.append((env.cycle, index))
+        elif name == "replay" and index == SET_ALLOC:
+            decisions.append((env.cycle, None))
+
+    env.adapter.event_listeners.append(seen)
+    return decisions
 
 
 async def dirty_without_holder(env, line):
@@ -45,7 +53,7 @@ async def empty_set(env, set_index):
     await env.wait_for(lanes.idle, LIMIT, "set emptied")
 
 
-async def operation_meets_read(env, by_way, lead, misses):
+async def operation_meets_read(env, by_way, lead, decisions):
     """One clean-and-invalidate of a dirty line and a ReadShared of it, the read sent lead cycles
     before the operation (negative lead: after). Returns the cycles between the two decisions."""
     lanes = env.adapter.maint
@@ -58,16 +66,15 @@ async def operation_meets_read(env, by_way, lead, misses):
 
     pipe = pipe_of(line)
     results_before = len(lanes.results)
-    misses_before = len(misses)
+    decisions_before = len(decisions)
     writes_before = len(env.memory.write_log)
     request = None
     if lead > 0:
         request = env.agents[READER].issue(RS, line)
         await env.cycles(lead)
     if by_way:
-        # the line took the lowest free way, so that way's operation is sent last
-        for way in reversed(range(env.adapter.ways)):
-            lanes.issue(CLEAN_INVAL, set_index=set_index, way=way)
+        # the line took the lowest free way of the emptied set
+        lanes.issue(CLEAN_INVAL, set_index=set_index, way=0)
     else:
         lanes.issue(CLEAN_INVAL, line=line)
     if lead <= 0:
@@ -79,31 +86,31 @@ async def operation_meets_read(env, by_way, lead, misses):
     # the operation of the line, decided without a retry
     decided = [cycle for cycle, result_pipe, op, retried in lanes.results[results_before:]
                if result_pipe == pipe and not retried and op.line == line]
-    read_misses = [cycle for cycle, index in misses[misses_before:] if index == pipe]
+    read_decisions = [cycle for cycle, index in decisions[decisions_before:] if index in (pipe, None)]
     written = [entry for entry in env.memory.write_log[writes_before:] if entry[1] == line]
     assert written, f"the dirty line {line:#x} was not written"
     assert request.words == env.check.value(line)[0], f"the read of {line:#x} returned old data"
     await env.release(line)
-    if not decided or not read_misses:
+    if not decided or not read_decisions:
         return None
-    return read_misses[0] - decided[0]
+    return read_decisions[0] - decided[0]
 
 
 async def operation_meets_load(dut, by_way):
     env = await started(dut)
-    misses = watch_misses(env)
+    decisions = watch_decisions(env)
     gaps = []
     for lead in range(-2, 9):
-        gaps.append(await operation_meets_read(env, by_way, lead, misses))
+        gaps.append(await operation_meets_read(env, by_way, lead, decisions))
     dut._log.info(f"decision gaps by lead: {gaps}")
-    assert NEXT_DECISION in gaps, "no read was decided in the cycle after the operation"
+    assert NEXT_DECISION in gaps, "no read reached P3 in the cycle after the operation"
     await env.finish()
 
 
 @cocotb.test()
 async def line_operation_meets_load(dut):
     """A clean-and-invalidate by address moves the dirty line to a victim entry, and a read of
-    the line decided in the next cycle refills from that entry."""
+    the line one stage behind it must refill from that entry."""
     await operation_meets_load(dut, by_way=False)
 
 
