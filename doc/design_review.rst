@@ -242,10 +242,11 @@ and must fail with the counterexample whose length is given there.
        at P3 in the next cycle does not yet see the entry. It reads memory
        ahead of the entry's write and is granted the old data.
      - high
-     - A miss one stage behind an operation of its line that allocated a
-       matchable victim entry refills from that entry. An operation no longer
-       reserves the victim way chosen for it in P2, which left the read behind
-       it with no way and no event to wake it.
+     - A request one stage behind a line operation of its line is replayed,
+       and looks the line up again once the victim entry is visible, so it
+       refills from that entry. An operation no longer reserves the victim way
+       chosen for it in P2, which left the read behind it with no way and no
+       event to wake it.
      - ``dv/tests/bank`` ``line_operation_meets_load`` and
        ``way_operation_meets_load`` at both sizes, and ``dv/tests/top``
        ``line_operation_meets_load``
