@@ -179,6 +179,7 @@ module alq_bank_pipe
   logic [Ways-1:0] p2_valid_ways;
   logic [Ways-1:0] p2_allowed;
   logic [Ways-1:0] p2_ahead_ways;
+  logic p3_may_allocate;
   logic [Ways-1:0] p2_victim_onehot;
   logic [WayBits-1:0] p2_victim_way;
   logic p2_victim_none;
@@ -431,11 +432,15 @@ module alq_bank_pipe
     end
   end
 
+  // only a request or a wake can retag its victim way, so only theirs is reserved
+  assign p3_may_allocate = p3_op_q.kind inside {KindRequest, KindWake}
+      && p3_op_q.req.src != SrcMaint;
+
   always_comb begin
     p2_ahead_ways = '0;
     if (p3_valid_q && row_of(p3_op_q.req.line) == row_of(p2_op_q.req.line)) begin
       p2_ahead_ways = p3_tag_match_q;
-      if (p3_victim_valid_q) begin
+      if (p3_victim_valid_q && p3_may_allocate) begin
         p2_ahead_ways[p3_victim_way_q] = 1'b1;
       end
       if (p3_op_q.way_valid) begin
