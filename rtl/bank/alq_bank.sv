@@ -183,6 +183,8 @@ module alq_bank
   wait_vec_t wait_events;
   wait_vec_t wait_recent;
   wait_vec_t [RecentCycles-1:0] wait_history_q;
+  wait_vec_t trk_wait_recent;
+  wait_vec_t trk_wait_recent_q;
   bank_events_t events;
 
   // i/o writes
@@ -237,6 +239,23 @@ module alq_bank
     wait_recent = wait_events;
     for (int unsigned cycle = 0; cycle < RecentCycles; cycle++) begin
       wait_recent = wait_recent | wait_history_q[cycle];
+    end
+  end
+
+  // The tracker takes the events a cycle late, from registers, so a repost there counts the
+  // four cycles before its own and every event from its own cycle on.
+  always_comb begin
+    trk_wait_recent = wait_events;
+    for (int unsigned cycle = 0; cycle < RecentCycles - 1; cycle++) begin
+      trk_wait_recent = trk_wait_recent | wait_history_q[cycle];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_wait_recent_q <= '0;
+    end else begin
+      trk_wait_recent_q <= trk_wait_recent;
     end
   end
 
@@ -398,8 +417,8 @@ module alq_bank
       .data_trk_event_valid_i        (data_trk_event_valid),
       .data_trk_event_i              (data_trk_event),
       .data_pipe_credit_i            (data_pipe_credit),
-      .wait_events_i                 (wait_events),
-      .wait_recent_i                 (wait_recent),
+      .wait_events_i                 (wait_history_q[0]),
+      .wait_recent_i                 (trk_wait_recent_q),
       .bank_mem_rd_valid_o           (bank_mem_rd_valid_o),
       .bank_mem_rd_o                 (bank_mem_rd_o),
       .mem_bank_rd_ready_i           (mem_bank_rd_ready_i),
@@ -428,6 +447,8 @@ module alq_bank
       .rst_ni                        (rst_ni),
       .pipe_snp_valid_i              (pipe_snp_valid),
       .pipe_snp_i                    (pipe_snp),
+      .trk_snp_line_i                (trk_line),
+      .trk_snp_vline_i               (trk_vline),
       .bank_egr_snp_valid_o          (bank_egr_snp_valid_o),
       .bank_egr_snp_o                (bank_egr_snp_o),
       .egr_bank_snp_ready_i          (egr_bank_snp_ready_i),

@@ -14,6 +14,10 @@ module alq_snoop_engine
     input logic [NumPipes-1:0] pipe_snp_valid_i,
     input snp_req_t [NumPipes-1:0] pipe_snp_i,
 
+    // line and victim line of every tracker entry
+    input line_addr_t [Trackers-1:0] trk_snp_line_i,
+    input line_addr_t [Trackers-1:0] trk_snp_vline_i,
+
     // multicast toward the port egresses
     output logic [Ports-1:0] bank_egr_snp_valid_o,
     output snp_msg_t bank_egr_snp_o,
@@ -39,28 +43,47 @@ module alq_snoop_engine
   localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1;
 
   logic [Trackers-1:0] busy_q;
-  port_vec_t [Trackers-1:0] send_q;
+  logic [Trackers-1:0] unsent_q;
   port_vec_t [Trackers-1:0] wait_q;
   port_vec_t [Trackers-1:0] targets_q;
   snp_op_e [Trackers-1:0] opcode_q;
-  line_addr_t [Trackers-1:0] line_q;
   logic [Trackers-1:0] back_invalidate_q;
   logic [Trackers-1:0] victim_valid_q;
   logic [Trackers-1:0][3:0] victim_q;
   snp_result_t [Trackers-1:0] result_q;
   logic [Victims-1:0][EntryW-1:0] victim_entry_q;
 
+  // message in flight
   logic cur_valid_q;
   logic [IndexW-1:0] cur_q;
+  port_vec_t cur_send_q;
+  snp_op_e cur_opcode_q;
+  logic [EntryW-1:0] cur_id_q;
+  logic cur_victim_line_q;
+
   logic [Trackers-1:0] send_request;
   logic [Trackers-1:0] send_pick;
   logic [IndexW-1:0] send_index;
+  snp_op_e send_opcode;
+  logic [EntryW-1:0] send_id;
+  logic send_victim_line;
   logic [Trackers-1:0] complete;
   logic [Trackers-1:0] done_pick;
   logic [IndexW-1:0] done_index;
+  logic done_back_invalidate;
+  logic done_victim_valid;
+  logic [3:0] done_victim;
   port_vec_t sent;
+  port_vec_t unsent_ports;
   logic [Ports-1:0] record_known;
   logic [Ports-1:0][IndexW-1:0] record;
+
+  // completion registers
+  logic done_valid_q;
+  logic [EntryW-1:0] done_entry_q;
+  logic done_back_invalidate_q;
+  logic vb_release_valid_q;
+  logic [3:0] vb_release_q;
 
   // response id to record
   always_comb begin
@@ -75,8 +98,8 @@ module alq_snoop_engine
     end
   end
 
-  // message in flight
-  assign sent = cur_valid_q ? (send_q[cur_q] & port_vec_t'(egr_bank_snp_ready_i)) : '0;
+  assign sent = cur_valid_q ? (cur_send_q & port_vec_t'(egr_bank_snp_ready_i)) : '0;
+  assign unsent_ports = cur_send_q & ~sent;
 
   for (genvar entry = 0; entry < Trackers; entry++) begin : g_record
     logic [NumPipes-1:0] load;
@@ -85,6 +108,7 @@ module alq_snoop_engine
     logic data;
     logic dirty;
     port_vec_t keep;
+    logic in_flight;
 
     always_comb begin
       request = '0;
@@ -112,27 +136,29 @@ module alq_snoop_engine
     end
 
     logic unused;
-    assign unused = ^{request.entry};
+    assign unused = ^{request.entry, request.line};
 
-    assign complete[entry] = busy_q[entry] && send_q[entry] == '0 && wait_q[entry] == '0;
+    // a record completes only after its message has left, also when a port answers early
+    assign in_flight = cur_valid_q && cur_q == IndexW'(entry);
+    assign complete[entry] = busy_q[entry] && !unsent_q[entry] && !in_flight && wait_q[entry] == '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         busy_q[entry]   <= 1'b0;
-        send_q[entry]   <= '0;
+        unsent_q[entry] <= 1'b0;
         wait_q[entry]   <= '0;
         result_q[entry] <= '0;
       end else if (load != '0) begin
         busy_q[entry]   <= 1'b1;
-        send_q[entry]   <= request.targets;
+        unsent_q[entry] <= 1'b1;
         wait_q[entry]   <= request.targets;
         result_q[entry] <= '0;
       end else begin
         if (done_pick[entry]) begin
           busy_q[entry] <= 1'b0;
         end
-        if (cur_valid_q && cur_q == IndexW'(entry)) begin
-          send_q[entry] <= send_q[entry] & ~sent;
+        if (!cur_valid_q && send_pick[entry]) begin
+          unsent_q[entry] <= 1'b0;
         end
         wait_q[entry] <= wait_q[entry] & ~answered;
         if (answered != '0) begin
@@ -147,14 +173,13 @@ module alq_snoop_engine
       if (load != '0) begin
         targets_q[entry] <= request.targets;
         opcode_q[entry] <= request.opcode;
-        line_q[entry] <= request.line;
         back_invalidate_q[entry] <= request.back_invalidate;
         victim_valid_q[entry] <= request.victim_valid;
         victim_q[entry] <= request.victim;
       end
     end
 
-    assign send_request[entry] = busy_q[entry] && send_q[entry] != '0;
+    assign send_request[entry] = busy_q[entry] && unsent_q[entry];
     assign snp_trk_result_o[entry] = result_q[entry];
     assign snp_trk_targets_o[entry] = targets_q[entry];
   end
@@ -182,9 +207,16 @@ module alq_snoop_engine
 
   always_comb begin
     send_index = '0;
+    send_opcode = snp_op_e'('0);
+    send_id = '0;
+    send_victim_line = 1'b0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
       if (send_pick[entry]) begin
         send_index = send_index | IndexW'(entry);
+        send_opcode = snp_op_e'(send_opcode | opcode_q[entry]);
+        send_victim_line = send_victim_line | back_invalidate_q[entry];
+        send_id = send_id | (back_invalidate_q[entry] && victim_valid_q[entry] ?
+            EntryW'(VictimIdBase) + EntryW'(victim_q[entry]) : EntryW'(entry));
       end
     end
   end
@@ -192,29 +224,42 @@ module alq_snoop_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-      cur_q <= '0;
+      cur_send_q  <= '0;
     end else if (!cur_valid_q) begin
       cur_valid_q <= send_request != '0;
-      cur_q <= send_index;
-    end else if ((send_q[cur_q] & ~sent) == '0) begin
-      cur_valid_q <= 1'b0;
+      cur_send_q  <= '0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (send_pick[entry]) begin
+          cur_send_q <= targets_q[entry];
+        end
+      end
+    end else begin
+      cur_valid_q <= unsent_ports != '0;
+      cur_send_q  <= unsent_ports;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!cur_valid_q) begin
+      cur_q <= send_index;
+      cur_opcode_q <= send_opcode;
+      cur_id_q <= send_id;
+      cur_victim_line_q <= send_victim_line;
+    end
+  end
+
+  // the line is read from the tracker, which holds it unchanged while the entry snoops
   always_comb begin
     bank_egr_snp_o = '0;
-    bank_egr_snp_o.opcode = opcode_q[cur_q];
-    bank_egr_snp_o.line = line_q[cur_q];
-    bank_egr_snp_o.id = {BankId, EntryW'(cur_q)};
-    if (back_invalidate_q[cur_q] && victim_valid_q[cur_q]) begin
-      bank_egr_snp_o.id = {BankId, EntryW'(VictimIdBase) + EntryW'(victim_q[cur_q])};
-    end
+    bank_egr_snp_o.opcode = cur_opcode_q;
+    bank_egr_snp_o.line = cur_victim_line_q ? trk_snp_vline_i[cur_q] : trk_snp_line_i[cur_q];
+    bank_egr_snp_o.id = {BankId, cur_id_q};
   end
 
-  assign bank_egr_snp_valid_o = cur_valid_q ? send_q[cur_q][Ports-1:0] : '0;
-  assign snp_sent_o = cur_valid_q && send_q[cur_q] != '0 && (send_q[cur_q] & ~sent) == '0;
+  assign bank_egr_snp_valid_o = cur_valid_q ? cur_send_q[Ports-1:0] : '0;
+  assign snp_sent_o = cur_valid_q && unsent_ports == '0;
 
-  // completions, one a cycle
+  // completions, one a cycle, handed over from registers
   alq_arb_rr #(
       .N(Trackers)
   ) u_done_pick (
@@ -227,22 +272,44 @@ module alq_snoop_engine
 
   always_comb begin
     done_index = '0;
+    done_back_invalidate = 1'b0;
+    done_victim_valid = 1'b0;
+    done_victim = '0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
       if (done_pick[entry]) begin
         done_index = done_index | IndexW'(entry);
+        done_back_invalidate = done_back_invalidate | back_invalidate_q[entry];
+        done_victim_valid = done_victim_valid | victim_valid_q[entry];
+        done_victim = done_victim | victim_q[entry];
       end
     end
   end
 
-  assign snp_trk_done_valid_o = complete != '0;
-  assign snp_trk_done_entry_o = EntryW'(done_index);
-  assign snp_trk_done_back_invalidate_o = back_invalidate_q[done_index];
-  assign trk_data_vb_release_valid_o = snp_trk_done_valid_o && back_invalidate_q[done_index]
-      && victim_valid_q[done_index];
-  assign trk_data_vb_release_o = victim_q[done_index];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      vb_release_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= complete != '0;
+      vb_release_valid_q <= complete != '0 && done_back_invalidate && done_victim_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (complete != '0) begin
+      done_entry_q <= EntryW'(done_index);
+      done_back_invalidate_q <= done_back_invalidate;
+      vb_release_q <= done_victim;
+    end
+  end
+
+  assign snp_trk_done_valid_o = done_valid_q;
+  assign snp_trk_done_entry_o = done_entry_q;
+  assign snp_trk_done_back_invalidate_o = done_valid_q && done_back_invalidate_q;
+  assign trk_data_vb_release_valid_o = vb_release_valid_q;
+  assign trk_data_vb_release_o = vb_release_q;
 
   // a response for a record that does not wait on that port is dropped
-
   always_comb begin
     snp_err_valid_o = 1'b0;
     for (int unsigned port = 0; port < Ports; port++) begin

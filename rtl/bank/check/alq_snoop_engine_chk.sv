@@ -14,7 +14,11 @@ module alq_snoop_engine_chk
     input port_vec_t [Trackers-1:0] targets_q,
     input logic [Ports-1:0] bank_egr_snp_valid_o,
     input snp_msg_t bank_egr_snp_o,
-    input logic [Ports-1:0] egr_bank_snp_ready_i
+    input logic [Ports-1:0] egr_bank_snp_ready_i,
+    input logic cur_valid_q,
+    input logic [$clog2(Trackers)-1:0] cur_q,
+    input logic snp_trk_done_valid_o,
+    input logic [EntryW-1:0] snp_trk_done_entry_o
 );
 
   // the first edge can come before reset, with random state, so checks start at reset
@@ -59,6 +63,37 @@ module alq_snoop_engine_chk
   answers_only_from_targets :
   assert property (@(posedge clk_i) disable iff (idle) !wait_outside_targets);
 
+  // the line sent is the one p3 gave with the snoop, read back from the tracker
+  line_addr_t [Trackers-1:0] line_copy;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (pipe_snp_valid_i[pipe]) begin
+        line_copy[pipe_snp_i[pipe].entry[$clog2(Trackers)-1:0]] <= pipe_snp_i[pipe].line;
+      end
+    end
+  end
+
+  snoop_line_matches_request :
+  assert property (@(posedge clk_i) disable iff (idle)
+      bank_egr_snp_valid_o != '0 |-> cur_valid_q && bank_egr_snp_o.line == line_copy[cur_q]);
+
+  // a completion is handed over in the cycle after its record is freed
+  logic [Trackers-1:0] busy_past;
+
+  always_ff @(posedge clk_i) begin
+    busy_past <= busy_q;
+  end
+
+  completion_of_freed_record :
+  assert property (@(posedge clk_i) disable iff (idle)
+      snp_trk_done_valid_o |-> 32'(snp_trk_done_entry_o) < Trackers
+      && busy_past[snp_trk_done_entry_o[$clog2(
+      Trackers
+  )-1:0]] && !busy_q[snp_trk_done_entry_o[$clog2(
+      Trackers
+  )-1:0]]);
+
   // a port's valid stays up with the same message until that port takes it
   for (genvar port = 0; port < Ports; port++) begin : g_port
     snoop_valid_held :
@@ -84,5 +119,9 @@ bind alq_snoop_engine alq_snoop_engine_chk #(
     .targets_q           (targets_q),
     .bank_egr_snp_valid_o(bank_egr_snp_valid_o),
     .bank_egr_snp_o      (bank_egr_snp_o),
-    .egr_bank_snp_ready_i(egr_bank_snp_ready_i)
+    .egr_bank_snp_ready_i(egr_bank_snp_ready_i),
+    .cur_valid_q         (cur_valid_q),
+    .cur_q               (cur_q),
+    .snp_trk_done_valid_o(snp_trk_done_valid_o),
+    .snp_trk_done_entry_o(snp_trk_done_entry_o)
 );
