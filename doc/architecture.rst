@@ -210,7 +210,9 @@ writeback install) that cannot proceed is reposted to its own tracker entry
 instead. Either becomes eligible again after an event that can clear its
 cause. An event in the replay cycle or the four cycles before counts as
 already seen, because the state behind the cause was read up to four cycles
-before P3. Each cause has an event counter.
+before P3. The arbiters and the tracker take the events from registers, so
+an event reaches a replay slot or a reposted entry a cycle after it occurs,
+and the window reaches back accordingly. Each cause has an event counter.
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +309,10 @@ active while it holds its line.
      - Behaviour
    * - Allocation
      - The lowest free entry is offered to pipe 0 and the highest to pipe 1,
-       so both pipes can allocate in one cycle. When one entry is left, it
+       so both pipes can allocate in one cycle. The offers and the free count
+       come from registers. They are computed from the entries free in the
+       previous cycle less those the pipes allocated then, so an entry freed
+       in cycle t is first offered in cycle t+2. When one entry is left, it
        is offered to the pipes in turn, changing every cycle, to avoid
        leaving it unused while one pipe has nothing to allocate and the other
        replays. A prefetch may allocate only while more than eight entries
@@ -419,7 +424,9 @@ Snoop engine
 ~~~~~~~~~~~~
 
 The snoop engine keeps one record per tracker entry, loaded at P3 with the
-targets, the snoop type and the line. A hit ReadShared sends SnpDown to
+targets and the snoop type. The line is not copied. The message takes it from
+the tracker entry, its victim line for a back-invalidation and its request
+line otherwise, which the tracker holds unchanged until the snoop completes. A hit ReadShared sends SnpDown to
 another owner. A ReadUnique or Upgrade sends SnpFwd to another owner, or
 SnpInv to the other sharers. The engine picks one record at a time, round
 robin, offers its message to all its targets at once and keeps offering it
@@ -428,7 +435,9 @@ response clears its port's bit and merges data, dirty and keep-shared into
 the record. A response counts on its last flit, and a response to a record
 that does not wait for that port is a protocol error.
 
-One completed record a cycle is handed to the tracker. A snoop entry resumes
+One completed record a cycle is handed to the tracker, from a register in the
+cycle after the record is freed. A record completes only once its message has
+been taken by every target. A snoop entry resumes
 when its responses are in and any snoop data has reached the slot. At the
 resume P3 updates the directory from the row as it stands, removing every
 target that did not keep the line, so a holder whose Evict was decided while

@@ -102,18 +102,31 @@ module alq_tracker
   logic [Trackers-1:0] prefetch;
   logic ack_unknown;
   logic [Trackers-1:0] release_line;
+  logic [Trackers-1:0] release_held;
+  logic [NumPipes-1:0] release_cmd;
   logic [Trackers-1:0] freed;
   logic [Trackers-1:0] eligible;
   logic [NumPipes-1:0][Trackers-1:0] pick;
-  logic [NumPipes-1:0][EntryW-1:0] pick_entry;
+  logic [NumPipes-1:0] offer_reenter_q;
+  pipe_op_t [NumPipes-1:0] offer_op_q;
   logic [Trackers-1:0] read_pick;
   logic [Trackers-1:0] read_grant;
   logic [Trackers-1:0] read_held_q;
   logic read_hold_q;
   logic [EntryW-1:0] read_entry;
-  logic [Trackers-1:0] lowest_free;
-  logic [Trackers-1:0] highest_free;
+  logic [Trackers-1:0] free_now;
+  logic [NumPipes-1:0] alloc_taken;
+  logic [3:0][Trackers-1:0] free_left;
+  logic [3:0][Trackers-1:0] lowest_free;
+  logic [3:0][Trackers-1:0] highest_free;
+  logic [1:0] offer_case;
+  logic [Trackers-1:0] next_lowest;
+  logic [Trackers-1:0] next_highest;
+  logic [FreeCountW-1:0] free_count;
   logic last_free_turn_q;
+  logic [NumPipes-1:0] offer_valid_q;
+  logic [NumPipes-1:0][Trackers-1:0] offer_q;
+  logic [FreeCountW-1:0] free_count_q;
 
   // i/o requests
   logic [Trackers-1:0][PortW-1:0] mask_index_q;
@@ -124,6 +137,7 @@ module alq_tracker
 
   // an i/o write chained on a woken line that found no way moves to the head
   logic [NumPipes-1:0] bypass_request;
+  logic [NumPipes-1:0][Trackers-1:0] bypass_match;
   logic [NumPipes-1:0][Trackers-1:0] bypass_hit;
   logic [NumPipes-1:0] bypass_any;
   logic [NumPipes-1:0][EntryW-1:0] bypass_entry;
@@ -149,6 +163,7 @@ module alq_tracker
     logic [NumPipes-1:0] chain_hit;
     trk_cmd_t cmd;
     logic woken;
+    logic release_ahead;
     logic resume;
     logic fill_event;
     logic srsp_event;
@@ -183,8 +198,18 @@ module alq_tracker
     assign valid[entry] = (phase_q[entry] != PhaseFree);
     assign prev = prev_q[entry];
     assign prev_index = prev[IndexW-1:0];
-    assign woken = phase_q[entry] == PhaseChained && !head_q[entry]
-        && prev < EntryW'(Trackers) && release_line[prev_index];
+    // the release of the entry ahead by a p3 command is matched on its number, to keep the
+    // late command off a select of every entry's release
+    always_comb begin
+      release_ahead = prev < EntryW'(Trackers) && release_held[prev_index];
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (release_cmd[pipe] && pipe_trk_cmd_i[pipe].entry == prev) begin
+          release_ahead = 1'b1;
+        end
+      end
+    end
+
+    assign woken = phase_q[entry] == PhaseChained && !head_q[entry] && release_ahead;
     assign fill_event = phase_q[entry] == PhaseFill && !reenter_q[entry]
         && ((data_trk_event_valid_i[0] && data_trk_event_i[0].entry == Self)
             || (data_trk_event_valid_i[2] && data_trk_event_i[2].entry == Self
@@ -201,8 +226,8 @@ module alq_tracker
     assign wait_event = wait_events_i[wait_q[entry]];
 
     assign ack_error[entry] = acked[entry] && phase_q[entry] != PhaseAck;
-    assign release_line[entry] = (acked[entry] && phase_q[entry] == PhaseAck)
-        || (cmd_hit != '0 && cmd.release_line) || io_accepted[entry];
+    assign release_held[entry] = (acked[entry] && phase_q[entry] == PhaseAck) || io_accepted[entry];
+    assign release_line[entry] = release_held[entry] || (cmd_hit != '0 && cmd.release_line);
     assign freed[entry] = valid[entry] && (
         (acked[entry] && phase_q[entry] == PhaseAck && !vlock_q[entry])
         || (phase_q[entry] == PhaseUnlock && (unlock || !vlock_q[entry]))
@@ -461,15 +486,16 @@ module alq_tracker
     assign bypass_request[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].repost
         && pipe_trk_cmd_i[pipe].io_bypass;
 
+    // the command's line comes straight from its p3 register, so the search runs early and the
+    // late request only gates its result
     always_comb begin
       bypass_entry[pipe] = '0;
       bypass_prev[pipe] = '0;
       bypass_has_next[pipe] = 1'b0;
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        bypass_hit[pipe][entry] = bypass_request[pipe] && phase_q[entry] == PhaseChained
-            && !head_q[entry] && opcode_q[entry] == OpIoWrite
-            && line_q[entry] == pipe_trk_cmd_i[pipe].line;
-        if (bypass_hit[pipe][entry]) begin
+        bypass_match[pipe][entry] = phase_q[entry] == PhaseChained && !head_q[entry]
+            && opcode_q[entry] == OpIoWrite && line_q[entry] == pipe_trk_cmd_i[pipe].line;
+        if (bypass_match[pipe][entry]) begin
           bypass_entry[pipe] = bypass_entry[pipe] | EntryW'(entry);
           bypass_prev[pipe] = bypass_prev[pipe] | prev_q[entry];
           bypass_has_next[pipe] = bypass_has_next[pipe] | has_next_q[entry];
@@ -477,7 +503,8 @@ module alq_tracker
       end
     end
 
-    assign bypass_any[pipe] = bypass_hit[pipe] != '0;
+    assign bypass_hit[pipe] = bypass_request[pipe] ? bypass_match[pipe] : '0;
+    assign bypass_any[pipe] = bypass_request[pipe] && bypass_match[pipe] != '0;
 
     // the write's predecessor becomes the tail when the write was the tail
     assign trk_pipe_bypass_tail_valid_o[pipe] = bypass_any[pipe] && !bypass_has_next[pipe];
@@ -494,53 +521,102 @@ module alq_tracker
     end
   end
 
-  // free entries, lowest for pipe 0 and highest for pipe 1
+  // Free entries are offered from registers, lowest to pipe 0 and highest to pipe 1. The offer
+  // for the next cycle is taken from this cycle's free entries less those the pipes allocate
+  // now, so an entry freed now is first offered two cycles later.
   always_comb begin
-    lowest_free = '0;
-    highest_free = '0;
-    trk_alloc_entry_o = '0;
-    trk_free_count_o = '0;
-    for (int entry = Trackers - 1; entry >= 0; entry--) begin
-      if (!valid[entry]) begin
-        lowest_free = '0;
-        lowest_free[entry] = 1'b1;
-        trk_alloc_entry_o[0] = EntryW'(entry);
-      end
+    free_now = ~valid;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      alloc_taken[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc;
     end
-    for (int entry = 0; entry < Trackers; entry++) begin
-      if (!valid[entry]) begin
-        highest_free = '0;
-        highest_free[entry] = 1'b1;
-        trk_alloc_entry_o[1] = EntryW'(entry);
-        trk_free_count_o = trk_free_count_o + 1'b1;
+    for (int unsigned taken = 0; taken < 4; taken++) begin
+      free_left[taken] = free_now;
+      if (taken[0]) begin
+        free_left[taken] = free_left[taken] & ~offer_q[0];
+      end
+      if (taken[1]) begin
+        free_left[taken] = free_left[taken] & ~offer_q[1];
       end
     end
   end
 
-  // The last free entry goes to the pipes in turn. Offered to pipe 0 alone, it sits unused
-  // while pipe 0 has nothing to allocate and pipe 1 replays for want of a tracker.
+  for (genvar taken = 0; taken < 4; taken++) begin : g_free_case
+    always_comb begin
+      lowest_free[taken]  = '0;
+      highest_free[taken] = '0;
+      for (int entry = Trackers - 1; entry >= 0; entry--) begin
+        if (free_left[taken][entry]) begin
+          lowest_free[taken] = '0;
+          lowest_free[taken][entry] = 1'b1;
+        end
+      end
+      for (int entry = 0; entry < Trackers; entry++) begin
+        if (free_left[taken][entry]) begin
+          highest_free[taken] = '0;
+          highest_free[taken][entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      free_count = free_count + FreeCountW'(free_now[entry]);
+    end
+  end
+
+  // the last free entry goes to the pipes in turn, to avoid leaving it unused while one pipe
+  // has nothing to allocate and the other replays for want of a tracker
+  assign offer_case   = {alloc_taken[1] && offer_valid_q[1], alloc_taken[0] && offer_valid_q[0]};
+  assign next_lowest  = lowest_free[offer_case];
+  assign next_highest = highest_free[offer_case];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_free_turn_q <= 1'b0;
+      offer_valid_q <= '0;
+      offer_q <= '0;
+      free_count_q <= '0;
     end else begin
       last_free_turn_q <= !last_free_turn_q;
+      offer_valid_q[0] <= next_lowest != '0 && (next_highest != next_lowest || last_free_turn_q);
+      offer_valid_q[1] <= next_highest != '0 && (next_highest != next_lowest || !last_free_turn_q);
+      offer_q[0] <= next_lowest;
+      offer_q[1] <= next_highest;
+      free_count_q <= free_count - FreeCountW'(offer_case[0]) - FreeCountW'(offer_case[1]);
     end
   end
 
-  assign trk_alloc_valid_o[0] = lowest_free != '0
-      && (highest_free != lowest_free || !last_free_turn_q);
-  assign trk_alloc_valid_o[1] = highest_free != '0
-      && (highest_free != lowest_free || last_free_turn_q);
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_offer
+    always_comb begin
+      trk_alloc_entry_o[pipe] = '0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (offer_q[pipe][entry]) begin
+          trk_alloc_entry_o[pipe] = trk_alloc_entry_o[pipe] | EntryW'(entry);
+        end
+      end
+    end
+  end
 
-  // re-entry pick per pipe
+  assign trk_alloc_valid_o = offer_valid_q;
+  assign trk_free_count_o  = free_count_q;
+
+  // Re-entries are offered from registers. An offer is held until its pipe takes it, which the
+  // entry allows because nothing changes it while it waits, and the next pick skips it.
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pick
     logic [Trackers-1:0] request;
+    logic [Trackers-1:0] grant;
+    logic load;
+    pipe_op_t op;
 
     always_comb begin
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        request[entry] = eligible[entry] && line_q[entry][2] == 1'(pipe);
+        request[entry] = eligible[entry] && line_q[entry][2] == 1'(pipe) && !pick[pipe][entry];
       end
     end
+
+    assign load = !offer_reenter_q[pipe] || pipe_trk_take_i[pipe];
 
     alq_arb_rr #(
         .N(Trackers)
@@ -548,43 +624,51 @@ module alq_tracker
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .request_i(request),
-        .grant_o  (pick[pipe]),
-        .accept_i (pipe_trk_take_i[pipe])
+        .grant_o  (grant),
+        .accept_i (load)
     );
 
     always_comb begin
-      pick_entry[pipe] = '0;
+      op = '0;
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (pick[pipe][entry]) begin
-          pick_entry[pipe] = pick_entry[pipe] | EntryW'(entry);
+        if (grant[entry]) begin
+          op.kind = op_kind_e'(op.kind | kind_q[entry]);
+          op.req.opcode = bank_op_e'(op.req.opcode | opcode_q[entry]);
+          op.req.src = op.req.src | src_q[entry];
+          op.req.line = op.req.line | line_q[entry];
+          op.req.txn = op.req.txn | txn_q[entry];
+          op.req.mask_index = op.req.mask_index | mask_index_q[entry];
+          op.req.io_full = op.req.io_full | io_full_q[entry];
+          op.way_valid = op.way_valid | way_valid_q[entry];
+          op.way = op.way | way_q[entry];
+          op.fill_error = op.fill_error | fill_error_q[entry];
+          op.snoop_data = op.snoop_data | snp_trk_result_i[entry].data;
+          op.snoop_dirty = op.snoop_dirty | snp_trk_result_i[entry].dirty;
+          op.snoop_keep = op.snoop_keep | snp_trk_result_i[entry].keep;
+          op.snoop_targets = op.snoop_targets | snp_trk_targets_i[entry];
+          op.entry = op.entry | EntryW'(entry);
         end
       end
     end
 
-    always_comb begin
-      trk_pipe_op_o[pipe] = '0;
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (pick[pipe][entry]) begin
-          trk_pipe_op_o[pipe].kind = kind_q[entry];
-          trk_pipe_op_o[pipe].req.opcode = opcode_q[entry];
-          trk_pipe_op_o[pipe].req.src = src_q[entry];
-          trk_pipe_op_o[pipe].req.line = line_q[entry];
-          trk_pipe_op_o[pipe].req.txn = txn_q[entry];
-          trk_pipe_op_o[pipe].req.mask_index = mask_index_q[entry];
-          trk_pipe_op_o[pipe].req.io_full = io_full_q[entry];
-          trk_pipe_op_o[pipe].way_valid = way_valid_q[entry];
-          trk_pipe_op_o[pipe].way = way_q[entry];
-          trk_pipe_op_o[pipe].fill_error = fill_error_q[entry];
-          trk_pipe_op_o[pipe].snoop_data = snp_trk_result_i[entry].data;
-          trk_pipe_op_o[pipe].snoop_dirty = snp_trk_result_i[entry].dirty;
-          trk_pipe_op_o[pipe].snoop_keep = snp_trk_result_i[entry].keep;
-          trk_pipe_op_o[pipe].snoop_targets = snp_trk_targets_i[entry];
-        end
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        offer_reenter_q[pipe] <= 1'b0;
+        pick[pipe] <= '0;
+      end else if (load) begin
+        offer_reenter_q[pipe] <= request != '0;
+        pick[pipe] <= grant;
       end
-      trk_pipe_op_o[pipe].entry = pick_entry[pipe];
     end
 
-    assign trk_pipe_valid_o[pipe] = request != '0;
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        offer_op_q[pipe] <= op;
+      end
+    end
+
+    assign trk_pipe_valid_o[pipe] = offer_reenter_q[pipe];
+    assign trk_pipe_op_o[pipe] = offer_op_q[pipe];
   end
 
   // memory reads, one entry at a time, held until accepted
@@ -637,7 +721,12 @@ module alq_tracker
   end
 
   // the chaining of an i/o write lets a wake that waits for a way find it
-  assign trk_free_event_o = freed != '0 || release_line != '0 || io_chain;
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_release
+    assign release_cmd[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].release_line
+        && 32'(pipe_trk_cmd_i[pipe].entry) < Trackers;
+  end
+
+  assign trk_free_event_o = freed != '0 || release_held != '0 || release_cmd != '0 || io_chain;
 
 
   always_comb begin
