@@ -582,7 +582,7 @@ removes that copy first, so the outcome is always that of the array.
    * - to one word
      - 0.249
    * - to one line, alternating between its two halves
-     - 0.177
+     - 0.173
    * - to 64 lines, one atomic a line in flight
      - 0.994
 
@@ -752,7 +752,7 @@ I/O requests come from the I/O port and are never recorded as holders, so
 they need no acknowledgment. An I/O request carries the port's read or write
 tag in ``txn``, the I/O class in ``mask_index``, and ``io_full`` for a write
 whose 64 strobes are all set (zero for a read). Its ``offset`` and its atomic
-fields (``amo_op``, ``amo_size64``, ``operand`` and ``compare``) are zero. An I/O read returns the line on the I/O port's
+fields (``amo_op``, ``amo_size64`` and ``amo_slot``) are zero. An I/O read returns the line on the I/O port's
 read data, two beats with the read tag, ``StatusBusError`` when memory
 returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
@@ -858,7 +858,9 @@ Meeting on one address or resource
      - the oldest first by arrival cycle, a replayed request keeping its age;
        same-cycle arrivals in a free order. A request at the head of its
        queue is therefore issued after at most the requests older than it at
-       that pipe: 8 per source and 8 replayed, 88 at full size
+       that pipe: 8 per source and 8 replayed, 88 at full size. A port offers
+       one atomic at a time, in arrival order, so an atomic also waits until
+       every older atomic of its port has been issued
    * - a way-mask write while requests are in flight
      - applies to allocations decided after the write; a line is never moved
    * - atomics from several ports to one line
@@ -918,6 +920,100 @@ locks do not order their waiters, so for them only the completion bound of
 each attempt applies. The use case 3 tests of ``make test``
 (``use_case3_ticket_lock`` and ``use_case3_array_lock``) check the bound of
 seven, and every use case 3 test reports the longest wait of each port.
+
+Maintenance operations
+----------------------
+
+Software starts maintenance operations through the control registers. An
+operation is clean, invalidate or clean-and-invalidate, and it names one line
+by address, one way by bank, set and way, or the whole cache. One operation is
+busy at a time. A whole-cache operation visits every set and way of every bank,
+and a flush is a whole-cache clean-and-invalidate.
+
+.. list-table:: Operations on a line present in the L2
+   :header-rows: 1
+
+   * - Operation
+     - Snoops
+     - Memory write
+     - New state
+   * - clean
+     - SnpDown to the owner, if any
+     - the line, when the owner returned dirty data or the L2 copy is dirty
+     - valid and clean, the owner kept as a sharer if it kept the line,
+       other sharers unchanged
+   * - invalidate
+     - SnpInv to every holder
+     - none
+     - invalid
+   * - clean-and-invalidate
+     - SnpInv to every holder
+     - the line, when a holder returned dirty data or the L2 copy is dirty
+     - invalid
+
+Invalidate discards dirty data, both the L2 copy and the data an owner
+returns with its SnpInv response, so memory keeps its older value of the line.
+A poisoned word is written to memory with ``WUSER`` poison, as in a victim
+write. An
+operation by address on a line that is not in the L2 has no effect on the
+directory. An operation by set and way applies to the line that the way holds
+when the operation is decided, and it has no effect on an invalid way, which
+includes a way taken by a miss whose fill has not arrived.
+
+An operation is complete when every line it visited has been decided, every
+snoop it sent has been answered, and every memory write it caused or found
+has been answered with B, whatever the response. ``MAINT_STATUS`` then clears
+its busy bit and ``IRQ_STATUS`` bit 8 is set. A write error during an operation
+is logged as error kind 3 like any memory write error, sets the write-error bit
+of ``MAINT_STATUS``, and the operation still completes. A command written while
+an operation is busy is refused, has no effect, and is logged as error kind 6
+with the offset of ``MAINT_CMD`` as the captured address. A command written
+during reset or state-array initialisation is held and starts when the banks
+are ready.
+
+A whole-cache operation issues up to one line operation per lookup pipe and
+cycle, eight a cycle in the block. Completions in the banks go first, then
+line operations, then new requests, so an operation proceeds under traffic. Lines allocated after the operation has
+visited their way are not affected. After a flush during which no request is
+sent, no line is valid and memory holds the latest data of every line.
+
+.. list-table:: Maintenance meeting other operations on one line
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - an operation on a line with an active transaction (a request, a
+       WriteBack, an I/O write, an atomic or another line's back-invalidation
+       of it)
+     - the operation waits behind that transaction and is decided after it,
+       in the line's serial order
+   * - a request, WriteBack or I/O write to a line held by an operation that
+       snoops
+     - decided after the operation; after an invalidate or a
+       clean-and-invalidate it misses
+   * - a clean's SnpDown that meets the owner's WriteBack in flight
+     - the owner answers with the data, which is written to memory and kept
+       in the L2; the WriteBack is then stale and gets ``RspWriteBackAck``
+   * - an operation on a line whose dirty copy is in the victim buffer, also
+       while it is back-invalidated
+     - the victim entry's memory write is neither cancelled nor repeated, and
+       the operation completes after that write has been answered; this holds
+       for invalidate too
+   * - an operation by set and way on a way whose line has an active
+       transaction
+     - waits behind that transaction and is then applied to the same line by
+       address
+   * - a request that allocates a line of a set being flushed
+     - the new line stays valid when its way was visited first; the order of
+       the two is free
+   * - a way-mask write during an operation
+     - no effect on the operation, which never allocates
+   * - two commands in a row
+     - the second is refused while the first is busy
+   * - new requests and line operations competing for a lookup pipe
+     - line operations first; a request at the head of its queue waits while
+       its pipe has a line operation to issue, so the issue bound of the
+       arbitration row holds only outside maintenance operations
 
 Memory masters
 --------------
@@ -1159,6 +1255,10 @@ Errors
      - logged as a protocol error and dropped
    * - all-zero way-mask write
      - refused, mask unchanged, logged, interrupt
+   * - maintenance command while an operation is busy
+     - refused, logged as kind 6, interrupt
+   * - memory write error during a maintenance operation
+     - logged, write-error bit set, the operation completes
 
 Each port queues up to 15 protocol-error reports toward the error log. A
 report that arrives while 15 are waiting is lost, so the protocol-error count

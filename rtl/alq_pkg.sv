@@ -32,6 +32,7 @@ package alq_pkg;
   localparam int unsigned SrcW = 4;
   localparam int unsigned AgeW = 16;
   localparam int unsigned IoClassW = 2;
+  localparam int unsigned AmoSlotW = 3;
 
   // sources of bank requests
   localparam logic [SrcW-1:0] SrcIo = 4'd8;
@@ -202,13 +203,19 @@ package alq_pkg;
     txn_t                txn;
     amo_op_e             amo_op;
     logic                amo_size64;
-    logic [WordW-1:0]    operand;
-    logic [WordW-1:0]    compare;
+    // operand buffer entry of an atomic, set by the bank arbiter
+    logic [AmoSlotW-1:0] amo_slot;
     // way mask of a prefetch's port or of an i/o class
     logic [PortW-1:0]    mask_index;
     logic                io_full;
     age_t                age;
   } bank_req_t;
+
+  // operand and compare value of the atomic that a port offers the banks
+  typedef struct packed {
+    logic [WordW-1:0] operand;
+    logic [WordW-1:0] compare;
+  } amo_value_t;
 
   // i/o port and bank: a write holds its line from ready until its commit
   typedef struct packed {
@@ -309,7 +316,8 @@ package alq_pkg;
     ErrMemRead        = 3'd2,
     ErrMemWrite       = 3'd3,
     ErrProtocol       = 3'd4,
-    ErrWayMask        = 3'd5
+    ErrWayMask        = 3'd5,
+    ErrMaint          = 3'd6
   } err_kind_e;
 
   typedef struct packed {
@@ -377,6 +385,9 @@ package alq_pkg;
     logic       l2_dirty;
     logic       read_array;
     logic       back_invalidate;
+    // maintenance: the entry waits for its write answers, and a clean's entry never refills
+    logic       maint;
+    logic       drain_only;
   } vb_alloc_t;
 
   typedef struct packed {
@@ -398,6 +409,37 @@ package alq_pkg;
     logic              error;
     logic              poisoned;
   } slot_event_t;
+
+  // maintenance: one line operation from the engine into a lookup pipe. by set and way,
+  // the line field carries only the set and the pipe reads the line from the way's tag.
+  typedef enum logic [1:0] {
+    MaintNone       = 2'd0,
+    MaintClean      = 2'd1,
+    MaintInvalidate = 2'd2,
+    MaintCleanInval = 2'd3
+  } maint_kind_e;
+
+  typedef enum logic [1:0] {
+    MaintByAddr   = 2'd0,
+    MaintBySetWay = 2'd1,
+    MaintAll      = 2'd2
+  } maint_target_e;
+
+  typedef struct packed {
+    maint_kind_e      kind;
+    maint_target_e    target;
+    line_addr_t       line;
+    logic [BankW-1:0] bank;
+    logic [SetW-1:0]  set;
+    logic [WayW-1:0]  way;
+  } maint_cmd_t;
+
+  typedef struct packed {
+    bank_op_e        opcode;
+    logic            by_way;
+    line_addr_t      line;
+    logic [WayW-1:0] way;
+  } maint_op_t;
 
   // bank hash, an xor fold of line-address bits 11:0 into two bits
   function automatic logic [BankW-1:0] bank_of(line_addr_t line);

@@ -13,6 +13,7 @@ rtl/common/alq_arb_rr.sv
 rtl/common/alq_secded_enc.sv
 rtl/common/alq_secded_dec.sv
 rtl/common/alq_plru.sv
+rtl/common/alq_delay_line.sv
 rtl/bank/alq_bank_pkg.sv
 rtl/bank/alq_data_pkg.sv
 rtl/bank/alq_tag_array.sv
@@ -40,5 +41,6 @@ rtl/top/alq_io_port.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
 rtl/top/alq_ctrl.sv
+rtl/top/alq_maint.sv
 rtl/top/alq_prefetch.sv
 rtl/top/alq_top.sv

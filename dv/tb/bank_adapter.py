@@ -27,6 +27,7 @@ from tb.protocol import (
 )
 
 REQ = PKG.bank_req_t
+AMO = PKG.amo_value_t
 SRSP = PKG.srsp_msg_t
 RSP = PKG.bank_rsp_t
 DAT = PKG.bank_dat_t
@@ -36,6 +37,7 @@ RD_DAT = PKG.mem_rd_dat_t
 WR_REQ = PKG.mem_wr_req_t
 WR_DAT = PKG.mem_wr_dat_t
 WR_DONE = PKG.mem_wr_done_t
+MAINT_OP = PKG.maint_op_t
 EVENTS = PKG.bank_events_t
 ERR = PKG.err_report_t
 INJECT = PKG.ecc_inject_t
@@ -233,6 +235,8 @@ class BankAdapter:
         self.links = [CoherentPort(f"port{port}") for port in range(self.ports)]
 
         self.req_queues = [[deque() for _ in range(PIPES)] for _ in range(self.sources)]
+        # atomics of a port in arrival order; like the ingress, a port offers only its oldest
+        self.amo_order = [deque() for _ in range(self.sources)]
         self.srsp_queues = [deque() for _ in range(self.ports)]
         self.srsp_presented = [False] * self.ports
         self.to_l1 = [{channel: DelayPipe(self.rng, egress_delay) for channel in INBOUND}
@@ -260,6 +264,7 @@ class BankAdapter:
         self.written = {}
         self.handles = {}
         self._io_init()
+        self.maint = MaintLanes(self)
 
     # set-up
 
@@ -298,9 +303,12 @@ class BankAdapter:
 
     def clear(self):
         # the ports and the memory lose everything in flight when the block resets
+        self.maint.clear()
         for queues in self.req_queues:
             for queue in queues:
                 queue.clear()
+        for queue in self.amo_order:
+            queue.clear()
         for queue in self.srsp_queues:
             queue.clear()
         self.srsp_presented = [False] * self.ports
@@ -321,6 +329,7 @@ class BankAdapter:
         dut.rst_ni.value = 0
         dut.ing_bank_req_valid_i.value = 0
         dut.ing_bank_req_i.value = 0
+        dut.ing_bank_amo_i.value = 0
         dut.ing_bank_srsp_valid_i.value = 0
         dut.ing_bank_srsp_i.value = 0
         dut.egr_bank_rsp_ready_i.value = 0
@@ -338,6 +347,8 @@ class BankAdapter:
         dut.ctrl_bank_inject_i.value = 0
         dut.io_bank_commit_valid_i.value = 0
         dut.io_bank_commit_i.value = 0
+        dut.maint_bank_valid_i.value = 0
+        dut.maint_bank_op_i.value = 0
 
     # traffic entry points used by the L1 side
 
@@ -345,10 +356,12 @@ class BankAdapter:
         line = msg.addr >> 6
         if bank_of(line) != self.bank:
             self.error(f"port {port} sent line {line:#x} of bank {bank_of(line)} to bank {self.bank}")
-        packed = REQ.pack(opcode=int(msg.opcode), src=port if src is None else src, line=line,
-                          offset=msg.addr & 63, txn=msg.txn, amo_op=msg.amo_op, amo_size64=msg.amo_size64,
-                          operand=msg.operand, compare=msg.compare, age=self.cycle & 0xFFFF)
-        self.req_queues[port if src is None else src][pipe_of(line)].append((packed, msg, self.cycle & 0xFFFF))
+        source = port if src is None else src
+        packed = REQ.pack(opcode=int(msg.opcode), src=source, line=line, offset=msg.addr & 63, txn=msg.txn,
+                          amo_op=msg.amo_op, amo_size64=msg.amo_size64, age=self.cycle & 0xFFFF)
+        self.req_queues[source][pipe_of(line)].append((packed, msg, self.cycle & 0xFFFF))
+        if int(msg.opcode) == PKG.OpAtomic:
+            self.amo_order[source].append(msg)
 
     # I/O port: source Ports of every pipe, write ready and commit, and to_io beats on the dat lanes
 
@@ -388,6 +401,11 @@ class BankAdapter:
         for beat in (0, 1):
             self.io_commits.append(IO_COMMIT.pack(entry=entry, beat=beat, strobe=(strobe >> (32 * beat)) & (2**32 - 1),
                                                   data=pack_beat(words, beat)))
+
+    def _amo_held(self, src, queue):
+        msg = queue[0][1]
+        return (int(msg.opcode) == PKG.OpAtomic and src < self.ports
+                and not (self.amo_order[src] and self.amo_order[src][0] is msg))
 
     def _io_held(self, src, queue):
         return (src == self.ports and self.io_unaccepted is not None
@@ -499,12 +517,18 @@ class BankAdapter:
         for src in range(self.sources):
             for pipe in range(PIPES):
                 queue = self.req_queues[src][pipe]
-                if queue and not self._io_held(src, queue):
+                if queue and not self._io_held(src, queue) and not self._amo_held(src, queue):
                     index = src * PIPES + pipe
                     valid |= 1 << index
                     heads |= queue[0][0] << (index * width)
         self._write("ing_bank_req_valid_i", valid)
         self._write("ing_bank_req_i", heads)
+        offers = 0
+        for port in range(self.ports):
+            if self.amo_order[port]:
+                msg = self.amo_order[port][0]
+                offers |= AMO.pack(operand=msg.operand, compare=msg.compare) << (port * AMO.width)
+        self._write("ing_bank_amo_i", offers)
 
         srsp_valid = 0
         srsp_data = 0
@@ -546,6 +570,7 @@ class BankAdapter:
             self._write("mem_bank_wr_done_i", WR_DONE.pack(tag=done[0], error=int(done[1])))
 
         self._drive_io()
+        self.maint.drive()
 
         if self.inject is not None:
             self._write("ctrl_bank_inject_i", INJECT.pack(self.inject))
@@ -573,6 +598,11 @@ class BankAdapter:
                             continue
                         _, msg, _ = queue.popleft()
                         self.popped.append((cycle, src, msg))
+                        if src < self.ports and int(msg.opcode) == PKG.OpAtomic:
+                            if not (self.amo_order[src] and self.amo_order[src][0] is msg):
+                                self.error(f"port {src} atomic txn {msg.txn} popped while not offered")
+                            else:
+                                self.amo_order[src].popleft()
                         if src == self.ports:
                             self._io_popped(cycle, msg)
                         if src < self.ports:
@@ -678,6 +708,8 @@ class BankAdapter:
                                 listener(name, index)
         if self._read("bank_ctrl_err_valid_o"):
             self.err_reports.append((cycle, ERR.unpack(self._read("bank_ctrl_err_o"))))
+
+        self.maint.sample(cycle)
 
         for monitor in self.monitors:
             monitor(cycle)
@@ -788,3 +820,83 @@ class BankAdapter:
         if errors:
             shown = "\n".join(str(error) for error in errors[:20])
             raise AssertionError(f"{len(errors)} boundary errors, first:\n{shown}")
+
+
+# maintenance
+
+
+class MaintLanes:
+    """The engine side of the bank's maintenance lanes: one operation offered per pipe, returned ones
+    offered again, and the bank's busy flag watched until it has stayed low a few cycles."""
+
+    IDLE_CYCLES = 4
+
+    def __init__(self, adapter):
+        self.adapter = adapter
+        self.queues = [deque() for _ in range(PIPES)]
+        self.in_flight = [0] * PIPES
+        self.results = []
+        self.retries = 0
+        self.idle_cycles = 0
+        self.busy_seen = 0
+
+    def clear(self):
+        for queue in self.queues:
+            queue.clear()
+        self.in_flight = [0] * PIPES
+        self.idle_cycles = 0
+
+    def issue(self, opcode, line=None, set_index=None, way=None):
+        if line is not None:
+            op = {"opcode": int(opcode), "by_way": 0, "line": line, "way": 0}
+            pipe = pipe_of(line)
+        else:
+            op = {"opcode": int(opcode), "by_way": 1, "line": set_index << 2, "way": way}
+            pipe = set_index & 1
+        self.queues[pipe].append(op)
+        self.idle_cycles = 0
+
+    def idle(self):
+        return (not any(self.queues) and not any(self.in_flight)
+                and self.idle_cycles >= self.IDLE_CYCLES)
+
+    def drive(self):
+        valid = 0
+        ops = 0
+        for pipe in range(PIPES):
+            if self.queues[pipe]:
+                valid |= 1 << pipe
+                ops |= MAINT_OP.pack(self.queues[pipe][0]) << (pipe * MAINT_OP.width)
+        self.adapter._write("maint_bank_valid_i", valid)
+        self.adapter._write("maint_bank_op_i", ops)
+
+    def sample(self, cycle):
+        adapter = self.adapter
+        taken = adapter._read("bank_maint_take_o")
+        valid = adapter.written["maint_bank_valid_i"]
+        if taken & ~valid:
+            adapter.error(f"maintenance take {taken:#x} without an operation offered ({valid:#x})")
+        results = adapter._read("bank_maint_rsp_valid_o")
+        retries = adapter._read("bank_maint_retry_o")
+        returned = adapter._read("bank_maint_rsp_op_o") if results else 0
+        for pipe in range(PIPES):
+            if (taken >> pipe) & 1 and self.queues[pipe]:
+                self.queues[pipe].popleft()
+                self.in_flight[pipe] += 1
+            if (results >> pipe) & 1:
+                if not self.in_flight[pipe]:
+                    adapter.error(f"maintenance result on pipe {pipe} with nothing in flight")
+                    continue
+                self.in_flight[pipe] -= 1
+                op = MAINT_OP.unpack((returned >> (pipe * MAINT_OP.width)) & ((1 << MAINT_OP.width) - 1))
+                retried = bool((retries >> pipe) & 1)
+                self.results.append((cycle, pipe, op, retried))
+                if retried:
+                    self.retries += 1
+                    self.queues[pipe].append(vars(op))
+        busy = adapter._read("bank_maint_busy_o")
+        self.busy_seen += busy
+        if busy or taken or any(self.in_flight):
+            self.idle_cycles = 0
+        else:
+            self.idle_cycles += 1

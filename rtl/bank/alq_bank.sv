@@ -17,6 +17,7 @@ module alq_bank
     input logic [Ports+1:0][NumPipes-1:0] ing_bank_req_valid_i,
     input bank_req_t [Ports+1:0][NumPipes-1:0] ing_bank_req_i,
     output logic [Ports+1:0][NumPipes-1:0] bank_ing_req_pop_o,
+    input amo_value_t [Ports-1:0] ing_bank_amo_i,
 
     // snoop responses, acknowledgments and writeback data
     input logic [Ports-1:0] ing_bank_srsp_valid_i,
@@ -67,7 +68,16 @@ module alq_bank
     output err_report_t bank_ctrl_err_o,
 
     // free trackers, for the prefetch throttle
-    output logic [$clog2(Trackers + 1)-1:0] bank_pf_free_o
+    output logic [$clog2(Trackers + 1)-1:0] bank_pf_free_o,
+
+    // maintenance line operations, one per pipe
+    input logic [NumPipes-1:0] maint_bank_valid_i,
+    input maint_op_t [NumPipes-1:0] maint_bank_op_i,
+    output logic [NumPipes-1:0] bank_maint_take_o,
+    output logic [NumPipes-1:0] bank_maint_rsp_valid_o,
+    output logic [NumPipes-1:0] bank_maint_retry_o,
+    output maint_op_t [NumPipes-1:0] bank_maint_rsp_op_o,
+    output logic bank_maint_busy_o
 );
 
   localparam int unsigned Sources = Ports + 2;
@@ -75,6 +85,14 @@ module alq_bank
   localparam int unsigned RecentCycles = 4;
   localparam int unsigned FreeCountW = $clog2(Trackers + 1);
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+
+  // maintenance
+  logic [NumPipes-1:0] pipe_data_vb_snap;
+  logic trk_maint_busy;
+  logic data_maint_busy;
+  logic data_maint_released;
+
+  assign bank_maint_busy_o = trk_maint_busy || data_maint_busy;
 
   // arbiters and pipes
   logic [NumPipes-1:0][Sources-1:0] arb_req_valid;
@@ -88,6 +106,9 @@ module alq_bank
   logic [NumPipes-1:0][2:0] pipe_request_count;
   logic [NumPipes-1:0][2:0] pipe_op_count;
   logic [NumPipes-1:0] pipe_init_done;
+  logic [NumPipes-1:0][AmoSlotW-1:0] pipe_arb_amo_slot;
+  amo_value_t [NumPipes-1:0] arb_pipe_amo;
+  logic [NumPipes-1:0] pipe_arb_amo_release;
   logic [NumPipes-1:0] issue_allow;
   logic init_done_q;
 
@@ -217,7 +238,7 @@ module alq_bank
   always_comb begin
     wait_events = '0;
     wait_events[WaitTracker] = trk_free_event;
-    wait_events[WaitVictim] = data_pipe_vb_freed;
+    wait_events[WaitVictim] = data_pipe_vb_freed || data_maint_released;
     wait_events[WaitUnlock] = snp_trk_done_valid && snp_trk_done_back_invalidate;
     wait_events[WaitCredit] = data_pipe_credit != '0;
   end
@@ -284,6 +305,7 @@ module alq_bank
         .ing_bank_req_valid_i   (arb_req_valid[pipe]),
         .ing_bank_req_i         (arb_req[pipe]),
         .bank_ing_req_pop_o     (arb_pop[pipe]),
+        .ing_bank_amo_i         (ing_bank_amo_i),
         .pipe_arb_replay_valid_i(pipe_arb_replay_valid[pipe]),
         .pipe_arb_replay_i      (pipe_arb_replay[pipe]),
         .wait_events_i          (wait_events),
@@ -291,7 +313,10 @@ module alq_bank
         .pipe_request_count_i   (pipe_request_count[pipe]),
         .arb_pipe_valid_o       (arb_pipe_valid[pipe]),
         .arb_pipe_req_o         (arb_pipe_req[pipe]),
-        .pipe_arb_take_i        (pipe_arb_take[pipe])
+        .pipe_arb_take_i        (pipe_arb_take[pipe]),
+        .pipe_arb_amo_slot_i    (pipe_arb_amo_slot[pipe]),
+        .arb_pipe_amo_o         (arb_pipe_amo[pipe]),
+        .pipe_arb_amo_release_i (pipe_arb_amo_release[pipe])
     );
 
     alq_bank_pipe #(
@@ -351,6 +376,9 @@ module alq_bank
         .pipe_data_slot_clear_entry_o(pipe_data_slot_clear_entry[pipe]),
         .pipe_arb_replay_valid_o     (pipe_arb_replay_valid[pipe]),
         .pipe_arb_replay_o           (pipe_arb_replay[pipe]),
+        .pipe_arb_amo_slot_o         (pipe_arb_amo_slot[pipe]),
+        .arb_pipe_amo_i              (arb_pipe_amo[pipe]),
+        .pipe_arb_amo_release_o      (pipe_arb_amo_release[pipe]),
         .pipe_rsp_valid_o            (pipe_rsp_valid[pipe]),
         .pipe_rsp_o                  (pipe_rsp[pipe]),
         .pipe_lookup_o               (pipe_lookup[pipe]),
@@ -361,7 +389,14 @@ module alq_bank
         .pipe_victim_hit_o           (pipe_victim_hit[pipe]),
         .pipe_err_valid_o            (pipe_err_valid[pipe]),
         .pipe_err_line_o             (pipe_err_line[pipe]),
-        .pipe_err_port_o             (pipe_err_port[pipe])
+        .pipe_err_port_o             (pipe_err_port[pipe]),
+        .maint_pipe_valid_i          (maint_bank_valid_i[pipe]),
+        .maint_pipe_op_i             (maint_bank_op_i[pipe]),
+        .pipe_maint_take_o           (bank_maint_take_o[pipe]),
+        .pipe_maint_result_valid_o   (bank_maint_rsp_valid_o[pipe]),
+        .pipe_maint_retry_o          (bank_maint_retry_o[pipe]),
+        .pipe_maint_op_o             (bank_maint_rsp_op_o[pipe]),
+        .pipe_data_vb_snap_o         (pipe_data_vb_snap[pipe])
     );
 
     // rsp messages, sized for every operation in flight
@@ -434,7 +469,8 @@ module alq_bank
       .trk_pipe_bypass_tail_valid_o  (trk_pipe_bypass_tail_valid),
       .trk_pipe_bypass_tail_o        (trk_pipe_bypass_tail),
       .trk_free_event_o              (trk_free_event),
-      .trk_err_valid_o               (trk_err_valid)
+      .trk_err_valid_o               (trk_err_valid),
+      .trk_maint_busy_o              (trk_maint_busy)
   );
 
   alq_snoop_engine #(
@@ -548,7 +584,10 @@ module alq_bank
       .data_ctrl_err_o            (data_ctrl_err),
       .data_pipe_amo_rsp_valid_o  (data_atomic_rsp_valid),
       .data_pipe_amo_rsp_o        (data_atomic_rsp),
-      .pipe_data_amo_rsp_ready_i  (atomic_rsp_take)
+      .pipe_data_amo_rsp_ready_i  (atomic_rsp_take),
+      .pipe_data_vb_snap_i        (pipe_data_vb_snap),
+      .data_maint_busy_o          (data_maint_busy),
+      .data_maint_released_o      (data_maint_released)
   );
 
   // i/o write acceptance: the write has taken its tracker entry at P3, allocated or chained

@@ -80,7 +80,12 @@ module alq_bank_data
     // atomic results, one queue per pipe
     output logic [NumPipes-1:0] data_pipe_amo_rsp_valid_o,
     output bank_rsp_t [NumPipes-1:0] data_pipe_amo_rsp_o,
-    input logic [NumPipes-1:0] pipe_data_amo_rsp_ready_i
+    input logic [NumPipes-1:0] pipe_data_amo_rsp_ready_i,
+
+    // maintenance
+    input logic [NumPipes-1:0] pipe_data_vb_snap_i,
+    output logic data_maint_busy_o,
+    output logic data_maint_released_o
 );
 
   import alq_data_pkg::*;
@@ -420,7 +425,12 @@ module alq_bank_data
       .io_slot_read_o(io_slot_read),
       .io_slot_entry_o(io_slot_entry),
       .io_slot_beat_o(io_slot_beat),
-      .io_slot_rdata_i(slot_rdata)
+      .io_slot_rdata_i(slot_rdata),
+      .maint_snap_i(pipe_data_vb_snap_i),
+      .mem_wr_done_valid_i(mem_bank_wr_done_valid_i),
+      .mem_wr_done_i(mem_bank_wr_done_i),
+      .maint_busy_o(data_maint_busy_o),
+      .maint_released_o(data_maint_released_o)
   );
 
   // error report, uncorrectable first
@@ -446,9 +456,5 @@ module alq_bank_data
 
   assign data_ctrl_err_valid_o = err_valid_q;
   assign data_ctrl_err_o = err_q;
-
-  // write responses and their errors belong to the memory interface
-  logic unused;
-  assign unused = ^{mem_bank_wr_done_valid_i, mem_bank_wr_done_i};
 
 endmodule
