@@ -344,7 +344,8 @@ active while it holds its line.
    * - Re-entry
      - Fill data, snoop completion, writeback data and wakes mark an entry
        for re-entry. Each pipe picks round robin among the entries of its
-       sets, and re-entries go ahead of new requests.
+       sets, and re-entries go ahead of new requests. The pick is offered
+       from a register in the next cycle and held until the pipe takes it.
    * - Memory reads
      - A miss entry that needs memory raises a read. One read is offered to
        the memory interface at a time, round robin, and held until
@@ -1388,12 +1389,52 @@ contains the victim buffer and the two atomic units.
      - 1,867
      - 0
      - +1,111
+   * - tracker, before the changes below
+     - 1
+     - 85,791
+     - 7,168
+     - 0
+     - −73
+   * - snoop engine
+     - 1
+     - 23,614
+     - 1,957
+     - 0
+     - +231
 
-The bank misses the clock. Its worst path runs from a tracker entry's phase
-through the tracker's free-entry and wake logic into its own wait state, and
-the same logic feeds the replay wake events of the bank arbiters. Every other
-unit and part meets 480 MHz. The tracker and the snoop engine have not been
-synthesized alone.
+The whole bank missed the clock by 465 ps. Its worst paths ran from a
+tracker entry's phase through the free-entry and wake logic (−465 ps),
+through the snoop engine (−292 ps) and from the replay wait history
+(−277 ps). Each crossed from one part into another within the cycle, so a
+part synthesized alone shows only its own share. The free-entry choice feeds
+the decision at P3, whose command comes back into the tracker's decode and
+wake logic, the snoop engine's completion choice fed the tracker's unlock and
+free logic, and the wait history reached the tracker's reposted entries
+beside the late P3 command. Every other unit and part meets 480 MHz. The
+following changes cut these paths with registers.
+
+* The tracker offers its free entries and free count from registers (see
+  Tracker), so P3 starts from flip-flops.
+* A wake is matched on the number of the entry that releases the line
+  instead of selecting every entry's release, and the search for the I/O
+  write that a wake lets past runs on the command's line, which comes
+  straight from the P3 register, while the late command only gates its
+  result.
+* The tracker offers re-entries from registers, held until taken. This adds
+  a cycle between a fill, snoop completion, writeback or wake and the
+  re-entry into the pipe.
+* The snoop engine hands its completions over from registers, a cycle later
+  than before.
+* The tracker takes the replay wait events of the previous cycle and the
+  window of the four cycles before that from registers.
+
+Alone, the tracker missed by 73 ps on the two paths that drove its outputs
+directly, the free-entry count and the re-entry choice, and both now end in
+registers. It has not been synthesized again since. The snoop engine had a
+worst slack of +226 ps with its own copy of the line addresses and a
+combinational completion (33,497 cells, 4,279 flip-flops), and its row above
+is after the changes. The whole bank has not been synthesized again either,
+so its figure is the one measured before them.
 
 The units add up to about 1.9 million cells for the whole block before the
 four trackers and snoop engines are counted, which is why ``make synth``
@@ -1417,14 +1458,18 @@ head instead of eight 217-bit queue heads, and fell from 66,829 to 49,955
 cells. The arbiter fell from 18,108 to 17,413 cells and the lookup pipe from
 35,488 to 33,456, which saves about 157,000 cells over the block.
 
-Two copies of this kind remain. A DaAtomic command still carries its
+The snoop engine no longer keeps its own copy of the line address of each
+tracker entry (2,016 bits a bank). It reads the entry's line or victim line
+from the tracker with the index of the message in flight, which saved 9,883
+cells and 2,322 flip-flops per bank, the completion registers included.
+
+One copy of this kind remains. A DaAtomic command still carries its
 operation and operands (139 bits) through the sub-bank command queues, so
 the 32 queue entries of a bank hold about 4,400 flip-flops that only atomics
-use. The snoop engine keeps its own copy of the line address of each tracker
-entry (2,016 bits a bank), which it could read from the tracker instead. The
-bank arbiter's 153 age compares can become an age matrix once the ingress
-offers the age of the entry behind each queue head, because the row of the
-next head must be known in the cycle it shows to keep the order exact.
+use. The bank arbiter's 153 age compares can become an age matrix once the
+ingress offers the age of the entry behind each queue head, because the row
+of the next head must be known in the cycle it shows to keep the order
+exact.
 
 Not built yet
 -------------

@@ -156,8 +156,14 @@ operand and compare value.
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 168,386 | 29,763 | 75 | +168 ps |
 | Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,871 | 3,448 | 6 | +276 ps |
 | Atomic unit | `alq_atomic:alq_atomic:` | 10,608 | 1,867 | 0 | +1,111 ps |
+| Tracker with its I/O logic, free-entry and re-entry choices driving its outputs | `alq_tracker:alq_tracker:` | 85,791 | 7,168 | 0 | -73 ps (missed) |
+| Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 23,614 | 1,957 | 0 | +231 ps |
+| Snoop engine, own copy of every line address | `alq_snoop_engine:alq_snoop_engine:` | 33,497 | 4,279 | 0 | +226 ps |
 
-The tracker and the snoop engine were not synthesized alone. The data path,
+The tracker row was measured before the tracker offered its free entries and
+re-entries from registers, and it has not been synthesized since. The second
+snoop engine row was measured before the snoop engine read the line from the
+tracker and registered its completions. The data path,
 victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
 so one run of each stands for both versions.
 
@@ -171,8 +177,8 @@ so one run of each stands for both versions.
 | A maintenance command written during a flush was not seen refused at the top level | The test read `IRQ_STATUS` right after the write, probably before the refusal reached it. It now waits first but has not been rerun. The register unit test of the refusal passes. The test is an expected failure. |
 | Line operations issue ahead of new requests in a pipe | A request waits while its pipe has a line operation to issue, so the arbitration bound does not hold during a maintenance operation. Issuing the two in turn made the bank-level test of operations under traffic hang with four ReadUnique requests open, which has not been explained. |
 | A maintenance operation waits for every victim write open when it is decided | The bank matches no line against victim writes in flight, so an operation also waits for unrelated writes of that moment, and freed victim entries are not reused meanwhile. |
-| The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths run from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
-| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank), and the snoop engine keeps its own copy of each entry's line address. |
+| The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths ran from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Each crossed into the tracker within the cycle, and each is now cut by registers. Neither the whole bank nor the tracker alone (-73 ps before the change) has been synthesized since, so the figures stand until they are. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
+| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank). The snoop engine now reads each entry's line address from the tracker instead of keeping a copy, which saved about 9,900 cells a bank. |
 | `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
 | The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
 | I/O read misses stream at about 0.7 beats a cycle | The 32 read lines of the I/O slave cover a 128-cycle round trip, and a read miss takes about 175 cycles. |
