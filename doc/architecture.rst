@@ -1430,7 +1430,11 @@ following changes cut these paths with registers.
 
 Alone, the tracker missed by 73 ps on the two paths that drove its outputs
 directly, the free-entry count and the re-entry choice, and both now end in
-registers. It has not been synthesized again since. The snoop engine had a
+registers. A version with the registered free entries, the wake match and
+the registered wait events, but with the re-entry choice still driving the
+outputs, met the clock alone with +214 ps (95,853 cells, 7,272 flip-flops),
+its worst path then running from the late command through the I/O bypass
+search. The tracker as described here has not been synthesized yet. The snoop engine had a
 worst slack of +226 ps with its own copy of the line addresses and a
 combinational completion (33,497 cells, 4,279 flip-flops), and its row above
 is after the changes. The whole bank has not been synthesized again either,

@@ -165,7 +165,10 @@ operand and compare value.
 | Snoop engine, own copy of every line address | `alq_snoop_engine:alq_snoop_engine:` | 33,497 | 4,279 | 0 | +226 ps |
 
 The tracker row was measured before the tracker offered its free entries and
-re-entries from registers, and it has not been synthesized since. The second
+re-entries from registers. A version with the registered free entries but the
+re-entry choice still driving the outputs measured +214 ps, 95,853 cells and
+7,272 flip-flops with the same build entry, and the current tracker has not
+been synthesized yet. The second
 snoop engine row was measured before the snoop engine read the line from the
 tracker and registered its completions. The data path,
 victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
@@ -181,7 +184,7 @@ so one run of each stands for both versions.
 | A maintenance command written during a flush was not seen refused at the top level | The test read `IRQ_STATUS` right after the write, probably before the refusal reached it. It now waits first but has not been rerun. The register unit test of the refusal passes. The test is an expected failure. |
 | Line operations issue ahead of new requests in a pipe | A request waits while its pipe has a line operation to issue, so the arbitration bound does not hold during a maintenance operation. Issuing the two in turn made the bank-level test of operations under traffic hang with four ReadUnique requests open, which has not been explained. |
 | A maintenance operation waits for every victim write open when it is decided | The bank matches no line against victim writes in flight, so an operation also waits for unrelated writes of that moment, and freed victim entries are not reused meanwhile. |
-| The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths ran from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Each crossed into the tracker within the cycle, and each is now cut by registers. Neither the whole bank nor the tracker alone (-73 ps before the change) has been synthesized since, so the figures stand until they are. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
+| The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths ran from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Each crossed into the tracker within the cycle, and each is now cut by registers. Neither the whole bank nor the current tracker has been synthesized since (the tracker alone measured -73 ps before the change and +214 ps part way), so the bank figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank). The snoop engine now reads each entry's line address from the tracker instead of keeping a copy, which saved about 9,900 cells a bank. |
 | `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
 | The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
