@@ -22,7 +22,8 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
    |  tracker (48), snoop engine, atomic unit per pipe,   |     masks, error log,
    |  data array (8 sub-banks, SECDED), tracker slots,    |     counters, ECC
    |  victim buffer (16)                                  |     injection
-   +---^---+----------------------------+-------------^---+
+   |                                                      |<--- alq_maint (line
+   +---^---+----------------------------+-------------^---+     operations)
        |   | banks 0, 1                 | banks 2, 3  |
        |  +v-----------+          +-----v------+  +---+----------+
        |  | alq_mem_if |          | alq_mem_if |  | alq_io_port  |<-- AXI4 I/O
@@ -58,11 +59,13 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
 - Two AXI4 masters with 96 reads outstanding each, out-of-order return by ID,
   a write hazard table, and error mapping.
 - APB registers: identification, way masks, error log, interrupt, ECC
-  injection, prefetcher settings and event counters, with the C header
-  `sw/alq_regs.h`.
-
-Not built yet: the maintenance operations (clean, invalidate and the
-whole-cache flush), see known issues.
+  injection, prefetcher settings, maintenance commands and event counters,
+  with the C header `sw/alq_regs.h`.
+- Maintenance: clean, invalidate and clean-and-invalidate by address, by set
+  and way and over the whole cache, started over APB and run under traffic.
+  A walk issues up to one line operation per lookup pipe and cycle, taking
+  turns with new requests, and completes when the last memory write has been
+  answered, with a status bit and an interrupt.
 
 ## Build and test
 
@@ -122,9 +125,11 @@ requirements.
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
+| Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
+| Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -465 ps (missed), 296,619, 40,737, 95 | `make synth` (bank as it stood before the atomic unit, the I/O handling and the arbiter changes) |
-| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more | `make synth`, see the table below |
+| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more, except the lookup pipe at -148 ps (missed) | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
@@ -151,14 +156,16 @@ operand and compare value.
 | Port egress | `alq_port_egress:alq_port_egress:` | 26,277 | 3,536 | 0 | +471 ps |
 | I/O port | `alq_io_port:alq_io_port:` | 56,655 | 9,518 | 10 | +528 ps |
 | Memory interface | `alq_mem_if:alq_mem_if:` | 49,195 | 7,002 | 1 | +847 ps |
-| Control | `alq_ctrl:alq_ctrl:` | 18,916 | 3,128 | 0 | +818 ps |
+| Control | `alq_ctrl:alq_ctrl:` | 19,448 | 3,194 | 0 | +599 ps |
+| Maintenance engine | `alq_maint:alq_maint:` | 10,740 | 1,924 | 0 | +881 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 23,871 | 3,168 | 0 | +557 ps |
 | Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
 | Bank arbiter, operands in every entry | `alq_bank_arb:alq_bank_arb:` | 18,108 | 1,762 | 0 | +41 ps |
-| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 33,456 | 4,788 | 13 | +34 ps |
-| Lookup pipe, operands in every entry | `alq_bank_pipe:alq_bank_pipe:` | 35,488 | 5,288 | 13 | +47 ps |
-| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 168,386 | 29,763 | 75 | +168 ps |
-| Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,871 | 3,448 | 6 | +276 ps |
+| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,599 | 4,788 | 13 | -148 ps (missed) |
+| Lookup pipe, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 33,456 | 4,788 | 13 | +34 ps |
+| Lookup pipe, operands in every entry, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 35,488 | 5,288 | 13 | +47 ps |
+| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 170,832 | 29,859 | 75 | +181 ps |
+| Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 22,148 | 3,544 | 6 | +202 ps |
 | Atomic unit | `alq_atomic:alq_atomic:` | 10,608 | 1,867 | 0 | +1,111 ps |
 | Tracker with its I/O logic, free-entry and re-entry choices driving its outputs | `alq_tracker:alq_tracker:` | 85,791 | 7,168 | 0 | -73 ps (missed) |
 | Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 23,614 | 1,957 | 0 | +231 ps |
@@ -168,22 +175,22 @@ The tracker row was measured before the tracker offered its free entries and
 re-entries from registers. A version with the registered free entries but the
 re-entry choice still driving the outputs measured +214 ps, 95,853 cells and
 7,272 flip-flops with the same build entry, and the current tracker has not
-been synthesized yet. The second
-snoop engine row was measured before the snoop engine read the line from the
-tracker and registered its completions. The data path,
+been synthesized yet. The second snoop engine row was measured before the
+snoop engine read the line from the tracker and registered its completions.
+The data path,
 victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
-so one run of each stands for both versions.
+so one run of each stands for both versions. The lookup pipe alone misses
+480 MHz by 148 ps on a path from the tracker's release input through the P3
+decision to the tracker command output, with a
+quarter cycle of external delay at each end.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
-| The maintenance operations are not built | Their engine, registers and bank decisions are in the RTL and pass their unit and bank tests, but the faults below remain, so use case 5 is not yet met. |
-| The flush of a full dirty cache does not complete within 400,000 cycles | Seen in the top-level maintenance group, so the flush time of a full cache is not measured. The flush after random traffic passes. The test is an expected failure. |
-| A maintenance command written during a flush was not seen refused at the top level | The test read `IRQ_STATUS` right after the write, probably before the refusal reached it. It now waits first but has not been rerun. The register unit test of the refusal passes. The test is an expected failure. |
-| Line operations issue ahead of new requests in a pipe | A request waits while its pipe has a line operation to issue, so the arbitration bound does not hold during a maintenance operation. Issuing the two in turn made the bank-level test of operations under traffic hang with four ReadUnique requests open, which has not been explained. |
-| A maintenance operation waits for every victim write open when it is decided | The bank matches no line against victim writes in flight, so an operation also waits for unrelated writes of that moment, and freed victim entries are not reused meanwhile. |
+| The flush of a full dirty cache does not complete | `flush_time_full_cache` fills the 2 MiB cache with dirty lines, and the flush was still busy 400,000 cycles after its command, against a bound of 40,960 cycles (32,768 lines at the one line a cycle of the two memory masters, plus a quarter). The simulation ran several times faster than while lines were moving, which points to a hang rather than a slow walk. The cause has not been found. A flush after random traffic completes, so neither full-cache figure is measured. The test is an expected failure. |
+| A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths ran from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Each crossed into the tracker within the cycle, and each is now cut by registers. Neither the whole bank nor the current tracker has been synthesized since (the tracker alone measured -73 ps before the change and +214 ps part way), so the bank figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank). The snoop engine now reads each entry's line address from the tracker instead of keeping a copy, which saved about 9,900 cells a bank. |
 | `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
@@ -200,7 +207,7 @@ so one run of each stands for both versions.
 | A request can chain onto an I/O write in the cycle memory accepts the write, and is then never woken | The pipes see only acknowledged entries as releasing (`trk_release_o`). Shown by the expected-failure run `alq_tracker:accept_race` of `make formal`. |
 | A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
 | The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
-| Coverage, `make formal` and `make pnr` are not part of CI yet | `make formal` exists and passes outside `make ci`. The maintenance operations are the last unit still missing at the top level. |
+| Coverage, `make formal` and `make pnr` are not part of CI yet | `make formal` exists and passes outside `make ci`. Every unit, the maintenance operations included, now runs at the top level. |
 | The whole suite has not been run with coverage since the maintenance operations were added | The full figures come from a run before `alq_maint` and the maintenance paths of the bank and control were added. A later run of the bank and control tests alone gave 98.8% of lines and 98.4% of branch arms of those units, `alq_maint` at 100%. A run with coverage takes about a third more processor time than `make test`. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than ten minutes | `.ci/run` took 17 minutes on 8 cores from a fresh clone, of which the tests took 8 and the mutants 3. The top's elaboration and the top model build take about five minutes each. |
+| CI has not been timed at ten minutes | `make ci` runs lint, elaboration, the tests and the CI mutants side by side and starts the top build first. It was timed only with `CORES=3` on an 8-core machine busy with other jobs (load average about 40), where the longest chain was the top model build (17 to 22 minutes) followed by the use case 2 group (about 20 minutes), and the top's elaboration spent 55% of its 4.4 CPU minutes in the Yosys `check` pass. The serial `make ci` took 17 minutes on 8 cores from a fresh clone. |
