@@ -348,8 +348,7 @@ active while it holds its line.
    * - Re-entry
      - Fill data, snoop completion, writeback data and wakes mark an entry
        for re-entry. Each pipe picks round robin among the entries of its
-       sets, and re-entries go ahead of new requests. The pick is offered
-       from a register in the next cycle and held until the pipe takes it.
+       sets, and re-entries go ahead of new requests.
    * - Memory reads
      - A miss entry that needs memory raises a read. One read is offered to
        the memory interface at a time, round robin, and held until
@@ -1441,21 +1440,20 @@ registers.
   write that a wake lets past runs on the command's line, which comes
   straight from the P3 register, while the late command only gates its
   result.
-* The tracker offers re-entries from registers, held until taken. This adds
-  a cycle between a fill, snoop completion, writeback or wake and the
-  re-entry into the pipe.
 * The snoop engine hands its completions over from registers, a cycle later
   than before.
 * The tracker takes the replay wait events of the previous cycle and the
   window of the four cycles before that from registers.
 
 Alone, the tracker missed by 73 ps on the two paths that drove its outputs
-directly, the free-entry count and the re-entry choice, and both now end in
-registers. A version with the registered free entries, the wake match and
-the registered wait events, but with the re-entry choice still driving the
-outputs, met the clock alone with +214 ps (95,853 cells, 7,272 flip-flops),
-its worst path then running from the late command through the I/O bypass
-search. The tracker as described here has not been synthesized yet. The
+directly, the free-entry count and the re-entry choice. With the registered
+free entries, the wake match and the registered wait events it met the clock
+alone with +214 ps (95,853 cells, 7,272 flip-flops), its worst path then
+running from the late command through the I/O bypass search, which has since
+been moved off the late command. The re-entry choice still drives the
+tracker's outputs and met the clock in that run. A registered re-entry offer
+was tried and withdrawn, because it stalled maintenance operations that
+alternate with requests in one pipe. The
 snoop engine had a worst slack of +226 ps with its own copy of the line
 addresses and a combinational completion (33,497 cells, 4,279 flip-flops),
 and its row above is after the changes. The whole bank has not been

@@ -110,8 +110,7 @@ module alq_tracker
   logic [Trackers-1:0] freed;
   logic [Trackers-1:0] eligible;
   logic [NumPipes-1:0][Trackers-1:0] pick;
-  logic [NumPipes-1:0] offer_reenter_q;
-  pipe_op_t [NumPipes-1:0] offer_op_q;
+  logic [NumPipes-1:0][EntryW-1:0] pick_entry;
   logic [Trackers-1:0] read_pick;
   logic [Trackers-1:0] read_grant;
   logic [Trackers-1:0] read_held_q;
@@ -605,21 +604,15 @@ module alq_tracker
   assign trk_alloc_valid_o = offer_valid_q;
   assign trk_free_count_o  = free_count_q;
 
-  // Re-entries are offered from registers. An offer is held until its pipe takes it, which the
-  // entry allows because nothing changes it while it waits, and the next pick skips it.
+  // re-entry pick per pipe
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pick
     logic [Trackers-1:0] request;
-    logic [Trackers-1:0] grant;
-    logic load;
-    pipe_op_t op;
 
     always_comb begin
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        request[entry] = eligible[entry] && line_q[entry][2] == 1'(pipe) && !pick[pipe][entry];
+        request[entry] = eligible[entry] && line_q[entry][2] == 1'(pipe);
       end
     end
-
-    assign load = !offer_reenter_q[pipe] || pipe_trk_take_i[pipe];
 
     alq_arb_rr #(
         .N(Trackers)
@@ -627,51 +620,43 @@ module alq_tracker
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .request_i(request),
-        .grant_o  (grant),
-        .accept_i (load)
+        .grant_o  (pick[pipe]),
+        .accept_i (pipe_trk_take_i[pipe])
     );
 
     always_comb begin
-      op = '0;
+      pick_entry[pipe] = '0;
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (grant[entry]) begin
-          op.kind = op_kind_e'(op.kind | kind_q[entry]);
-          op.req.opcode = bank_op_e'(op.req.opcode | opcode_q[entry]);
-          op.req.src = op.req.src | src_q[entry];
-          op.req.line = op.req.line | line_q[entry];
-          op.req.txn = op.req.txn | txn_q[entry];
-          op.req.mask_index = op.req.mask_index | mask_index_q[entry];
-          op.req.io_full = op.req.io_full | io_full_q[entry];
-          op.way_valid = op.way_valid | way_valid_q[entry];
-          op.way = op.way | way_q[entry];
-          op.fill_error = op.fill_error | fill_error_q[entry];
-          op.snoop_data = op.snoop_data | snp_trk_result_i[entry].data;
-          op.snoop_dirty = op.snoop_dirty | snp_trk_result_i[entry].dirty;
-          op.snoop_keep = op.snoop_keep | snp_trk_result_i[entry].keep;
-          op.snoop_targets = op.snoop_targets | snp_trk_targets_i[entry];
-          op.entry = op.entry | EntryW'(entry);
+        if (pick[pipe][entry]) begin
+          pick_entry[pipe] = pick_entry[pipe] | EntryW'(entry);
         end
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        offer_reenter_q[pipe] <= 1'b0;
-        pick[pipe] <= '0;
-      end else if (load) begin
-        offer_reenter_q[pipe] <= request != '0;
-        pick[pipe] <= grant;
+    always_comb begin
+      trk_pipe_op_o[pipe] = '0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (pick[pipe][entry]) begin
+          trk_pipe_op_o[pipe].kind = kind_q[entry];
+          trk_pipe_op_o[pipe].req.opcode = opcode_q[entry];
+          trk_pipe_op_o[pipe].req.src = src_q[entry];
+          trk_pipe_op_o[pipe].req.line = line_q[entry];
+          trk_pipe_op_o[pipe].req.txn = txn_q[entry];
+          trk_pipe_op_o[pipe].req.mask_index = mask_index_q[entry];
+          trk_pipe_op_o[pipe].req.io_full = io_full_q[entry];
+          trk_pipe_op_o[pipe].way_valid = way_valid_q[entry];
+          trk_pipe_op_o[pipe].way = way_q[entry];
+          trk_pipe_op_o[pipe].fill_error = fill_error_q[entry];
+          trk_pipe_op_o[pipe].snoop_data = snp_trk_result_i[entry].data;
+          trk_pipe_op_o[pipe].snoop_dirty = snp_trk_result_i[entry].dirty;
+          trk_pipe_op_o[pipe].snoop_keep = snp_trk_result_i[entry].keep;
+          trk_pipe_op_o[pipe].snoop_targets = snp_trk_targets_i[entry];
+        end
       end
+      trk_pipe_op_o[pipe].entry = pick_entry[pipe];
     end
 
-    always_ff @(posedge clk_i) begin
-      if (load) begin
-        offer_op_q[pipe] <= op;
-      end
-    end
-
-    assign trk_pipe_valid_o[pipe] = offer_reenter_q[pipe];
-    assign trk_pipe_op_o[pipe] = offer_op_q[pipe];
+    assign trk_pipe_valid_o[pipe] = request != '0;
   end
 
   // memory reads, one entry at a time, held until accepted

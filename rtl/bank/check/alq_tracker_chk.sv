@@ -86,11 +86,6 @@ module alq_tracker_chk
       ((pick[0] & {Trackers{pipe_trk_take_i[0]}}) & ~reenter_q) == '0
       && ((pick[1] & {Trackers{pipe_trk_take_i[1]}}) & ~reenter_q) == '0);
 
-  // an offered re-entry keeps waiting, unchanged, until its pipe takes it
-  offered_reentry_waits :
-  assert property (@(posedge clk_i) disable iff (idle)
-      (pick[0] & ~reenter_q) == '0 && (pick[1] & ~reenter_q) == '0);
-
   memory_read_held :
   assert property (@(posedge clk_i) disable iff (idle)
       bank_mem_rd_valid_o && !mem_bank_rd_ready_i |=> bank_mem_rd_valid_o

@@ -171,11 +171,10 @@ operand and compare value.
 | Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 23,614 | 1,957 | 0 | +231 ps |
 | Snoop engine, own copy of every line address | `alq_snoop_engine:alq_snoop_engine:` | 33,497 | 4,279 | 0 | +226 ps |
 
-The tracker row was measured before the tracker offered its free entries and
-re-entries from registers. A version with the registered free entries but the
-re-entry choice still driving the outputs measured +214 ps, 95,853 cells and
-7,272 flip-flops with the same build entry, and the current tracker has not
-been synthesized yet. The second snoop engine row was measured before the
+The tracker row was measured before the tracker offered its free entries
+from registers. With them it measured +214 ps, 95,853 cells and 7,272
+flip-flops with the same build entry, before the I/O bypass search was moved
+off the late command. The second snoop engine row was measured before the
 snoop engine read the line from the tracker and registered its completions.
 The data path,
 victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
@@ -191,7 +190,7 @@ quarter cycle of external delay at each end.
 | Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
 | The flush of a full dirty cache does not complete | `flush_time_full_cache` fills the 2 MiB cache with dirty lines, and the flush was still busy 400,000 cycles after its command, against a bound of 40,960 cycles (32,768 lines at the one line a cycle of the two memory masters, plus a quarter). The simulation ran several times faster than while lines were moving, which points to a hang rather than a slow walk. The cause has not been found. A flush after random traffic completes, so neither full-cache figure is measured. The test is an expected failure. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
-| The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths ran from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Each crossed into the tracker within the cycle, and each is now cut by registers. Neither the whole bank nor the current tracker has been synthesized since (the tracker alone measured -73 ps before the change and +214 ps part way), so the bank figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
+| The full-size bank misses 480 MHz by 465 ps after synthesis | Measured on the bank before this version's atomic, I/O and arbiter changes. The worst paths ran from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Each crossed into the tracker within the cycle, and each is now cut by registers. The tracker alone went from -73 ps to +214 ps, but the whole bank has not been synthesized since, so its figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank). The snoop engine now reads each entry's line address from the tracker instead of keeping a copy, which saved about 9,900 cells a bank. |
 | `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
 | The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
