@@ -218,7 +218,9 @@ writeback install) that cannot proceed is reposted to its own tracker entry
 instead. Either becomes eligible again after an event that can clear its
 cause. An event in the replay cycle or the four cycles before counts as
 already seen, because the state behind the cause was read up to four cycles
-before P3. Each cause has an event counter.
+before P3. The arbiters and the tracker take the events from registers, so
+an event reaches a replay slot or a reposted entry a cycle after it occurs,
+and the window reaches back accordingly. Each cause has an event counter.
 
 .. list-table::
    :header-rows: 1
@@ -318,7 +320,10 @@ active while it holds its line.
      - Behaviour
    * - Allocation
      - The lowest free entry is offered to pipe 0 and the highest to pipe 1,
-       so both pipes can allocate in one cycle. When one entry is left, it
+       so both pipes can allocate in one cycle. The offers and the free count
+       come from registers. They are computed from the entries free in the
+       previous cycle less those the pipes allocated then, so an entry freed
+       in cycle t is first offered in cycle t+2. When one entry is left, it
        is offered to the pipes in turn, changing every cycle, to avoid
        leaving it unused while one pipe has nothing to allocate and the other
        replays. A prefetch may allocate only while more than eight entries
@@ -430,7 +435,9 @@ Snoop engine
 ~~~~~~~~~~~~
 
 The snoop engine keeps one record per tracker entry, loaded at P3 with the
-targets, the snoop type and the line. A hit ReadShared sends SnpDown to
+targets and the snoop type. The line is not copied. The message takes it from
+the tracker entry, its victim line for a back-invalidation and its request
+line otherwise, which the tracker holds unchanged until the snoop completes. A hit ReadShared sends SnpDown to
 another owner. A ReadUnique or Upgrade sends SnpFwd to another owner, or
 SnpInv to the other sharers. The engine picks one record at a time, round
 robin, offers its message to all its targets at once and keeps offering it
@@ -439,7 +446,9 @@ response clears its port's bit and merges data, dirty and keep-shared into
 the record. A response counts on its last flit, and a response to a record
 that does not wait for that port is a protocol error.
 
-One completed record a cycle is handed to the tracker. A snoop entry resumes
+One completed record a cycle is handed to the tracker, from a register in the
+cycle after the record is freed. A record completes only once its message has
+been taken by every target. A snoop entry resumes
 when its responses are in and any snoop data has reached the slot. At the
 resume P3 updates the directory from the row as it stands, removing every
 target that did not keep the line, so a holder whose Evict was decided while
@@ -1400,17 +1409,62 @@ contains the victim buffer and the two atomic units.
      - 1,867
      - 0
      - +1,111
+   * - tracker, before the changes below
+     - 1
+     - 85,791
+     - 7,168
+     - 0
+     - −73
+   * - snoop engine
+     - 1
+     - 23,614
+     - 1,957
+     - 0
+     - +231
 
-The bank misses the clock. Its worst path runs from a tracker entry's phase
-through the tracker's free-entry and wake logic into its own wait state, and
-the same logic feeds the replay wake events of the bank arbiters. The lookup
-pipe alone misses by 148 ps on a path from the tracker's release input
-through the P3 decision to the tracker command output. It met the clock with
-34 ps to spare before the maintenance decisions were added. In the bank the
-release comes from the tracker's acknowledgment logic and the command feeds
-the tracker's entry update, so this path adds to the tracker paths above.
-Every other unit and part meets 480 MHz. The tracker and the snoop engine
-have not been synthesized alone.
+The whole bank missed the clock by 465 ps. Its worst paths ran from a
+tracker entry's phase through the free-entry and wake logic (−465 ps),
+through the snoop engine (−292 ps) and from the replay wait history
+(−277 ps). Each crossed from one part into another within the cycle, so a
+part synthesized alone shows only its own share. The free-entry choice feeds
+the decision at P3, whose command comes back into the tracker's decode and
+wake logic, the snoop engine's completion choice fed the tracker's unlock and
+free logic, and the wait history reached the tracker's reposted entries
+beside the late P3 command. The following changes cut these paths with
+registers.
+
+* The tracker offers its free entries and free count from registers (see
+  Tracker), so P3 starts from flip-flops.
+* A wake is matched on the number of the entry that releases the line
+  instead of selecting every entry's release, and the search for the I/O
+  write that a wake lets past runs on the command's line, which comes
+  straight from the P3 register, while the late command only gates its
+  result.
+* The snoop engine hands its completions over from registers, a cycle later
+  than before.
+* The tracker takes the replay wait events of the previous cycle and the
+  window of the four cycles before that from registers.
+
+Alone, the tracker missed by 73 ps on the two paths that drove its outputs
+directly, the free-entry count and the re-entry choice. With the registered
+free entries, the wake match and the registered wait events it met the clock
+alone with +214 ps (95,853 cells, 7,272 flip-flops), its worst path then
+running from the late command through the I/O bypass search, which has since
+been moved off the late command. The re-entry choice still drives the
+tracker's outputs and met the clock in that run. A registered re-entry offer
+was tried and withdrawn, because it stalled maintenance operations that
+alternate with requests in one pipe. The
+snoop engine had a worst slack of +226 ps with its own copy of the line
+addresses and a combinational completion (33,497 cells, 4,279 flip-flops),
+and its row above is after the changes. The whole bank has not been
+synthesized again either, so its figure is the one measured before them.
+
+The lookup pipe alone misses by 148 ps on a path from the tracker's release
+input through the P3 decision to the tracker command output. It met the
+clock with 34 ps to spare before the maintenance decisions were added. In
+the bank the release comes from the tracker's acknowledgment logic and the
+command feeds the tracker's entry update, so this path adds to the tracker
+paths above. Every other unit and part meets 480 MHz.
 
 The units add up to about 1.9 million cells for the whole block before the
 four trackers and snoop engines are counted, which is why ``make synth``
@@ -1435,14 +1489,18 @@ cells. The arbiter fell from 18,108 to 17,413 cells and the lookup pipe from
 35,488 to 33,456 (both before the maintenance operations were added), which
 saves about 157,000 cells over the block.
 
-Two copies of this kind remain. A DaAtomic command still carries its
+The snoop engine no longer keeps its own copy of the line address of each
+tracker entry (2,016 bits a bank). It reads the entry's line or victim line
+from the tracker with the index of the message in flight, which saved 9,883
+cells and 2,322 flip-flops per bank, the completion registers included.
+
+One copy of this kind remains. A DaAtomic command still carries its
 operation and operands (139 bits) through the sub-bank command queues, so
 the 32 queue entries of a bank hold about 4,400 flip-flops that only atomics
-use. The snoop engine keeps its own copy of the line address of each tracker
-entry (2,016 bits a bank), which it could read from the tracker instead. The
-bank arbiter's 153 age compares can become an age matrix once the ingress
-offers the age of the entry behind each queue head, because the row of the
-next head must be known in the cycle it shows to keep the order exact.
+use. The bank arbiter's 153 age compares can become an age matrix once the
+ingress offers the age of the entry behind each queue head, because the row
+of the next head must be known in the cycle it shows to keep the order
+exact.
 
 Protocol models
 ---------------

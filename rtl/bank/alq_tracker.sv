@@ -105,6 +105,8 @@ module alq_tracker
   logic [Trackers-1:0] prefetch;
   logic ack_unknown;
   logic [Trackers-1:0] release_line;
+  logic [Trackers-1:0] release_held;
+  logic [NumPipes-1:0] release_cmd;
   logic [Trackers-1:0] freed;
   logic [Trackers-1:0] eligible;
   logic [NumPipes-1:0][Trackers-1:0] pick;
@@ -114,9 +116,19 @@ module alq_tracker
   logic [Trackers-1:0] read_held_q;
   logic read_hold_q;
   logic [EntryW-1:0] read_entry;
-  logic [Trackers-1:0] lowest_free;
-  logic [Trackers-1:0] highest_free;
+  logic [Trackers-1:0] free_now;
+  logic [NumPipes-1:0] alloc_taken;
+  logic [3:0][Trackers-1:0] free_left;
+  logic [3:0][Trackers-1:0] lowest_free;
+  logic [3:0][Trackers-1:0] highest_free;
+  logic [1:0] offer_case;
+  logic [Trackers-1:0] next_lowest;
+  logic [Trackers-1:0] next_highest;
+  logic [FreeCountW-1:0] free_count;
   logic last_free_turn_q;
+  logic [NumPipes-1:0] offer_valid_q;
+  logic [NumPipes-1:0][Trackers-1:0] offer_q;
+  logic [FreeCountW-1:0] free_count_q;
 
   // i/o requests
   logic [Trackers-1:0][PortW-1:0] mask_index_q;
@@ -127,6 +139,7 @@ module alq_tracker
 
   // an i/o write chained on a woken line that found no way moves to the head
   logic [NumPipes-1:0] bypass_request;
+  logic [NumPipes-1:0][Trackers-1:0] bypass_match;
   logic [NumPipes-1:0][Trackers-1:0] bypass_hit;
   logic [NumPipes-1:0] bypass_any;
   logic [NumPipes-1:0][EntryW-1:0] bypass_entry;
@@ -152,6 +165,7 @@ module alq_tracker
     logic [NumPipes-1:0] chain_hit;
     trk_cmd_t cmd;
     logic woken;
+    logic release_ahead;
     logic resume;
     logic fill_event;
     logic srsp_event;
@@ -186,8 +200,18 @@ module alq_tracker
     assign valid[entry] = (phase_q[entry] != PhaseFree);
     assign prev = prev_q[entry];
     assign prev_index = prev[IndexW-1:0];
-    assign woken = phase_q[entry] == PhaseChained && !head_q[entry]
-        && prev < EntryW'(Trackers) && release_line[prev_index];
+    // the release of the entry ahead by a p3 command is matched on its number, to keep the
+    // late command off a select of every entry's release
+    always_comb begin
+      release_ahead = prev < EntryW'(Trackers) && release_held[prev_index];
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (release_cmd[pipe] && pipe_trk_cmd_i[pipe].entry == prev) begin
+          release_ahead = 1'b1;
+        end
+      end
+    end
+
+    assign woken = phase_q[entry] == PhaseChained && !head_q[entry] && release_ahead;
     assign fill_event = phase_q[entry] == PhaseFill && !reenter_q[entry]
         && ((data_trk_event_valid_i[0] && data_trk_event_i[0].entry == Self)
             || (data_trk_event_valid_i[2] && data_trk_event_i[2].entry == Self
@@ -204,8 +228,8 @@ module alq_tracker
     assign wait_event = wait_events_i[wait_q[entry]];
 
     assign ack_error[entry] = acked[entry] && phase_q[entry] != PhaseAck;
-    assign release_line[entry] = (acked[entry] && phase_q[entry] == PhaseAck)
-        || (cmd_hit != '0 && cmd.release_line) || io_accepted[entry];
+    assign release_held[entry] = (acked[entry] && phase_q[entry] == PhaseAck) || io_accepted[entry];
+    assign release_line[entry] = release_held[entry] || (cmd_hit != '0 && cmd.release_line);
     assign freed[entry] = valid[entry] && (
         (acked[entry] && phase_q[entry] == PhaseAck && !vlock_q[entry])
         || (phase_q[entry] == PhaseUnlock && (unlock || !vlock_q[entry]))
@@ -464,15 +488,16 @@ module alq_tracker
     assign bypass_request[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].repost
         && pipe_trk_cmd_i[pipe].io_bypass;
 
+    // the command's line comes straight from its p3 register, so the search runs early and the
+    // late request only gates its result
     always_comb begin
       bypass_entry[pipe] = '0;
       bypass_prev[pipe] = '0;
       bypass_has_next[pipe] = 1'b0;
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        bypass_hit[pipe][entry] = bypass_request[pipe] && phase_q[entry] == PhaseChained
-            && !head_q[entry] && opcode_q[entry] == OpIoWrite
-            && line_q[entry] == pipe_trk_cmd_i[pipe].line;
-        if (bypass_hit[pipe][entry]) begin
+        bypass_match[pipe][entry] = phase_q[entry] == PhaseChained && !head_q[entry]
+            && opcode_q[entry] == OpIoWrite && line_q[entry] == pipe_trk_cmd_i[pipe].line;
+        if (bypass_match[pipe][entry]) begin
           bypass_entry[pipe] = bypass_entry[pipe] | EntryW'(entry);
           bypass_prev[pipe] = bypass_prev[pipe] | prev_q[entry];
           bypass_has_next[pipe] = bypass_has_next[pipe] | has_next_q[entry];
@@ -480,7 +505,8 @@ module alq_tracker
       end
     end
 
-    assign bypass_any[pipe] = bypass_hit[pipe] != '0;
+    assign bypass_hit[pipe] = bypass_request[pipe] ? bypass_match[pipe] : '0;
+    assign bypass_any[pipe] = bypass_request[pipe] && bypass_match[pipe] != '0;
 
     // the write's predecessor becomes the tail when the write was the tail
     assign trk_pipe_bypass_tail_valid_o[pipe] = bypass_any[pipe] && !bypass_has_next[pipe];
@@ -497,43 +523,86 @@ module alq_tracker
     end
   end
 
-  // free entries, lowest for pipe 0 and highest for pipe 1
+  // Free entries are offered from registers, lowest to pipe 0 and highest to pipe 1. The offer
+  // for the next cycle is taken from this cycle's free entries less those the pipes allocate
+  // now, so an entry freed now is first offered two cycles later.
   always_comb begin
-    lowest_free = '0;
-    highest_free = '0;
-    trk_alloc_entry_o = '0;
-    trk_free_count_o = '0;
-    for (int entry = Trackers - 1; entry >= 0; entry--) begin
-      if (!valid[entry]) begin
-        lowest_free = '0;
-        lowest_free[entry] = 1'b1;
-        trk_alloc_entry_o[0] = EntryW'(entry);
-      end
+    free_now = ~valid;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      alloc_taken[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc;
     end
-    for (int entry = 0; entry < Trackers; entry++) begin
-      if (!valid[entry]) begin
-        highest_free = '0;
-        highest_free[entry] = 1'b1;
-        trk_alloc_entry_o[1] = EntryW'(entry);
-        trk_free_count_o = trk_free_count_o + 1'b1;
+    for (int unsigned taken = 0; taken < 4; taken++) begin
+      free_left[taken] = free_now;
+      if (taken[0]) begin
+        free_left[taken] = free_left[taken] & ~offer_q[0];
+      end
+      if (taken[1]) begin
+        free_left[taken] = free_left[taken] & ~offer_q[1];
       end
     end
   end
 
-  // The last free entry goes to the pipes in turn. Offered to pipe 0 alone, it sits unused
-  // while pipe 0 has nothing to allocate and pipe 1 replays for want of a tracker.
+  for (genvar taken = 0; taken < 4; taken++) begin : g_free_case
+    always_comb begin
+      lowest_free[taken]  = '0;
+      highest_free[taken] = '0;
+      for (int entry = Trackers - 1; entry >= 0; entry--) begin
+        if (free_left[taken][entry]) begin
+          lowest_free[taken] = '0;
+          lowest_free[taken][entry] = 1'b1;
+        end
+      end
+      for (int entry = 0; entry < Trackers; entry++) begin
+        if (free_left[taken][entry]) begin
+          highest_free[taken] = '0;
+          highest_free[taken][entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      free_count = free_count + FreeCountW'(free_now[entry]);
+    end
+  end
+
+  // the last free entry goes to the pipes in turn, to avoid leaving it unused while one pipe
+  // has nothing to allocate and the other replays for want of a tracker
+  assign offer_case   = {alloc_taken[1] && offer_valid_q[1], alloc_taken[0] && offer_valid_q[0]};
+  assign next_lowest  = lowest_free[offer_case];
+  assign next_highest = highest_free[offer_case];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_free_turn_q <= 1'b0;
+      offer_valid_q <= '0;
+      offer_q <= '0;
+      free_count_q <= '0;
     end else begin
       last_free_turn_q <= !last_free_turn_q;
+      offer_valid_q[0] <= next_lowest != '0 && (next_highest != next_lowest || last_free_turn_q);
+      offer_valid_q[1] <= next_highest != '0 && (next_highest != next_lowest || !last_free_turn_q);
+      offer_q[0] <= next_lowest;
+      offer_q[1] <= next_highest;
+      free_count_q <= free_count - FreeCountW'(offer_case[0]) - FreeCountW'(offer_case[1]);
     end
   end
 
-  assign trk_alloc_valid_o[0] = lowest_free != '0
-      && (highest_free != lowest_free || !last_free_turn_q);
-  assign trk_alloc_valid_o[1] = highest_free != '0
-      && (highest_free != lowest_free || last_free_turn_q);
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_offer
+    always_comb begin
+      trk_alloc_entry_o[pipe] = '0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (offer_q[pipe][entry]) begin
+          trk_alloc_entry_o[pipe] = trk_alloc_entry_o[pipe] | EntryW'(entry);
+        end
+      end
+    end
+  end
+
+  assign trk_alloc_valid_o = offer_valid_q;
+  assign trk_free_count_o  = free_count_q;
 
   // re-entry pick per pipe
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pick
@@ -640,7 +709,12 @@ module alq_tracker
   end
 
   // the chaining of an i/o write lets a wake that waits for a way find it
-  assign trk_free_event_o = freed != '0 || release_line != '0 || io_chain;
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_release
+    assign release_cmd[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].release_line
+        && 32'(pipe_trk_cmd_i[pipe].entry) < Trackers;
+  end
+
+  assign trk_free_event_o = freed != '0 || release_held != '0 || release_cmd != '0 || io_chain;
 
 
   always_comb begin
