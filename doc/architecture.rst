@@ -63,10 +63,12 @@ Units
    * - Bank arbiter (``alq_bank_arb``)
      - 8, one per pipe
      - oldest-first choice among the queue heads and eight replay slots
-   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_decide``)
+   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_decide``,
+       ``alq_bank_decide_request``, ``alq_bank_decide_maint``)
      - 8, one per pipe
      - tag and state arrays of half the sets, compare, victim choice,
-       protocol decision
+       protocol decision of requests and wakes, of re-entries and of line
+       operations
    * - Tracker (``alq_tracker``, ``alq_tracker_io``)
      - 4
      - 48 entries for both pipes, chaining, wake, acknowledgments, victim
@@ -261,6 +263,10 @@ and the window reaches back accordingly. Each cause has an event counter.
      - a miss whose line is in a victim entry that can no longer be matched,
        with no matchable entry of that line
      - a victim entry freed
+   * - ReplayBehindMaint
+     - a request whose line matches a line operation one stage ahead, which
+       may have moved the line into a victim entry after P2
+     - at once
 
 A victim entry that can no longer be matched may still be on its way to
 memory. It is freed only after its last beat has been taken by the memory

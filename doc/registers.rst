@@ -225,12 +225,12 @@ Unused bits read as zero, and offsets not in the map are unmapped.
      - ``BANK_SNOOPS(b)``
      - WC
      - 0x00000000
-     - snoop requests sent
+     - lines snooped
    * - 0x0428 + 0x40 × b
      - ``BANK_BACK_INVALIDATES(b)``
      - WC
      - 0x00000000
-     - back-invalidations of victim lines
+     - victim lines back-invalidated
    * - 0x042C + 0x40 × b
      - ``BANK_WRITEBACKS(b)``
      - WC
@@ -241,11 +241,16 @@ Unused bits read as zero, and offsets not in the map are unmapped.
      - WC
      - 0x00000000
      - misses refilled from the victim buffer
+   * - 0x0434 + 0x40 × b
+     - ``BANK_REPLAY_BEHIND_MAINT(b)``
+     - WC
+     - 0x00000000
+     - replays of a request right behind a line operation on its line
    * - 0x0500 + 4 × p
      - ``PORT_REQUESTS(p)``
      - WC
      - 0x00000000
-     - requests accepted from port p
+     - requests taken from port p
    * - 0x0540 + 8 × m
      - ``MEM_READ_BEATS(m)``
      - WC
@@ -462,11 +467,43 @@ reads as zero.
 Event counters
 ~~~~~~~~~~~~~~
 
-The counters are 32 bits wide, wrap at 2^32 and are cleared by any write. A
-bank's lookup, hit, miss and replay counts can grow by two in one cycle, one
-for each lookup pipe. An event reaches its counter two cycles after its pulse at the
-control unit, and an event that reaches a counter in the cycle of a clearing
-write is lost.
+The counters are 32 bits wide, wrap at 2^32 and are cleared by any write. An
+event reaches its counter two cycles after its pulse at the control unit, and
+an event that reaches a counter in the cycle of a clearing write is lost. Every
+bank count except ``BANK_SNOOPS`` can grow by two in one cycle, one for each
+lookup pipe.
+
+A bank counts one lookup for every request that it takes from a port, the I/O
+slave or the prefetcher, whatever its opcode, in the cycle the request is
+decided against the state of its line. For most requests that is their first
+pass through a lookup pipe that is not replayed. A request chained behind an
+earlier transaction of its line is counted at its wake instead. Evict,
+WriteBack and a prefetch that the bank drops are lookups. A lookup hits when
+the line is valid in the bank and misses otherwise, so ``BANK_HITS`` and
+``BANK_MISSES`` add up to ``BANK_LOOKUPS``. The following are not lookups:
+
+* a replay, which is counted in the replay counter of its cause, once for
+  every time the request is sent back to the arbiter,
+* the later passes of a transaction (a snoop result, a fill, WriteBack data,
+  the array pass of an atomic),
+* a request refused as a protocol error, such as a misaligned atomic,
+* the line operations of a maintenance command, whose own retries are not
+  counted as replays either.
+
+A request one stage behind a line operation on the same line is replayed,
+because the operation may move the line into a victim entry that the request
+could not see. These replays are counted in ``BANK_REPLAY_BEHIND_MAINT`` only.
+
+``BANK_SNOOPS`` counts one snoop for every line that the bank snoops, however
+many L1s receive it, in the cycle its last message is sent. It includes the
+back-invalidations and the snoops of line operations. ``BANK_BACK_INVALIDATES``
+counts the victim lines that a miss back-invalidates, one for each line
+however many L1s hold it, when the miss is decided. ``BANK_WRITEBACKS`` counts
+the WriteBacks answered with WriteBackGo.
+
+``PORT_REQUESTS`` counts the req transfers that a port takes into its queues.
+A request with an undefined opcode is dropped at the port and is not
+counted.
 
 Prefetcher
 ~~~~~~~~~~

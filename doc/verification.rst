@@ -707,8 +707,9 @@ Event counters
 
 The ``counters`` group compares every event counter of the register chapter
 with a count that the testbench keeps at the ports: the req transfers of each
-coherent port, the snoop messages and ``RspWriteBackGo`` responses grouped by
-the bank of their line, and the AR, R, W and B transfers of each memory master.
+coherent port, the snoop messages, grants and ``RspWriteBackGo`` responses
+grouped by the bank of their line, and the AR, R, W and B transfers of each
+memory master.
 The counters are read over APB once the block is idle. They are cleared by
 writes between phases, so that each phase is compared from zero.
 
@@ -720,7 +721,7 @@ writes between phases, so that each phase is compared from zero.
      - Expected value
      - Check
    * - ``PORT_REQUESTS(p)``
-     - req transfers sent on port p
+     - req transfers with a defined opcode sent on port p
      - exact
    * - ``MEM_READ_BEATS(m)``, ``MEM_WRITE_BEATS(m)``
      - R and W transfers at master m
@@ -732,28 +733,34 @@ writes between phases, so that each phase is compared from zero.
      - memory reads of lines of bank b, plus victim refills and full I/O
        writes that miss, when no request can be replayed
      - exact, otherwise a lower bound
-   * - ``BANK_LOOKUPS(b)``, ``BANK_HITS(b)``
-     - hits plus misses equal lookups, and every ReadShared, ReadUnique,
-       Upgrade, Atomic and I/O line request of bank b is looked up at least
-       once
-     - relation and lower bound
+   * - ``BANK_LOOKUPS(b)``
+     - requests of lines of bank b with a defined opcode, less the atomics
+       refused as unsupported, plus the I/O line requests of bank b, plus
+       ``PF_ISSUED`` summed over the banks
+     - exact
+   * - ``BANK_HITS(b)``
+     - lookups less misses, and for an Evict and a WriteBack of a line held
+       in the bank, one each
+     - exact
    * - ``BANK_SNOOPS(b)``
-     - snoop messages of lines of bank b, when every snoop has one target
-       and none is a back-invalidation
-     - exact, otherwise at most the messages
+     - snoops of lines of bank b, taking as one snoop the messages that carry
+       the same tracker entry, line and opcode and come before the next grant
+       that the entry sends
+     - exact
    * - ``BANK_BACK_INVALIDATES(b)``
-     - SnpInv messages to a line that no core has a request open for, with
-       one holder per victim line
-     - exact, otherwise at most the SnpInv messages
+     - those snoops of bank b that are SnpInv and whose next grant from the
+       same entry answers a request for another line
+     - exact
    * - ``BANK_VICTIM_HITS(b)``
      - a miss of a dirty victim still held in the victim buffer by a stalled
        W channel, answered without a read of its line
      - exact
    * - ``BANK_REPLAY_*(b)``
-     - zero while requests reach the bank one at a time, at least one where
-       the test forces the cause (a way held by a slow miss, a drain-only
-       victim entry, dirty evictions with W held until one finds no victim
-       entry, 64 misses held by memory)
+     - zero while requests reach the bank one at a time and during line
+       operations without core traffic, at least one where the test forces
+       the cause (a way held by a slow miss, a drain-only victim entry, dirty
+       evictions with W held until one finds no victim entry, 64 misses held
+       by memory, loads sent around a clean of their line)
      - exact zero, or a bound
    * - ``CNT_ECC_CORRECTED``, ``CNT_ECC_UNCORRECTED``
      - one injected error, read once
@@ -779,20 +786,9 @@ read is taken from the port, so that a count that grows by more than the
 cycles between two reads shows two events counted in one cycle. The wrap at
 2^32 is not tested.
 
-The specification leaves these counts open, so the tests check only their
-bounds:
-
-* which passes through a lookup pipe are lookups (replays, wakes and
-  re-entries of a transaction), so ``BANK_LOOKUPS`` and ``BANK_HITS`` have
-  no exact value once requests meet,
-* whether ``BANK_SNOOPS`` counts snoop messages or snoop records, and whether
-  it includes back-invalidations,
-* whether ``BANK_BACK_INVALIDATES`` counts victim lines or SnpInv messages,
-* whether ``PF_USED`` counts a request whose prefetch was dropped,
-* whether ``PORT_REQUESTS`` counts a request with an undefined opcode,
-* how often a request is replayed, which depends on pipe timing,
-* whether the line operations of a maintenance operation and their snoops
-  count as lookups, snoops or back-invalidations.
+Two counts have no exact value that the ports show, so the tests check only
+their bounds: how often a request is replayed, which depends on pipe timing,
+and whether ``PF_USED`` counts a request whose prefetch was dropped.
 
 .. list-table:: Event counter tests
    :header-rows: 1
@@ -822,8 +818,7 @@ bounds:
        Other banks count nothing.
    * - ``counters_lookups_of_writebacks_and_evicts``
      - An Evict and a WriteBack per bank, one at a time, each counted as one
-       lookup. This is an expected failure, because ``BANK_LOOKUPS`` does not
-       grow for either.
+       lookup that hits.
    * - ``counters_random_traffic``
      - Eight ports on 48 lines confined to two ways, with backpressure, and
        the rate bound read twice during the traffic.
@@ -834,23 +829,30 @@ bounds:
      - DMA writes and reads that hit E and M lines, miss, and miss with a
        full write, one at a time.
    * - ``counters_snoop_targets``
-     - A ReadUnique over three sharers and a back-invalidation of a line
-       held by two sharers. Each count must match one of the readings that
-       the specification leaves open. One snoop and one back-invalidation
-       were counted for each.
+     - A ReadUnique over three sharers, counted as one snoop, and a
+       back-invalidation of a line held by two sharers, counted as one snoop
+       and one back-invalidation.
    * - ``counters_maintenance``
      - A clean of an M line, an invalidate of an E line, a
        clean-and-invalidate of a dirty line whose memory write fails, and a
-       flush. The memory counts and ``CNT_MEM_WRITE_ERR`` must be exact, and
-       the bank counts must keep their bounds. The register chapter defines
-       no counter of its own for the maintenance operations.
+       flush. Every count is exact. The banks count no lookup and no replay,
+       and bank 2 counts the three snoops of the operations.
+   * - ``counters_replay_behind_line_operation``
+     - A load of a dirty line with no holder, sent from 8 cycles before to 15
+       cycles after a clean of the line, for 24 lines of one bank. Every load
+       hits, so ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay
+       and at most one a load, and every other replay count stays zero.
    * - ``counters_errors``
      - Injected single-bit and double-bit errors, three failed line reads,
-       two failed writes and five protocol errors.
+       two failed writes and five protocol errors. The request with an
+       undefined opcode is not counted in ``PORT_REQUESTS(7)``, and the three
+       refused atomics are not lookups.
 
-Every counter test passes except the expected failure named above. In the
-sequential test each bank counts 9 lookups for its 11 requests, the two
-missing being its Evict and its WriteBack.
+Every counter test passes. The L1 models of ``counters_random_traffic``
+evict at random even after their programs end, so the test stops these
+evictions before it reads the counters and fails if a request is sent while
+it reads them. An Evict sent during the reads would be in the testbench's
+count of its port but not in the ``PORT_REQUESTS`` value read.
 
 Maintenance and use case 5
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -292,10 +292,11 @@ package alq_pkg;
     ReplayNoVictim    = 3'd2,
     ReplayWaysBusy    = 3'd3,
     ReplaySubbankFull = 3'd4,
-    ReplayVictimDrain = 3'd5
+    ReplayVictimDrain = 3'd5,
+    ReplayBehindMaint = 3'd6
   } replay_cause_e;
 
-  localparam int unsigned NumReplayCauses = 6;
+  localparam int unsigned NumReplayCauses = 7;
 
   typedef struct packed {
     logic [NumPipes-1:0]                      lookup;
@@ -303,9 +304,9 @@ package alq_pkg;
     logic [NumPipes-1:0]                      miss;
     logic [NumPipes-1:0][NumReplayCauses-1:0] replay;
     logic                                     snoop;
-    logic                                     back_invalidate;
-    logic                                     writeback;
-    logic                                     victim_hit;
+    logic [NumPipes-1:0]                      back_invalidate;
+    logic [NumPipes-1:0]                      writeback;
+    logic [NumPipes-1:0]                      victim_hit;
     logic [NumPipes-1:0]                      ecc_corrected;
     logic [NumPipes-1:0]                      ecc_uncorrected;
   } bank_events_t;

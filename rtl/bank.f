@@ -3,6 +3,8 @@ rtl/bank/alq_data_pkg.sv
 rtl/bank/alq_tag_array.sv
 rtl/bank/alq_state_array.sv
 rtl/bank/alq_bank_arb.sv
+rtl/bank/alq_bank_decide_request.sv
+rtl/bank/alq_bank_decide_maint.sv
 rtl/bank/alq_bank_decide.sv
 rtl/bank/alq_bank_pipe.sv
 rtl/bank/alq_tracker_io.sv

@@ -816,6 +816,10 @@ class BankAdapter:
                 and not any(len(pipe) for pipes in self.to_l1 for pipe in pipes.values())
                 and not any(link.req or link.srsp or link.rsp or link.dat or link.snp for link in self.links))
 
+    def events_of(self, name):
+        """Pulses of one event over both pipes, or over every cause for replays."""
+        return sum(count for (kind, _), count in self.event_totals.items() if kind == name)
+
     def check(self):
         errors = self.errors + self.memory.errors
         if errors:

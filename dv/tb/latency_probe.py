@@ -5,7 +5,7 @@ from .top_env import _reader
 
 NUM_BANKS = 4
 NUM_PIPES = 2
-REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain")
+REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain", "behind_maint")
 
 # internal signals read by the probe, per module; a build that exposes them passes this to Verilator
 PROBE_SIGNALS = {

@@ -627,9 +627,9 @@ module alq_bank
       end
     end
     events.snoop = snp_sent;
-    events.back_invalidate = pipe_back_invalidate != '0;
-    events.writeback = pipe_writeback != '0;
-    events.victim_hit = pipe_victim_hit != '0;
+    events.back_invalidate = pipe_back_invalidate;
+    events.writeback = pipe_writeback;
+    events.victim_hit = pipe_victim_hit;
     events.ecc_corrected = data_ctrl_ecc_corrected;
     events.ecc_uncorrected = data_ctrl_ecc_uncorrected;
   end

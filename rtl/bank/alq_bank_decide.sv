@@ -81,40 +81,26 @@ module alq_bank_decide
   logic from_port;
   logic [PortW-1:0] port;
   port_vec_t requester;
-  port_vec_t others;
-  logic owner_other;
-  logic requester_owns;
   logic is_prefetch;
   logic alloc_ok;
+  wait_e tracker_wait;
   logic [EntryW-1:0] entry;
   bank_op_e opcode;
-  logic retry;
-  replay_cause_e retry_cause;
-  wait_e retry_wait;
-  logic victim_needs_buffer;
-  logic victim_has_holders;
   port_vec_t resume_drop;
   grant_hdr_t grant;
-  logic amo_ok;
-
-  // i/o requests
   logic io_read;
   logic io_write;
   logic io_full;
-  logic io_write_snoop;
-  logic io_no_way;
-  logic way_wait;
-
-  // tracker wait
-  wait_e tracker_wait;
+  logic maint_op;
+  decision_t base;
+  decision_t request;
+  decision_t maint;
+  decision_t decision;
 
   // requester
   assign from_port = (op_i.req.src < SrcW'(Ports));
   assign port = op_i.req.src[PortW-1:0];
   assign requester = from_port ? (port_vec_t'(1) << port) : '0;
-  assign others = hit_dir_i.sharers & ~requester;
-  assign owner_other = hit_dir_i.owner_valid && (hit_dir_i.owner != port || !from_port);
-  assign requester_owns = from_port && hit_i && hit_dir_i.owner_valid && hit_dir_i.owner == port;
   assign is_prefetch = (op_i.req.src == SrcPrefetch) || (op_i.req.opcode == OpPrefetch);
   assign alloc_ok = alloc_valid_i && (!is_prefetch || free_count_i > FreeCountW'(Reserve));
 
@@ -134,20 +120,12 @@ module alq_bank_decide
     end
   end
 
-  assign victim_has_holders = victim_dir_i.valid && victim_dir_i.sharers != '0;
-  assign victim_needs_buffer = victim_dir_i.valid
-      && (victim_dir_i.dirty || victim_dir_i.owner_valid);
   assign resume_drop = op_i.snoop_targets & ~op_i.snoop_keep;
-
   assign io_read = (op_i.req.opcode == OpIoRead);
   assign io_write = (op_i.req.opcode == OpIoWrite);
   assign io_full = io_write && op_i.req.io_full;
-  assign io_write_snoop = io_write && hit_dir_i.sharers != '0;
-  assign io_no_way = !victim_valid_i || (victim_needs_buffer && !vb_free_valid_i);
-
-  // an atomic names a known operation on a naturally aligned word
-  assign amo_ok = (op_i.req.amo_op <= AmoCas)
-      && (op_i.req.amo_size64 ? (op_i.req.offset[2:0] == '0) : (op_i.req.offset[1:0] == '0));
+  assign maint_op = (op_i.req.src == SrcMaint)
+      && (op_i.req.opcode inside {OpClean, OpInvalidate, OpCleanInval});
 
   always_comb begin
     grant = '0;
@@ -159,870 +137,392 @@ module alq_bank_decide
     grant.to_io = io_read;
   end
 
-  // maintenance
-  logic maint_op;
-  logic maint_by_way;
-  logic maint_keep_data;
-  logic maint_finish;
-  logic [WayW-1:0] maint_way;
-  dir_entry_t maint_dir;
-  port_vec_t maint_targets;
-  trk_cmd_t maint_trk;
-  snp_req_t maint_snp;
-  darr_cmd_t maint_data;
-
-  assign maint_op = (op_i.req.src == SrcMaint)
-      && (op_i.req.opcode inside {OpClean, OpInvalidate, OpCleanInval});
-  assign maint_by_way = (op_i.kind == KindRequest) && op_i.way_valid;
-  assign maint_keep_data = (op_i.req.opcode != OpInvalidate);
-  assign maint_way = maint_by_way ? op_i.way : hit_way_i;
-
+  // defaults of every decision
   always_comb begin
-    maint_dir = hit_i ? hit_dir_i : '0;
-    if (maint_by_way) begin
-      maint_dir = op_way_dir_i;
-    end
+    base = '0;
+    base.row_way = op_i.way;
+    base.row_dir = op_way_dir_i;
+    base.trk_cmd.entry = entry;
+    base.trk_cmd.line = op_i.req.line;
+    base.trk_cmd.opcode = opcode;
+    base.trk_cmd.src = op_i.req.src;
+    base.trk_cmd.txn = op_i.req.txn;
+    base.trk_cmd.way = op_i.way;
+    base.trk_cmd.way_valid = op_i.way_valid;
+    base.trk_cmd.subbank = set_i[SubbankW-1:0];
+    base.trk_cmd.mask_index = op_i.req.mask_index;
+    base.trk_cmd.io_full = op_i.req.io_full;
+    base.snp.entry = entry;
+    base.snp.line = op_i.req.line;
+    base.data.set = set_i;
+    base.data.entry = entry;
+    base.data.line = op_i.req.line;
+    base.data.grant = grant;
+    base.data.amo = amo_i;
+    base.vb_unmatch = vb_refill_victim_i;
+    base.retry_cause = ReplaySetAlloc;
+    base.retry_wait = WaitNone;
+    base.rsp.dst = port;
+    base.rsp.msg.txn = op_i.req.txn;
+    base.rsp.msg.id = {BankId, entry};
+    base.rsp.msg.status = StatusOk;
   end
 
-  always_comb begin
-    maint_targets = maint_dir.sharers;
-    if (op_i.req.opcode == OpClean) begin
-      maint_targets = maint_dir.owner_valid ? (port_vec_t'(1) << maint_dir.owner) : '0;
-    end
-    if (!maint_dir.valid) begin
-      maint_targets = '0;
-    end
-  end
+  alq_bank_decide_request u_request (
+      .op_i              (op_i),
+      .base_i            (base),
+      .set_conflict_i    (set_conflict_i),
+      .behind_maint_i    (behind_maint_i),
+      .opcode_i          (opcode),
+      .from_port_i       (from_port),
+      .port_i            (port),
+      .requester_i       (requester),
+      .is_prefetch_i     (is_prefetch),
+      .io_read_i         (io_read),
+      .io_write_i        (io_write),
+      .io_full_i         (io_full),
+      .hit_i             (hit_i),
+      .hit_way_i         (hit_way_i),
+      .hit_dir_i         (hit_dir_i),
+      .victim_valid_i    (victim_valid_i),
+      .victim_ahead_i    (victim_ahead_i),
+      .victim_way_i      (victim_way_i),
+      .victim_dir_i      (victim_dir_i),
+      .victim_line_i     (victim_line_i),
+      .tail_valid_i      (tail_valid_i),
+      .tail_entry_i      (tail_entry_i),
+      .tail_prefetch_i   (tail_prefetch_i),
+      .victim_locked_i   (victim_locked_i),
+      .vb_refill_i       (vb_refill_i),
+      .vb_refill_victim_i(vb_refill_victim_i),
+      .vb_drain_i        (vb_drain_i),
+      .alloc_ok_i        (alloc_ok),
+      .tracker_wait_i    (tracker_wait),
+      .entry_i           (entry),
+      .vb_free_valid_i   (vb_free_valid_i),
+      .vb_free_victim_i  (vb_free_victim_i),
+      .credit_ok_i       (credit_ok_i),
+      .queue_used_i      (queue_used_i),
+      .decision_o        (request)
+  );
 
-  always_comb begin
-    maint_trk = '0;
-    maint_trk.entry = entry;
-    maint_trk.line = op_i.req.line;
-    maint_trk.opcode = op_i.req.opcode;
-    maint_trk.src = op_i.req.src;
-    maint_trk.txn = op_i.req.txn;
-    maint_trk.way = op_i.way;
-    maint_trk.way_valid = op_i.way_valid;
-    maint_trk.subbank = set_i[SubbankW-1:0];
-    maint_snp = '0;
-    maint_snp.entry = entry;
-    maint_snp.line = op_i.req.line;
-    maint_data = '0;
-    maint_data.set = set_i;
-    maint_data.entry = entry;
-    maint_data.line = op_i.req.line;
-  end
+  alq_bank_decide_maint u_maint (
+      .op_i            (op_i),
+      .base_i          (base),
+      .set_conflict_i  (set_conflict_i),
+      .resume_drop_i   (resume_drop),
+      .hit_i           (hit_i),
+      .hit_way_i       (hit_way_i),
+      .hit_dir_i       (hit_dir_i),
+      .op_way_dir_i    (op_way_dir_i),
+      .tail_valid_i    (tail_valid_i),
+      .tail_entry_i    (tail_entry_i),
+      .alloc_ok_i      (alloc_ok),
+      .vb_free_valid_i (vb_free_valid_i),
+      .vb_free_victim_i(vb_free_victim_i),
+      .credit_ok_i     (credit_ok_i),
+      .queue_used_i    (queue_used_i),
+      .decision_o      (maint)
+  );
 
+  // line operations, new lookups and the re-entries of a transaction
   always_comb begin
-    row_write_o = 1'b0;
-    row_way_o = op_i.way;
-    row_dir_o = op_way_dir_i;
-    plru_touch_o = 1'b0;
-    tag_write_o = 1'b0;
-    trk_cmd_o = '0;
-    trk_cmd_o.entry = entry;
-    trk_cmd_o.line = op_i.req.line;
-    trk_cmd_o.opcode = opcode;
-    trk_cmd_o.src = op_i.req.src;
-    trk_cmd_o.txn = op_i.req.txn;
-    trk_cmd_o.way = op_i.way;
-    trk_cmd_o.way_valid = op_i.way_valid;
-    trk_cmd_o.subbank = set_i[SubbankW-1:0];
-    trk_cmd_o.mask_index = op_i.req.mask_index;
-    trk_cmd_o.io_full = op_i.req.io_full;
-    snp_valid_o = 1'b0;
-    snp_o = '0;
-    snp_o.entry = entry;
-    snp_o.line = op_i.req.line;
-    data_valid_o = 1'b0;
-    data_o = '0;
-    data_o.set = set_i;
-    data_o.entry = entry;
-    data_o.line = op_i.req.line;
-    data_o.grant = grant;
-    data_o.amo = amo_i;
-    vb_alloc_valid_o = 1'b0;
-    vb_alloc_o = '0;
-    vb_refill_valid_o = 1'b0;
-    vb_refill_o = '0;
-    vb_unmatch_valid_o = 1'b0;
-    vb_unmatch_o = vb_refill_victim_i;
-    way_wait = 1'b0;
-    slot_clear_valid_o = 1'b0;
-    slot_clear_entry_o = entry;
-    retry = 1'b0;
-    retry_cause = ReplaySetAlloc;
-    retry_wait = WaitNone;
-    rsp_valid_o = 1'b0;
-    rsp_o = '0;
-    rsp_o.dst = port;
-    rsp_o.msg.txn = op_i.req.txn;
-    rsp_o.msg.id = {BankId, entry};
-    rsp_o.msg.status = StatusOk;
-    lookup_o = 1'b0;
-    hit_o = 1'b0;
-    miss_o = 1'b0;
-    writeback_o = 1'b0;
-    back_invalidate_o = 1'b0;
-    victim_hit_o = 1'b0;
-    protocol_error_o = 1'b0;
-    maint_finish = 1'b0;
+    decision = base;
+    if (maint_op) begin
+      decision = maint;
+    end else begin
+      unique case (op_i.kind)
+        KindRequest, KindWake: begin
+          decision = request;
+        end
 
-    unique case (op_i.kind)
-      KindRequest, KindWake: begin
-        if (op_i.kind == KindRequest && op_i.req.opcode == OpAtomic && !amo_ok) begin
-          // misaligned or unknown, answered without effect
-          protocol_error_o = 1'b1;
-          rsp_valid_o = 1'b1;
-          rsp_o.msg.opcode = RspAtomicResult;
-          rsp_o.msg.id = '0;
-          rsp_o.msg.status = StatusUnsupported;
-        end else if (set_conflict_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySetAlloc;
-        end else if (op_i.kind == KindRequest && behind_maint_i) begin
-          // A line operation just ahead may have moved the line into a victim entry that
-          // P2 could not see yet, so the request looks the line up again.
-          retry = 1'b1;
-          retry_cause = ReplaySetAlloc;
-        end else if (op_i.kind == KindRequest && op_i.req.opcode == OpEvict) begin
-          rsp_valid_o = 1'b1;
-          rsp_o.msg.opcode = RspEvictAck;
-          rsp_o.msg.id = '0;
-          if (hit_i) begin
-            row_write_o = 1'b1;
-            row_way_o = hit_way_i;
-            row_dir_o = hit_dir_i;
-            row_dir_o.sharers = hit_dir_i.sharers & ~requester;
-            row_dir_o.owner_valid = hit_dir_i.owner_valid && !requester_owns;
-          end
-        end else if (op_i.kind == KindRequest && op_i.req.opcode == OpWriteBack) begin
-          if (victim_locked_i || (tail_valid_i && requester_owns)) begin
-            // the line's snoop or grant acknowledgment from this port is still due
-            retry = 1'b1;
-            retry_cause = ReplayWaysBusy;
-            retry_wait = victim_locked_i ? WaitUnlock : WaitTracker;
-          end else if (!tail_valid_i && requester_owns) begin
-            if (!alloc_ok) begin
-              retry = 1'b1;
-              retry_cause = ReplayNoTracker;
-              retry_wait = tracker_wait;
+        KindResume: begin
+          if (opcode == OpAtomic) begin
+            if (!credit_ok_i) begin
+              decision = replayed(decision, ReplaySubbankFull, WaitCredit);
             end else begin
-              writeback_o = 1'b1;
-              rsp_valid_o = 1'b1;
-              rsp_o.msg.opcode = RspWriteBackGo;
-              row_write_o = 1'b1;
-              row_way_o = hit_way_i;
-              row_dir_o = hit_dir_i;
-              row_dir_o.sharers = hit_dir_i.sharers & ~requester;
-              row_dir_o.owner_valid = 1'b0;
-              slot_clear_valid_o = 1'b1;
-              trk_cmd_o.valid = 1'b1;
-              trk_cmd_o.alloc = 1'b1;
-              trk_cmd_o.phase = PhaseWbData;
-              trk_cmd_o.way_valid = 1'b1;
-              trk_cmd_o.way = hit_way_i;
-            end
-          end else begin
-            rsp_valid_o = 1'b1;
-            rsp_o.msg.opcode = RspWriteBackAck;
-            rsp_o.msg.id = '0;
-            if (hit_i && !tail_valid_i) begin
-              row_write_o = 1'b1;
-              row_way_o = hit_way_i;
-              row_dir_o = hit_dir_i;
-              row_dir_o.sharers = hit_dir_i.sharers & ~requester;
-              row_dir_o.owner_valid = hit_dir_i.owner_valid && !requester_owns;
-            end
-          end
-        end else if (op_i.kind == KindRequest && !(opcode inside {OpReadShared, OpReadUnique,
-                                                                  OpUpgrade, OpPrefetch, OpIoRead,
-                                                                  OpIoWrite, OpAtomic})) begin
-          // maintenance operations have no path through this bank yet
-          protocol_error_o = 1'b1;
-        end else if (op_i.kind == KindRequest && is_prefetch && (hit_i || tail_valid_i
-                                                                  || victim_locked_i)) begin
-          // a prefetch that hits or meets a busy line is dropped
-        end else if (victim_locked_i) begin
-          retry = 1'b1;
-          retry_cause = ReplayWaysBusy;
-          retry_wait = WaitUnlock;
-        end else if (op_i.kind == KindRequest && tail_valid_i && tail_prefetch_i && from_port
-                     && opcode != OpAtomic) begin
-          // a demand takes over a prefetch whose data has not arrived yet
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.entry = tail_entry_i;
-          trk_cmd_o.takeover = 1'b1;
-          trk_cmd_o.phase = PhaseFill;
-          trk_cmd_o.opcode = (opcode == OpUpgrade) ? OpReadUnique : opcode;
-        end else if (op_i.kind == KindRequest && tail_valid_i) begin
-          // chain behind the last transaction of the line
-          if (!alloc_ok) begin
-            retry = 1'b1;
-            retry_cause = ReplayNoTracker;
-            retry_wait = tracker_wait;
-          end else begin
-            slot_clear_valid_o = 1'b1;
-            trk_cmd_o.valid = 1'b1;
-            trk_cmd_o.alloc = 1'b1;
-            trk_cmd_o.phase = PhaseChained;
-            trk_cmd_o.opcode = op_i.req.opcode;
-            trk_cmd_o.way_valid = 1'b0;
-            trk_cmd_o.chain = 1'b1;
-            trk_cmd_o.prev = tail_entry_i;
-          end
-        end else if (op_i.kind == KindRequest && !alloc_ok) begin
-          retry = 1'b1;
-          retry_cause = ReplayNoTracker;
-          retry_wait = tracker_wait;
-        end else if (opcode == OpAtomic && hit_i) begin
-          // atomic hit at the head of the line
-          lookup_o = 1'b1;
-          hit_o = 1'b1;
-          plru_touch_o = 1'b1;
-          row_write_o = 1'b1;
-          row_way_o = hit_way_i;
-          row_dir_o = hit_dir_i;
-          if (hit_dir_i.sharers != '0) begin
-            // every holder is invalidated first, the requester included
-            snp_valid_o = 1'b1;
-            snp_o.opcode = SnpInv;
-            snp_o.targets = hit_dir_i.sharers;
-            slot_clear_valid_o = (op_i.kind == KindRequest);
-            trk_cmd_o.valid = 1'b1;
-            trk_cmd_o.alloc = (op_i.kind == KindRequest);
-            trk_cmd_o.phase = PhaseSnoop;
-            trk_cmd_o.way_valid = 1'b1;
-            trk_cmd_o.way = hit_way_i;
-          end else if (!credit_ok_i) begin
-            retry = 1'b1;
-            retry_cause = ReplaySubbankFull;
-            retry_wait = WaitCredit;
-          end else begin
-            // The line is released at once, because its later operations queue behind the
-            // atomic in the same sub-bank. A request at the head takes no entry.
-            row_dir_o.dirty = 1'b1;
-            data_valid_o = 1'b1;
-            data_o.opcode = DaAtomic;
-            data_o.way = hit_way_i;
-            if (op_i.kind == KindWake) begin
-              trk_cmd_o.valid = 1'b1;
-              trk_cmd_o.phase = PhaseDrain;
-              trk_cmd_o.release_line = 1'b1;
-              trk_cmd_o.drain_count = queue_used_i + 1'b1;
-            end
-          end
-        end else if (hit_i && (io_read || io_write)) begin
-          // i/o request that hits at the head of its line
-          if ((io_read && hit_dir_i.owner_valid) || io_write_snoop) begin
-            lookup_o = 1'b1;
-            hit_o = 1'b1;
-            snp_valid_o = 1'b1;
-            snp_o.opcode = io_read ? SnpDown : SnpInv;
-            snp_o.targets = io_read ? (port_vec_t'(1) << hit_dir_i.owner) : hit_dir_i.sharers;
-            plru_touch_o = 1'b1;
-            row_write_o = 1'b1;
-            row_way_o = hit_way_i;
-            row_dir_o = hit_dir_i;
-            slot_clear_valid_o = (op_i.kind == KindRequest);
-            trk_cmd_o.valid = 1'b1;
-            trk_cmd_o.alloc = (op_i.kind == KindRequest);
-            trk_cmd_o.phase = PhaseSnoop;
-            trk_cmd_o.way_valid = 1'b1;
-            trk_cmd_o.way = hit_way_i;
-          end else if (!io_full && !credit_ok_i) begin
-            retry = 1'b1;
-            retry_cause = ReplaySubbankFull;
-            retry_wait = WaitCredit;
-          end else begin
-            lookup_o = 1'b1;
-            hit_o = 1'b1;
-            plru_touch_o = 1'b1;
-            row_write_o = 1'b1;
-            row_way_o = hit_way_i;
-            row_dir_o = hit_dir_i;
-            slot_clear_valid_o = (op_i.kind == KindRequest);
-            trk_cmd_o.valid = 1'b1;
-            trk_cmd_o.alloc = (op_i.kind == KindRequest);
-            trk_cmd_o.way_valid = 1'b1;
-            trk_cmd_o.way = hit_way_i;
-            if (io_read) begin
-              data_valid_o = 1'b1;
-              data_o.opcode = DaReadGrant;
-              data_o.way = hit_way_i;
-              data_o.grant_valid = 1'b1;
-              trk_cmd_o.phase = PhaseDrain;
-              trk_cmd_o.release_line = 1'b1;
-              trk_cmd_o.drain_count = queue_used_i + 1'b1;
-            end else if (io_full) begin
-              trk_cmd_o.phase = PhaseWbData;
-              trk_cmd_o.io_ready = 1'b1;
-            end else begin
-              // the l2 copy is the merge source
-              data_valid_o = 1'b1;
-              data_o.opcode = DaReadSlot;
-              data_o.way = hit_way_i;
-              trk_cmd_o.phase = PhaseFill;
-            end
-          end
-        end else if (hit_i) begin
-          // hit at the head of the line
-          if ((opcode == OpReadShared && owner_other) || (opcode != OpReadShared && others != '0))
-          begin
-            lookup_o = 1'b1;
-            hit_o = 1'b1;
-            snp_valid_o = 1'b1;
-            snp_o.opcode = (opcode == OpReadShared) ? SnpDown : (owner_other ? SnpFwd : SnpInv);
-            snp_o.targets = (opcode == OpReadShared || owner_other) ?
-                (port_vec_t'(1) << hit_dir_i.owner) : others;
-            plru_touch_o = 1'b1;
-            row_way_o = hit_way_i;
-            row_dir_o = hit_dir_i;
-            row_write_o = 1'b1;
-            slot_clear_valid_o = (op_i.kind == KindRequest);
-            trk_cmd_o.valid = 1'b1;
-            trk_cmd_o.alloc = (op_i.kind == KindRequest);
-            trk_cmd_o.phase = PhaseSnoop;
-            trk_cmd_o.way_valid = 1'b1;
-            trk_cmd_o.way = hit_way_i;
-          end else if (opcode != OpUpgrade && !credit_ok_i) begin
-            retry = 1'b1;
-            retry_cause = ReplaySubbankFull;
-            retry_wait = WaitCredit;
-          end else begin
-            lookup_o = 1'b1;
-            hit_o = 1'b1;
-            plru_touch_o = 1'b1;
-            row_write_o = 1'b1;
-            row_way_o = hit_way_i;
-            row_dir_o = hit_dir_i;
-            slot_clear_valid_o = (op_i.kind == KindRequest);
-            trk_cmd_o.valid = 1'b1;
-            trk_cmd_o.alloc = (op_i.kind == KindRequest);
-            trk_cmd_o.phase = PhaseAck;
-            trk_cmd_o.way_valid = 1'b1;
-            trk_cmd_o.way = hit_way_i;
-            if (opcode == OpUpgrade) begin
-              rsp_valid_o = 1'b1;
-              rsp_o.msg.opcode = RspGrantMNoData;
-              row_dir_o.sharers = requester;
-              row_dir_o.owner_valid = 1'b1;
-              row_dir_o.owner = port;
-            end else begin
-              data_valid_o = 1'b1;
-              data_o.opcode = DaReadGrant;
-              data_o.way = hit_way_i;
-              data_o.grant_valid = 1'b1;
-              if (opcode == OpReadShared && others != '0) begin
-                row_dir_o.sharers = hit_dir_i.sharers | requester;
-                row_dir_o.owner_valid = 1'b0;
+              decision.row_write = 1'b1;
+              decision.row_dir.dirty = 1'b1;
+              decision.row_dir.sharers = '0;
+              decision.row_dir.owner_valid = 1'b0;
+              decision.data_valid = 1'b1;
+              decision.data.way = op_i.way;
+              decision.trk_cmd.valid = 1'b1;
+              if (op_i.snoop_dirty) begin
+                // the owner's data is installed first and the atomic follows from the array
+                decision.data.opcode = DaWriteSlot;
+                decision.trk_cmd.phase = PhaseFill;
+                decision.trk_cmd.repost = 1'b1;
+                decision.trk_cmd.repost_kind = KindAtomic;
+                decision.trk_cmd.repost_wait = WaitNone;
               end else begin
-                data_o.grant.opcode = (opcode == OpReadShared) ? DatGrantE : DatGrantM;
-                row_dir_o.sharers = requester;
-                row_dir_o.owner_valid = 1'b1;
-                row_dir_o.owner = port;
+                decision.data.opcode = DaAtomic;
+                decision.trk_cmd.phase = PhaseDrain;
+                decision.trk_cmd.release_line = 1'b1;
+                decision.trk_cmd.drain_count = queue_used_i + 1'b1;
               end
             end
-          end
-        end else if (vb_drain_i && !vb_refill_i && !io_full) begin
-          // a drain-only victim entry holds the memory read, but a newer matchable entry refills
-          retry = 1'b1;
-          retry_cause = ReplayVictimDrain;
-          retry_wait = WaitVictim;
-        end else if (io_write && io_no_way) begin
-          // an i/o write never waits for a way or a victim entry, and writes memory at commit
-          lookup_o = 1'b1;
-          miss_o = 1'b1;
-          slot_clear_valid_o = (op_i.kind == KindRequest);
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.alloc = (op_i.kind == KindRequest);
-          trk_cmd_o.way_valid = 1'b0;
-          if (io_full) begin
-            trk_cmd_o.phase = PhaseWbData;
-            trk_cmd_o.io_ready = 1'b1;
-            vb_unmatch_valid_o = vb_refill_i;
+          end else if (io_write && (op_i.snoop_data || io_full)) begin
+            // every holder is invalid and the merge source, if needed, is in the slot
+            decision.row_write = 1'b1;
+            decision.row_dir.dirty = op_way_dir_i.dirty || op_i.snoop_dirty;
+            decision.row_dir.sharers = '0;
+            decision.row_dir.owner_valid = 1'b0;
+            decision.trk_cmd.valid = 1'b1;
+            decision.trk_cmd.phase = PhaseWbData;
+            decision.trk_cmd.io_ready = 1'b1;
+          end else if (opcode != OpUpgrade && !credit_ok_i) begin
+            decision = replayed(decision, ReplaySubbankFull, WaitCredit);
           end else begin
-            trk_cmd_o.phase = PhaseFill;
-            trk_cmd_o.mem_read = !vb_refill_i;
-            vb_refill_valid_o = vb_refill_i;
-            vb_refill_o.victim = vb_refill_victim_i;
-            vb_refill_o.entry = entry;
-            victim_hit_o = vb_refill_i;
-          end
-        end else if (!victim_valid_i) begin
-          // Ways held only by the operations just ahead are freed without a tracker event,
-          // since a line operation ahead may take no entry, so the request then waits for none.
-          retry = 1'b1;
-          retry_cause = ReplayWaysBusy;
-          retry_wait = victim_ahead_i ? WaitNone : WaitTracker;
-          way_wait = 1'b1;
-        end else if (victim_needs_buffer && !vb_free_valid_i) begin
-          retry = 1'b1;
-          retry_cause = ReplayNoVictim;
-          retry_wait = WaitVictim;
-        end else if (victim_dir_i.valid && victim_dir_i.dirty && !credit_ok_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySubbankFull;
-          retry_wait = WaitCredit;
-        end else begin
-          // miss: retag the victim way and fetch the line
-          lookup_o = 1'b1;
-          miss_o = 1'b1;
-          tag_write_o = 1'b1;
-          plru_touch_o = 1'b1;
-          row_write_o = 1'b1;
-          row_way_o = victim_way_i;
-          row_dir_o = '0;
-          slot_clear_valid_o = (op_i.kind == KindRequest);
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.alloc = (op_i.kind == KindRequest);
-          trk_cmd_o.phase = PhaseFill;
-          trk_cmd_o.way_valid = 1'b1;
-          trk_cmd_o.way = victim_way_i;
-          trk_cmd_o.mem_read = !vb_refill_i;
-          vb_refill_valid_o = vb_refill_i;
-          vb_refill_o.victim = vb_refill_victim_i;
-          vb_refill_o.entry = entry;
-          victim_hit_o = vb_refill_i;
-          if (victim_needs_buffer) begin
-            vb_alloc_valid_o = 1'b1;
-            vb_alloc_o.victim = vb_free_victim_i;
-            vb_alloc_o.line = victim_line_i;
-            vb_alloc_o.l2_dirty = victim_dir_i.dirty;
-            vb_alloc_o.read_array = victim_dir_i.dirty;
-            vb_alloc_o.back_invalidate = victim_has_holders;
-          end
-          if (victim_dir_i.valid && victim_dir_i.dirty) begin
-            data_valid_o = 1'b1;
-            data_o.opcode = DaReadVictim;
-            data_o.way = victim_way_i;
-            data_o.entry = EntryW'(vb_free_victim_i);
-            data_o.line = victim_line_i;
-            data_o.grant_valid = 1'b0;
-          end
-          if (victim_has_holders) begin
-            back_invalidate_o = 1'b1;
-            snp_valid_o = 1'b1;
-            snp_o.back_invalidate = 1'b1;
-            snp_o.victim_valid = victim_needs_buffer;
-            snp_o.victim = vb_free_victim_i;
-            snp_o.opcode = SnpInv;
-            snp_o.targets = victim_dir_i.sharers;
-            snp_o.line = victim_line_i;
-            trk_cmd_o.victim_lock = 1'b1;
-            trk_cmd_o.victim_line = victim_line_i;
-          end
-          if (io_full) begin
-            // a full-line i/o write needs no merge source
-            trk_cmd_o.phase = PhaseWbData;
-            trk_cmd_o.io_ready = 1'b1;
-            trk_cmd_o.mem_read = 1'b0;
-            vb_refill_valid_o = 1'b0;
-            vb_unmatch_valid_o = vb_refill_i;
-            victim_hit_o = 1'b0;
-          end
-        end
-      end
-
-      KindResume: begin
-        if (opcode == OpAtomic) begin
-          if (!credit_ok_i) begin
-            retry = 1'b1;
-            retry_cause = ReplaySubbankFull;
-            retry_wait = WaitCredit;
-          end else begin
-            row_write_o = 1'b1;
-            row_dir_o.dirty = 1'b1;
-            row_dir_o.sharers = '0;
-            row_dir_o.owner_valid = 1'b0;
-            data_valid_o = 1'b1;
-            data_o.way = op_i.way;
-            trk_cmd_o.valid = 1'b1;
-            if (op_i.snoop_dirty) begin
-              // the owner's data is installed first and the atomic follows from the array
-              data_o.opcode = DaWriteSlot;
-              trk_cmd_o.phase = PhaseFill;
-              trk_cmd_o.repost = 1'b1;
-              trk_cmd_o.repost_kind = KindAtomic;
-              trk_cmd_o.repost_wait = WaitNone;
+            decision.row_write = 1'b1;
+            decision.trk_cmd.valid = 1'b1;
+            decision.trk_cmd.phase = PhaseAck;
+            decision.row_dir.dirty = op_way_dir_i.dirty || op_i.snoop_dirty;
+            if (opcode == OpReadShared || io_read) begin
+              decision.row_dir.sharers = (op_way_dir_i.sharers & ~resume_drop) | requester;
+              decision.row_dir.owner_valid = 1'b0;
             end else begin
-              data_o.opcode = DaAtomic;
-              trk_cmd_o.phase = PhaseDrain;
-              trk_cmd_o.release_line = 1'b1;
-              trk_cmd_o.drain_count = queue_used_i + 1'b1;
+              decision.row_dir.sharers = requester;
+              decision.row_dir.owner_valid = 1'b1;
+              decision.row_dir.owner = port;
             end
-          end
-        end else if (io_write && (op_i.snoop_data || io_full)) begin
-          // every holder is invalid and the merge source, if needed, is in the slot
-          row_write_o = 1'b1;
-          row_dir_o.dirty = op_way_dir_i.dirty || op_i.snoop_dirty;
-          row_dir_o.sharers = '0;
-          row_dir_o.owner_valid = 1'b0;
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseWbData;
-          trk_cmd_o.io_ready = 1'b1;
-        end else if (opcode != OpUpgrade && !credit_ok_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySubbankFull;
-          retry_wait = WaitCredit;
-        end else begin
-          row_write_o = 1'b1;
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseAck;
-          row_dir_o.dirty = op_way_dir_i.dirty || op_i.snoop_dirty;
-          if (opcode == OpReadShared || io_read) begin
-            row_dir_o.sharers = (op_way_dir_i.sharers & ~resume_drop) | requester;
-            row_dir_o.owner_valid = 1'b0;
-          end else begin
-            row_dir_o.sharers = requester;
-            row_dir_o.owner_valid = 1'b1;
-            row_dir_o.owner = port;
-          end
-          if (opcode == OpUpgrade) begin
-            rsp_valid_o = 1'b1;
-            rsp_o.msg.opcode = RspGrantMNoData;
-          end else begin
-            data_valid_o = 1'b1;
-            data_o.opcode = op_i.snoop_dirty ? DaWriteSlot : DaReadGrant;
-            data_o.way = op_i.way;
-            data_o.grant_valid = 1'b1;
-          end
-          if (io_read) begin
-            // the owner is now clean or gone, and nothing waits for an acknowledgment
-            trk_cmd_o.phase = PhaseDrain;
-            trk_cmd_o.release_line = 1'b1;
-            trk_cmd_o.drain_count = queue_used_i + 1'b1;
-          end else if (io_write) begin
-            // no data came back, so the l2 copy is the merge source
-            row_dir_o.sharers = '0;
-            row_dir_o.owner_valid = 1'b0;
-            data_o.opcode = DaReadSlot;
-            data_o.grant_valid = 1'b0;
-            trk_cmd_o.phase = PhaseFill;
-          end
-        end
-      end
-
-      KindFill: begin
-        if (opcode == OpAtomic && op_i.fill_error) begin
-          rsp_valid_o = 1'b1;
-          rsp_o.msg.opcode = RspAtomicResult;
-          rsp_o.msg.id = '0;
-          rsp_o.msg.status = StatusBusError;
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseDrain;
-          trk_cmd_o.release_line = 1'b1;
-        end else if (opcode == OpAtomic && credit_ok_i) begin
-          // the fill is installed dirty and the atomic follows from the array
-          row_write_o = 1'b1;
-          row_dir_o = '0;
-          row_dir_o.valid = 1'b1;
-          row_dir_o.dirty = 1'b1;
-          data_valid_o = 1'b1;
-          data_o.opcode = DaWriteSlot;
-          data_o.way = op_i.way;
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseFill;
-          trk_cmd_o.repost = 1'b1;
-          trk_cmd_o.repost_kind = KindAtomic;
-          trk_cmd_o.repost_wait = WaitNone;
-        end else if (io_write) begin
-          // merge source in the slot, or the fill failed
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseWbData;
-          trk_cmd_o.io_ready = 1'b1;
-        end else if (!credit_ok_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySubbankFull;
-          retry_wait = WaitCredit;
-        end else begin
-          data_valid_o = 1'b1;
-          data_o.way = op_i.way;
-          trk_cmd_o.valid = 1'b1;
-          if (is_prefetch) begin
-            // a prefetch fills with no holder and frees its entry once the slot is read
-            data_o.opcode = DaWriteSlot;
-            data_o.grant_valid = 1'b0;
-            trk_cmd_o.phase = PhaseDrain;
-            trk_cmd_o.release_line = 1'b1;
-            trk_cmd_o.drain_count = queue_used_i + 1'b1;
-            if (!op_i.fill_error) begin
-              row_write_o = 1'b1;
-              row_dir_o = '0;
-              row_dir_o.valid = 1'b1;
+            if (opcode == OpUpgrade) begin
+              decision.rsp_valid = 1'b1;
+              decision.rsp.msg.opcode = RspGrantMNoData;
+            end else begin
+              decision.data_valid = 1'b1;
+              decision.data.opcode = op_i.snoop_dirty ? DaWriteSlot : DaReadGrant;
+              decision.data.way = op_i.way;
+              decision.data.grant_valid = 1'b1;
             end
-          end else if (op_i.fill_error) begin
-            data_o.opcode = DaSlotGrant;
-            data_o.grant_valid = 1'b1;
-            data_o.grant.status = StatusBusError;
-            trk_cmd_o.phase = PhaseAck;
             if (io_read) begin
-              trk_cmd_o.phase = PhaseDrain;
-              trk_cmd_o.release_line = 1'b1;
-              trk_cmd_o.drain_count = queue_used_i + 1'b1;
+              // the owner is now clean or gone, and nothing waits for an acknowledgment
+              decision.trk_cmd.phase = PhaseDrain;
+              decision.trk_cmd.release_line = 1'b1;
+              decision.trk_cmd.drain_count = queue_used_i + 1'b1;
+            end else if (io_write) begin
+              // no data came back, so the l2 copy is the merge source
+              decision.row_dir.sharers = '0;
+              decision.row_dir.owner_valid = 1'b0;
+              decision.data.opcode = DaReadSlot;
+              decision.data.grant_valid = 1'b0;
+              decision.trk_cmd.phase = PhaseFill;
             end
-          end else if (io_read) begin
-            // installed clean with no holder
-            data_o.opcode = DaWriteSlot;
-            data_o.grant_valid = 1'b1;
-            trk_cmd_o.phase = PhaseDrain;
-            trk_cmd_o.release_line = 1'b1;
-            trk_cmd_o.drain_count = queue_used_i + 1'b1;
-            row_write_o = 1'b1;
-            row_dir_o = '0;
-            row_dir_o.valid = 1'b1;
+          end
+        end
+
+        KindFill: begin
+          if (opcode == OpAtomic && op_i.fill_error) begin
+            decision.rsp_valid = 1'b1;
+            decision.rsp.msg.opcode = RspAtomicResult;
+            decision.rsp.msg.id = '0;
+            decision.rsp.msg.status = StatusBusError;
+            decision.trk_cmd.valid = 1'b1;
+            decision.trk_cmd.phase = PhaseDrain;
+            decision.trk_cmd.release_line = 1'b1;
+          end else if (opcode == OpAtomic && credit_ok_i) begin
+            // the fill is installed dirty and the atomic follows from the array
+            decision.row_write = 1'b1;
+            decision.row_dir = '0;
+            decision.row_dir.valid = 1'b1;
+            decision.row_dir.dirty = 1'b1;
+            decision.data_valid = 1'b1;
+            decision.data.opcode = DaWriteSlot;
+            decision.data.way = op_i.way;
+            decision.trk_cmd.valid = 1'b1;
+            decision.trk_cmd.phase = PhaseFill;
+            decision.trk_cmd.repost = 1'b1;
+            decision.trk_cmd.repost_kind = KindAtomic;
+            decision.trk_cmd.repost_wait = WaitNone;
+          end else if (io_write) begin
+            // merge source in the slot, or the fill failed
+            decision.trk_cmd.valid = 1'b1;
+            decision.trk_cmd.phase = PhaseWbData;
+            decision.trk_cmd.io_ready = 1'b1;
+          end else if (!credit_ok_i) begin
+            decision = replayed(decision, ReplaySubbankFull, WaitCredit);
           end else begin
-            data_o.opcode = DaWriteSlot;
-            data_o.grant_valid = 1'b1;
-            data_o.grant.opcode = (opcode == OpReadShared) ? DatGrantE : DatGrantM;
-            trk_cmd_o.phase = PhaseAck;
-            row_write_o = 1'b1;
-            row_dir_o = '0;
-            row_dir_o.valid = 1'b1;
-            row_dir_o.sharers = requester;
-            row_dir_o.owner_valid = 1'b1;
-            row_dir_o.owner = port;
+            decision.data_valid = 1'b1;
+            decision.data.way = op_i.way;
+            decision.trk_cmd.valid = 1'b1;
+            if (is_prefetch) begin
+              // a prefetch fills with no holder and frees its entry once the slot is read
+              decision.data.opcode = DaWriteSlot;
+              decision.data.grant_valid = 1'b0;
+              decision.trk_cmd.phase = PhaseDrain;
+              decision.trk_cmd.release_line = 1'b1;
+              decision.trk_cmd.drain_count = queue_used_i + 1'b1;
+              if (!op_i.fill_error) begin
+                decision.row_write = 1'b1;
+                decision.row_dir = '0;
+                decision.row_dir.valid = 1'b1;
+              end
+            end else if (op_i.fill_error) begin
+              decision.data.opcode = DaSlotGrant;
+              decision.data.grant_valid = 1'b1;
+              decision.data.grant.status = StatusBusError;
+              decision.trk_cmd.phase = PhaseAck;
+              if (io_read) begin
+                decision.trk_cmd.phase = PhaseDrain;
+                decision.trk_cmd.release_line = 1'b1;
+                decision.trk_cmd.drain_count = queue_used_i + 1'b1;
+              end
+            end else if (io_read) begin
+              // installed clean with no holder
+              decision.data.opcode = DaWriteSlot;
+              decision.data.grant_valid = 1'b1;
+              decision.trk_cmd.phase = PhaseDrain;
+              decision.trk_cmd.release_line = 1'b1;
+              decision.trk_cmd.drain_count = queue_used_i + 1'b1;
+              decision.row_write = 1'b1;
+              decision.row_dir = '0;
+              decision.row_dir.valid = 1'b1;
+            end else begin
+              decision.data.opcode = DaWriteSlot;
+              decision.data.grant_valid = 1'b1;
+              decision.data.grant.opcode = (opcode == OpReadShared) ? DatGrantE : DatGrantM;
+              decision.trk_cmd.phase = PhaseAck;
+              decision.row_write = 1'b1;
+              decision.row_dir = '0;
+              decision.row_dir.valid = 1'b1;
+              decision.row_dir.sharers = requester;
+              decision.row_dir.owner_valid = 1'b1;
+              decision.row_dir.owner = port;
+            end
           end
         end
-      end
 
-      KindWbInstall: begin
-        if (io_write && (op_i.fill_error || !op_i.way_valid)) begin
-          trk_cmd_o.valid = 1'b1;
-          if (op_i.fill_error) begin
-            // the commit is discarded and the line stays unallocated
-            trk_cmd_o.phase = PhaseDrain;
-            trk_cmd_o.release_line = 1'b1;
-            trk_cmd_o.drain_count = '0;
+        KindWbInstall: begin
+          if (io_write && (op_i.fill_error || !op_i.way_valid)) begin
+            decision.trk_cmd.valid = 1'b1;
+            if (op_i.fill_error) begin
+              // the commit is discarded and the line stays unallocated
+              decision.trk_cmd.phase = PhaseDrain;
+              decision.trk_cmd.release_line = 1'b1;
+              decision.trk_cmd.drain_count = '0;
+            end else begin
+              // no way: the slot goes to memory and the line is held until the write is accepted
+              decision.trk_cmd.phase = PhaseWbData;
+              decision.trk_cmd.io_mem_write = 1'b1;
+            end
+          end else if (!credit_ok_i) begin
+            decision = replayed(decision, ReplaySubbankFull, WaitCredit);
           end else begin
-            // no way: the slot goes to memory and the line is held until the write is accepted
-            trk_cmd_o.phase = PhaseWbData;
-            trk_cmd_o.io_mem_write = 1'b1;
-          end
-        end else if (!credit_ok_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySubbankFull;
-          retry_wait = WaitCredit;
-        end else begin
-          data_valid_o = 1'b1;
-          data_o.opcode = DaWriteSlot;
-          data_o.way = op_i.way;
-          data_o.grant_valid = 1'b0;
-          row_write_o = 1'b1;
-          row_dir_o.valid = 1'b1;
-          row_dir_o.dirty = 1'b1;
-          if (io_write) begin
-            row_dir_o.sharers = '0;
-            row_dir_o.owner_valid = 1'b0;
-          end
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseDrain;
-          trk_cmd_o.release_line = 1'b1;
-          trk_cmd_o.drain_count = queue_used_i + 1'b1;
-        end
-      end
-
-      KindAtomic: begin
-        if (!credit_ok_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySubbankFull;
-          retry_wait = WaitCredit;
-        end else begin
-          data_valid_o = 1'b1;
-          data_o.opcode = DaAtomic;
-          data_o.way = op_i.way;
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseDrain;
-          trk_cmd_o.release_line = 1'b1;
-          trk_cmd_o.drain_count = queue_used_i + 1'b1;
-        end
-      end
-
-      default: begin
-        protocol_error_o = 1'b1;
-      end
-    endcase
-
-    // maintenance
-    if (maint_op) begin
-      row_write_o = 1'b0;
-      row_way_o = maint_way;
-      row_dir_o = maint_dir;
-      plru_touch_o = 1'b0;
-      tag_write_o = 1'b0;
-      trk_cmd_o = maint_trk;
-      snp_valid_o = 1'b0;
-      snp_o = maint_snp;
-      data_valid_o = 1'b0;
-      data_o = maint_data;
-      vb_alloc_valid_o = 1'b0;
-      vb_alloc_o = '0;
-      vb_refill_valid_o = 1'b0;
-      vb_refill_o = '0;
-      vb_unmatch_valid_o = 1'b0;
-      way_wait = 1'b0;
-      slot_clear_valid_o = 1'b0;
-      retry = 1'b0;
-      retry_cause = ReplaySetAlloc;
-      retry_wait = WaitNone;
-      rsp_valid_o = 1'b0;
-      lookup_o = 1'b0;
-      hit_o = 1'b0;
-      miss_o = 1'b0;
-      writeback_o = 1'b0;
-      back_invalidate_o = 1'b0;
-      victim_hit_o = 1'b0;
-      protocol_error_o = 1'b0;
-
-      if (op_i.kind == KindResume) begin
-        if (maint_keep_data && op_i.snoop_dirty && !credit_ok_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySubbankFull;
-          retry_wait = WaitCredit;
-        end else begin
-          // apply the snoop result, then decide the line again as a wake
-          row_write_o = 1'b1;
-          row_way_o = op_i.way;
-          row_dir_o = op_way_dir_i;
-          row_dir_o.sharers = op_way_dir_i.sharers & ~resume_drop;
-          row_dir_o.owner_valid = 1'b0;
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.phase = PhaseChained;
-          trk_cmd_o.repost = 1'b1;
-          trk_cmd_o.repost_kind = KindWake;
-          trk_cmd_o.repost_wait = WaitNone;
-          if (maint_keep_data && op_i.snoop_dirty) begin
-            row_dir_o.dirty = 1'b1;
-            data_valid_o = 1'b1;
-            data_o.opcode = DaWriteSlot;
-            data_o.way = op_i.way;
+            decision.data_valid = 1'b1;
+            decision.data.opcode = DaWriteSlot;
+            decision.data.way = op_i.way;
+            decision.data.grant_valid = 1'b0;
+            decision.row_write = 1'b1;
+            decision.row_dir.valid = 1'b1;
+            decision.row_dir.dirty = 1'b1;
+            if (io_write) begin
+              decision.row_dir.sharers = '0;
+              decision.row_dir.owner_valid = 1'b0;
+            end
+            decision.trk_cmd.valid = 1'b1;
+            decision.trk_cmd.phase = PhaseDrain;
+            decision.trk_cmd.release_line = 1'b1;
+            decision.trk_cmd.drain_count = queue_used_i + 1'b1;
           end
         end
-      end else if (set_conflict_i) begin
-        retry = 1'b1;
-        retry_cause = ReplaySetAlloc;
-      end else if (maint_by_way && !maint_dir.valid) begin
-        // an invalid way, also one that a miss has taken, is left alone
-        maint_finish = 1'b1;
-      end else if (op_i.kind == KindRequest && tail_valid_i) begin
-        if (!alloc_ok) begin
-          retry = 1'b1;
-          retry_cause = ReplayNoTracker;
-          retry_wait = WaitTracker;
-        end else begin
-          slot_clear_valid_o = 1'b1;
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.alloc = 1'b1;
-          trk_cmd_o.phase = PhaseChained;
-          trk_cmd_o.way_valid = 1'b0;
-          trk_cmd_o.chain = 1'b1;
-          trk_cmd_o.prev = tail_entry_i;
-        end
-      end else if (!maint_dir.valid) begin
-        // nothing in the l2, and the victim buffer is waited for through the snapshot
-        maint_finish = 1'b1;
-      end else if (maint_targets != '0) begin
-        if (op_i.kind == KindRequest && !alloc_ok) begin
-          retry = 1'b1;
-          retry_cause = ReplayNoTracker;
-          retry_wait = WaitTracker;
-        end else begin
-          snp_valid_o = 1'b1;
-          snp_o.opcode = (op_i.req.opcode == OpClean) ? SnpDown : SnpInv;
-          snp_o.targets = maint_targets;
-          slot_clear_valid_o = (op_i.kind == KindRequest);
-          trk_cmd_o.valid = 1'b1;
-          trk_cmd_o.alloc = (op_i.kind == KindRequest);
-          trk_cmd_o.phase = PhaseSnoop;
-          trk_cmd_o.way_valid = 1'b1;
-          trk_cmd_o.way = maint_way;
-        end
-      end else if (maint_keep_data && maint_dir.dirty) begin
-        if (!vb_free_valid_i) begin
-          retry = 1'b1;
-          retry_cause = ReplayNoVictim;
-          retry_wait = WaitVictim;
-        end else if (!credit_ok_i) begin
-          retry = 1'b1;
-          retry_cause = ReplaySubbankFull;
-          retry_wait = WaitCredit;
-        end else begin
-          // the dirty line leaves through a victim entry
-          vb_alloc_valid_o = 1'b1;
-          vb_alloc_o.victim = vb_free_victim_i;
-          vb_alloc_o.line = op_i.req.line;
-          vb_alloc_o.l2_dirty = 1'b1;
-          vb_alloc_o.read_array = 1'b1;
-          vb_alloc_o.drain_only = (op_i.req.opcode == OpClean);
-          data_valid_o = 1'b1;
-          data_o.opcode = DaReadVictim;
-          data_o.way = maint_way;
-          data_o.entry = EntryW'(vb_free_victim_i);
-          row_write_o = 1'b1;
-          row_dir_o.dirty = 1'b0;
-          if (op_i.req.opcode != OpClean) begin
-            row_dir_o = '0;
-          end
-          maint_finish = 1'b1;
-        end
-      end else begin
-        row_write_o = (op_i.req.opcode != OpClean);
-        row_dir_o = '0;
-        maint_finish = 1'b1;
-      end
 
-      // a woken operation frees its entry once its slot has left the sub-bank queue
-      if (maint_finish && op_i.kind == KindWake) begin
-        trk_cmd_o.valid = 1'b1;
-        trk_cmd_o.phase = PhaseDrain;
-        trk_cmd_o.release_line = 1'b1;
-        trk_cmd_o.drain_count = queue_used_i + DrainCountW'(data_valid_o);
-      end
+        KindAtomic: begin
+          if (!credit_ok_i) begin
+            decision = replayed(decision, ReplaySubbankFull, WaitCredit);
+          end else begin
+            decision.data_valid = 1'b1;
+            decision.data.opcode = DaAtomic;
+            decision.data.way = op_i.way;
+            decision.trk_cmd.valid = 1'b1;
+            decision.trk_cmd.phase = PhaseDrain;
+            decision.trk_cmd.release_line = 1'b1;
+            decision.trk_cmd.drain_count = queue_used_i + 1'b1;
+          end
+        end
+
+        default: begin
+          decision.protocol_error = 1'b1;
+        end
+      endcase
     end
 
     // a retried request goes back to the arbiter, a retried completion back to its entry
-    if (retry) begin
-      row_write_o = 1'b0;
-      plru_touch_o = 1'b0;
-      tag_write_o = 1'b0;
-      snp_valid_o = 1'b0;
-      data_valid_o = 1'b0;
-      vb_alloc_valid_o = 1'b0;
-      vb_refill_valid_o = 1'b0;
-      vb_unmatch_valid_o = 1'b0;
-      slot_clear_valid_o = 1'b0;
-      rsp_valid_o = 1'b0;
-      trk_cmd_o = '0;
-      trk_cmd_o.entry = op_i.entry;
+    if (decision.retry) begin
+      decision.row_write = 1'b0;
+      decision.plru_touch = 1'b0;
+      decision.tag_write = 1'b0;
+      decision.snp_valid = 1'b0;
+      decision.data_valid = 1'b0;
+      decision.vb_alloc_valid = 1'b0;
+      decision.vb_refill_valid = 1'b0;
+      decision.vb_unmatch_valid = 1'b0;
+      decision.slot_clear_valid = 1'b0;
+      decision.rsp_valid = 1'b0;
+      decision.writeback = 1'b0;
+      decision.back_invalidate = 1'b0;
+      decision.victim_hit = 1'b0;
+      decision.trk_cmd = '0;
+      decision.trk_cmd.entry = op_i.entry;
       // a wake without a way lets the i/o write chained on its line go first
-      trk_cmd_o.line = op_i.req.line;
-      trk_cmd_o.io_bypass = way_wait && (op_i.kind == KindWake);
-      lookup_o = 1'b0;
-      hit_o = 1'b0;
-      miss_o = 1'b0;
-      writeback_o = 1'b0;
-      back_invalidate_o = 1'b0;
-      victim_hit_o = 1'b0;
+      decision.trk_cmd.line = op_i.req.line;
+      decision.trk_cmd.io_bypass = decision.way_wait && (op_i.kind == KindWake);
       if (op_i.kind != KindRequest) begin
-        trk_cmd_o.valid = 1'b1;
-        trk_cmd_o.phase = (op_i.kind == KindWake) ? PhaseChained :
+        decision.trk_cmd.valid = 1'b1;
+        decision.trk_cmd.phase = (op_i.kind == KindWake) ? PhaseChained :
             (op_i.kind == KindResume) ? PhaseSnoop :
             (op_i.kind == KindFill) ? PhaseFill : PhaseWbData;
-        trk_cmd_o.repost = 1'b1;
-        trk_cmd_o.repost_kind = op_i.kind;
-        trk_cmd_o.repost_wait = retry_wait;
+        decision.trk_cmd.repost = 1'b1;
+        decision.trk_cmd.repost_kind = op_i.kind;
+        decision.trk_cmd.repost_wait = decision.retry_wait;
         if (op_i.kind == KindAtomic) begin
-          trk_cmd_o.phase = PhaseFill;
+          decision.trk_cmd.phase = PhaseFill;
         end
       end
     end
   end
 
-  assign replay_valid_o = retry && (op_i.kind == KindRequest);
+  // A request is looked up once, at the pass that decides it at the head of its line, which
+  // for a chained request is its wake. Replays, re-entries and line operations are not lookups.
+  always_comb begin
+    lookup_o = 1'b0;
+    if (!maint_op && !decision.retry && !decision.protocol_error
+        && (op_i.kind == KindWake || (op_i.kind == KindRequest && !decision.trk_cmd.chain))) begin
+      lookup_o = 1'b1;
+    end
+  end
+
+  assign hit_o = lookup_o && hit_i;
+  assign miss_o = lookup_o && !hit_i;
+
+  assign row_write_o = decision.row_write;
+  assign row_way_o = decision.row_way;
+  assign row_dir_o = decision.row_dir;
+  assign plru_touch_o = decision.plru_touch;
+  assign tag_write_o = decision.tag_write;
+  assign trk_cmd_o = decision.trk_cmd;
+  assign snp_valid_o = decision.snp_valid;
+  assign snp_o = decision.snp;
+  assign data_valid_o = decision.data_valid;
+  assign data_o = decision.data;
+  assign vb_alloc_valid_o = decision.vb_alloc_valid;
+  assign vb_alloc_o = decision.vb_alloc;
+  assign vb_refill_valid_o = decision.vb_refill_valid;
+  assign vb_refill_o = decision.vb_refill;
+  assign vb_unmatch_valid_o = decision.vb_unmatch_valid;
+  assign vb_unmatch_o = decision.vb_unmatch;
+  assign slot_clear_valid_o = decision.slot_clear_valid;
+  assign slot_clear_entry_o = entry;
+  assign replay_valid_o = decision.retry && (op_i.kind == KindRequest);
+  assign replay_cause_o = decision.retry_cause;
+  assign replay_wait_o = decision.retry_wait;
+  assign rsp_valid_o = decision.rsp_valid;
+  assign rsp_o = decision.rsp;
+  assign writeback_o = decision.writeback;
+  assign back_invalidate_o = decision.back_invalidate;
+  assign victim_hit_o = decision.victim_hit;
+  assign protocol_error_o = decision.protocol_error;
 
   logic unused;
   assign unused = ^{op_i.snoop_data, victim_dir_i.owner};
-  assign replay_cause_o = retry_cause;
-  assign replay_wait_o = retry_wait;
 
 endmodule

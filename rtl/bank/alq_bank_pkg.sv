@@ -116,4 +116,44 @@ package alq_bank_pkg;
     logic              keep_shared;
   } srsp_event_t;
 
+  // outcome of a P3 decision, before a replay clears it
+  typedef struct packed {
+    logic            row_write;
+    logic [WayW-1:0] row_way;
+    dir_entry_t      row_dir;
+    logic            plru_touch;
+    logic            tag_write;
+    trk_cmd_t        trk_cmd;
+    logic            snp_valid;
+    snp_req_t        snp;
+    logic            data_valid;
+    darr_cmd_t       data;
+    logic            vb_alloc_valid;
+    vb_alloc_t       vb_alloc;
+    logic            vb_refill_valid;
+    vb_refill_t      vb_refill;
+    logic            vb_unmatch_valid;
+    logic [3:0]      vb_unmatch;
+    logic            slot_clear_valid;
+    logic            rsp_valid;
+    bank_rsp_t       rsp;
+    logic            retry;
+    replay_cause_e   retry_cause;
+    wait_e           retry_wait;
+    logic            way_wait;
+    logic            writeback;
+    logic            back_invalidate;
+    logic            victim_hit;
+    logic            protocol_error;
+  } decision_t;
+
+  function automatic decision_t replayed(decision_t decision, replay_cause_e cause, wait_e wait_on);
+    decision_t result;
+    result = decision;
+    result.retry = 1'b1;
+    result.retry_cause = cause;
+    result.retry_wait = wait_on;
+    return result;
+  endfunction
+
 endpackage

@@ -60,7 +60,7 @@ module alq_ctrl
   localparam int unsigned Masters = 2;
   localparam int unsigned Sources = Banks + Masters;
   localparam int unsigned RegAddrW = ApbAddrW - 2;
-  localparam int unsigned NumBankCounters = 13;
+  localparam int unsigned NumBankCounters = 14;
   localparam int unsigned NumErrCounters = 5;
   localparam int unsigned EccIncW = $clog2(NumPipes * Banks + 1);
   localparam int unsigned ErrIncW = $clog2(Sources + 1);
@@ -606,23 +606,33 @@ module alq_ctrl
 
   logic [Banks-1:0][NumBankCounters-1:0][1:0] bank_inc;
 
-  // counter order within a bank: lookups, hits, misses, six replay causes, snoops,
-  // back-invalidations, writebacks, victim hits
+  function automatic logic [1:0] pipe_sum(logic [NumPipes-1:0] pulses);
+    return 2'(pulses[0]) + 2'(pulses[1]);
+  endfunction
+
+  function automatic logic [1:0] replay_sum(logic [NumPipes-1:0][NumReplayCauses-1:0] replays,
+                                            replay_cause_e cause);
+    return 2'(replays[0][cause]) + 2'(replays[1][cause]);
+  endfunction
+
+  // counter order within a bank: lookups, hits, misses, the first six replay causes, snoops,
+  // back-invalidations, writebacks, victim hits, and the replays behind a line operation
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_count
     always_comb begin
-      bank_inc[bank][0] = 2'(bank_ctrl_events_i[bank].lookup[0]) +
-          2'(bank_ctrl_events_i[bank].lookup[1]);
-      bank_inc[bank][1] = 2'(bank_ctrl_events_i[bank].hit[0]) + 2'(bank_ctrl_events_i[bank].hit[1]);
-      bank_inc[bank][2] = 2'(bank_ctrl_events_i[bank].miss[0]) +
-          2'(bank_ctrl_events_i[bank].miss[1]);
-      for (int cause = 0; cause < NumReplayCauses; cause++) begin
-        bank_inc[bank][3+cause] = 2'(bank_ctrl_events_i[bank].replay[0][cause]) +
-            2'(bank_ctrl_events_i[bank].replay[1][cause]);
-      end
+      bank_inc[bank][0]  = pipe_sum(bank_ctrl_events_i[bank].lookup);
+      bank_inc[bank][1]  = pipe_sum(bank_ctrl_events_i[bank].hit);
+      bank_inc[bank][2]  = pipe_sum(bank_ctrl_events_i[bank].miss);
+      bank_inc[bank][3]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplaySetAlloc);
+      bank_inc[bank][4]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayNoTracker);
+      bank_inc[bank][5]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayNoVictim);
+      bank_inc[bank][6]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayWaysBusy);
+      bank_inc[bank][7]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplaySubbankFull);
+      bank_inc[bank][8]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayVictimDrain);
       bank_inc[bank][9]  = 2'(bank_ctrl_events_i[bank].snoop);
-      bank_inc[bank][10] = 2'(bank_ctrl_events_i[bank].back_invalidate);
-      bank_inc[bank][11] = 2'(bank_ctrl_events_i[bank].writeback);
-      bank_inc[bank][12] = 2'(bank_ctrl_events_i[bank].victim_hit);
+      bank_inc[bank][10] = pipe_sum(bank_ctrl_events_i[bank].back_invalidate);
+      bank_inc[bank][11] = pipe_sum(bank_ctrl_events_i[bank].writeback);
+      bank_inc[bank][12] = pipe_sum(bank_ctrl_events_i[bank].victim_hit);
+      bank_inc[bank][13] = replay_sum(bank_ctrl_events_i[bank].replay, ReplayBehindMaint);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

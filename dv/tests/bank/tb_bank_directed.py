@@ -445,7 +445,7 @@ async def victim_refill_and_evict(dut):
     await env.cycles(100)
     env.adapter.mem_wdat_ready.hold = False
     await env.run(*misses, late)
-    assert env.adapter.event_totals.get(("victim_hit", 0)), "no miss refilled from the victim buffer"
+    assert env.adapter.events_of("victim_hit"), "no miss refilled from the victim buffer"
     for line in [line_x] + others + more:
         await env.release(line)
     await env.access(0, RS, line_x)

@@ -284,14 +284,14 @@ async def atomic_victim_hit(dut):
     await env.run(*[env.agents[1].issue(RS, filler) for filler in fillers])
     for filler in fillers[:1]:
         await env.release(filler)
-    hits = env.adapter.event_totals.get(("victim_hit", 0), 0)
+    hits = env.adapter.events_of("victim_hit")
     start = env.cycle
     request = issue_atomic(env, 2, line, 40, AmoOp.MAXU, 0x8000_0000_0000_0000)
     await env.cycles(100)
     env.adapter.mem_wdat_ready.hold = False
     await env.run(request)
     expect_atomic(env, request, 40, AmoOp.MAXU, 0x8000_0000_0000_0000, 0, True)
-    assert env.adapter.event_totals.get(("victim_hit", 0), 0) > hits, "the atomic did not refill from the victim"
+    assert env.adapter.events_of("victim_hit") > hits, "the atomic did not refill from the victim"
     assert not [entry for entry in env.memory.read_log if entry[0] >= start and entry[1] == line], (
         "the atomic read memory instead of the victim entry")
     for filler in fillers[1:]:

@@ -378,11 +378,11 @@ async def io_write_over_victim(dut):
         env.adapter.mem_wdat_ready.hold = True
         others = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
         await env.run(*[env.agents[1].issue(RS, other) for other in others])
-        hits = env.adapter.event_totals.get(("victim_hit", 0), 0)
+        hits = env.adapter.events_of("victim_hit")
         start = env.cycle
         await io.write(line, strobe, random_words(env))
         assert not env.memory_reads_since(start, line), "the write read memory with the line in the victim buffer"
-        refilled = env.adapter.event_totals.get(("victim_hit", 0), 0) > hits
+        refilled = env.adapter.events_of("victim_hit") > hits
         assert refilled == (strobe != FULL), f"victim refill {refilled} for strobe {strobe:#x}"
         await env.cycles(100)
         env.adapter.mem_wdat_ready.hold = False
@@ -591,7 +591,7 @@ async def io_full_write_over_victim_no_way(dut):
         env.agents[port].hold_acks = True
         await env.access(port, RS, other)
     start = env.cycle
-    hits = adapter.event_totals.get(("victim_hit", 0), 0)
+    hits = adapter.events_of("victim_hit")
     await io.write(line, FULL, random_words(env), mask_index=3)
 
     # with the ways free again, a miss must wait for the old entry to drain rather than refill from it
@@ -603,7 +603,7 @@ async def io_full_write_over_victim_no_way(dut):
     assert reader.finished is None, "a miss was served while the victim write was held"
     adapter.mem_wdat_ready.hold = False
     await env.run(reader)
-    assert adapter.event_totals.get(("victim_hit", 0), 0) == hits, "a miss refilled the old victim copy"
+    assert adapter.events_of("victim_hit") == hits, "a miss refilled the old victim copy"
     assert len(tracker_writes(env, line, start)) == 1, "the full write did not go to memory"
     for other in others:
         await env.release(other)

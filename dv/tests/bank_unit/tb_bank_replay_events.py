@@ -3,7 +3,7 @@ import cocotb
 from tb.bank_pkg import PKG
 from tb_bank_smoke import OP_READ_SHARED, BankBench, line_of
 
-CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain")
+CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain", "behind_maint")
 NO_TRACKER = CAUSES.index("no_tracker")
 
 

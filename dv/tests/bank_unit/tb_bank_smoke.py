@@ -63,10 +63,10 @@ MEM_WR = Struct(("line", 42), ("tag", 6))
 MEM_WDAT = Struct(("beat", 1), ("poison", 4), ("data", 256))
 MEM_DONE = Struct(("tag", 6), ("error", 1))
 EVENTS = Struct(
-    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 12), ("snoop", 1), ("back_invalidate", 1),
-    ("writeback", 1), ("victim_hit", 1), ("ecc_corrected", 2), ("ecc_uncorrected", 2),
+    ("lookup", 2), ("hit", 2), ("miss", 2), ("replay", 14), ("snoop", 1), ("back_invalidate", 2),
+    ("writeback", 2), ("victim_hit", 2), ("ecc_corrected", 2), ("ecc_uncorrected", 2),
 )
-REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain")
+REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain", "behind_maint")
 ERR = Struct(("kind", 3), ("line", 42), ("word", 3), ("syndrome", 8))
 
 
@@ -522,13 +522,11 @@ class BankBench:
                 memory.done.append((self.cycle + 5, write["tag"]))
 
         events = EVENTS.unpack(int(dut.bank_ctrl_events_o.value))
-        for name in ("lookup", "hit", "miss"):
+        for name in ("lookup", "hit", "miss", "snoop", "back_invalidate", "writeback", "victim_hit"):
             self.counts[name] += bin(events[name]).count("1")
-        for name in ("snoop", "back_invalidate", "writeback", "victim_hit"):
-            self.counts[name] += events[name]
         for index, cause in enumerate(REPLAY_CAUSES):
             for pipe in range(2):
-                self.counts[cause] += (events["replay"] >> (6 * pipe + index)) & 1
+                self.counts[cause] += (events["replay"] >> (len(REPLAY_CAUSES) * pipe + index)) & 1
         if int(dut.bank_ctrl_err_valid_o.value):
             report = ERR.unpack(int(dut.bank_ctrl_err_o.value))
             self.errors.append(report)

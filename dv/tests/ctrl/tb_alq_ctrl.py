@@ -19,11 +19,11 @@ EVENT_FIELDS = [
     ("lookup", 2),
     ("hit", 2),
     ("miss", 2),
-    ("replay", 12),
+    ("replay", 14),
     ("snoop", 1),
-    ("back_invalidate", 1),
-    ("writeback", 1),
-    ("victim_hit", 1),
+    ("back_invalidate", 2),
+    ("writeback", 2),
+    ("victim_hit", 2),
     ("ecc_corrected", 2),
     ("ecc_uncorrected", 2),
 ]
@@ -39,14 +39,17 @@ REPLAY_NAMES = [
     "REPLAY_WAYS_BUSY",
     "REPLAY_SUBBANK_FULL",
     "REPLAY_VICTIM_DRAIN",
+    "REPLAY_BEHIND_MAINT",
 ]
-SINGLE_EVENTS = [
-    ("snoop", "SNOOPS"),
+SINGLE_EVENTS = [("snoop", "SNOOPS")]
+PIPE_EVENTS = [
+    ("lookup", "LOOKUPS"),
+    ("hit", "HITS"),
+    ("miss", "MISSES"),
     ("back_invalidate", "BACK_INVALIDATES"),
     ("writeback", "WRITEBACKS"),
     ("victim_hit", "VICTIM_HITS"),
 ]
-PIPE_EVENTS = [("lookup", "LOOKUPS"), ("hit", "HITS"), ("miss", "MISSES")]
 
 
 def pack(fields, values):
@@ -339,12 +342,13 @@ async def unmapped_addresses(dut):
     bench = Bench(dut)
     await bench.start()
     regs = bench.regs
-    unmapped = [0x0014, 0x0098, 0x0100, 0x0180, 0x01FC, 0x0434, 0x043C, 0x0520, 0x0550, 0x0600, 0xFFFC,
+    unmapped = [0x0014, 0x0098, 0x0100, 0x0180, 0x01FC, 0x0438, 0x043C, 0x0520, 0x0550, 0x0600, 0xFFFC,
                 0x0070, 0x00B4, regs.ID + 1, regs.at("PORT_MASK", 0) + 2]
     for offset in unmapped:
         await bench.read(offset, error=True)
         await bench.write(offset, 0xFFFFFFFF, error=True)
     mapped = [regs.ID, regs.STATUS, regs.at("IO_MASK", 3), regs.at("INJECT", 3), regs.at("BANK_VICTIM_HITS", 3),
+              regs.at("BANK_REPLAY_BEHIND_MAINT", 3),
               regs.at("PORT_REQUESTS", 7), regs.at("MEM_WRITE_BEATS", 1), regs.CNT_PROTOCOL_ERR, regs.ERR_ADDR_HI]
     for offset in mapped:
         await bench.read(offset)

@@ -1,3 +1,4 @@
+import bisect
 import random
 
 import cocotb
@@ -7,6 +8,7 @@ from tb.l1_model import Atomic, L1Config, Load, Store
 from tb.protocol import (
     NUM_BANKS,
     NUM_PORTS,
+    VICTIM_ID_BASE,
     AmoOp,
     ReqMsg,
     ReqOp,
@@ -22,6 +24,7 @@ from tb.protocol import (
 )
 from tb.traffic import shared_traffic
 from top_common import PORT_MASK, SET_STRIDE, confine, evict_from_l2, finish, start_env
+from use_case5_common import BY_ADDRESS, CLEAN, FAST_MEMORY, Maintenance, line_at
 
 BANK_EVENTS = (
     "lookups",
@@ -37,11 +40,12 @@ BANK_EVENTS = (
     "back_invalidates",
     "writebacks",
     "victim_hits",
+    "replay_behind_maint",
 )
-REPLAYS = BANK_EVENTS[3:9]
-DEMANDS = (ReqOp.READ_SHARED, ReqOp.READ_UNIQUE, ReqOp.UPGRADE, ReqOp.ATOMIC)
+REPLAYS = BANK_EVENTS[3:9] + ("replay_behind_maint",)
 # bank counts that may grow by two a cycle, one per lookup pipe
-PIPE_EVENTS = BANK_EVENTS[:9]
+PIPE_EVENTS = tuple(name for name in BANK_EVENTS if name != "snoops")
+GRANTS = (RspOp.GRANT_M_NO_DATA, RspOp.WRITE_BACK_GO, RspOp.ATOMIC_RESULT)
 SCALAR_COUNTERS = {
     "ecc_corrected": 0x00A0,
     "ecc_uncorrected": 0x00A4,
@@ -118,12 +122,19 @@ class Tally:
         self.env = env
         self.clear()
         requested = env.packed.on_req
+        delivered = env.packed.on_dat
 
         def on_req(port, message, cycle):
             requested(port, message, cycle)
             self._request(port, message, cycle)
 
+        def on_dat(port, message, cycle):
+            delivered(port, message, cycle)
+            if message.beat == 0:
+                self._grant(port, message, cycle)
+
         env.packed.on_req = on_req
+        env.packed.on_dat = on_dat
         env.packed.on_rsp = self._response
         env.packed.on_snp = self._snoop
         env.memory_hooks.append(self._memory)
@@ -134,6 +145,8 @@ class Tally:
         self.first_request = {}
         self.txn_lines = {}
         self.snoops = []
+        self.grants = {}
+        self.refused = [0] * NUM_BANKS
         self.writebacks_taken = [0] * NUM_BANKS
         self.reads = []
         self.read_beats = [0] * MASTERS
@@ -143,20 +156,27 @@ class Tally:
 
     def _request(self, port, message, cycle):
         line = line_of(message.addr)
-        self.requests[port] += 1
+        # a request with an undefined opcode is dropped at the port
+        if message.opcode in set(ReqOp):
+            self.requests[port] += 1
         self.request_log.append((cycle, port, line, message.opcode))
         self.first_request.setdefault(line, cycle)
         self.txn_lines[(port, message.txn)] = line
 
     def _response(self, port, message, cycle):
+        line = self.txn_lines[(port, message.txn)]
         if message.opcode == RspOp.WRITE_BACK_GO:
-            self.writebacks_taken[bank_of(self.txn_lines[(port, message.txn)])] += 1
+            self.writebacks_taken[bank_of(line)] += 1
+        if message.opcode == RspOp.ATOMIC_RESULT and message.status == Status.UNSUPPORTED:
+            self.refused[bank_of(line)] += 1
+        elif message.opcode in GRANTS:
+            self._grant(port, message, cycle)
+
+    def _grant(self, port, message, cycle):
+        self.grants.setdefault(message.id, []).append((cycle, self.txn_lines[(port, message.txn)]))
 
     def _snoop(self, port, message, cycle):
-        # a SnpInv to a line that no port has a request open for can only be a back-invalidation
-        lines_open = {line for _, _, line in self.env.reference.outstanding.values()}
-        back = message.opcode == SnpOp.INV and message.line not in lines_open
-        self.snoops.append((cycle, port, message.opcode, message.line, back))
+        self.snoops.append((cycle, port, message.opcode, message.line, message.id))
 
     def _memory(self, cycle, sampled):
         if self.env.in_reset:
@@ -179,11 +199,68 @@ class Tally:
     def bank_requests(self, bank, opcodes=None):
         return sum(1 for _, _, line, opcode in self.request_log if bank_of(line) == bank and (opcodes is None or opcode in opcodes))
 
+    def bank_lookups(self, bank):
+        # every request with a defined opcode is looked up once, unless refused
+        return self.bank_requests(bank, set(ReqOp)) - self.refused[bank]
+
     def bank_reads(self, bank):
         return sum(1 for _, line in self.reads if bank_of(line) == bank)
 
-    def bank_snoops(self, bank, back=None):
-        return sum(1 for entry in self.snoops if bank_of(entry[3]) == bank and (back is None or entry[4] == back))
+    def bank_snoops(self, bank):
+        return sum(1 for entry in self.snoops if bank_of(entry[3]) == bank)
+
+    def snoop_operations(self, bank):
+        """The snoops of a bank as (line, opcode, ports, back-invalidation), from their messages.
+
+        The messages of one snoop carry the same id, line and opcode and go to distinct L1s. A later snoop
+        with the same id, line and opcode comes only after a grant of the line, since its holders must take
+        the line again, or after a grant from the same tracker entry, which ends the transaction. A snoop
+        whose id names a victim entry is a back-invalidation, and so is a SnpInv whose tracker entry next
+        grants a request for another line, the miss that evicted it.
+        """
+        line_grants = {}
+        for grants in self.grants.values():
+            for cycle, line in grants:
+                line_grants.setdefault(line, []).append(cycle)
+        for cycles in line_grants.values():
+            cycles.sort()
+
+        def granted(cycles, first, last):
+            return bisect.bisect_right(cycles, last) > bisect.bisect_right(cycles, first)
+
+        def cycles_of(ident):
+            return [cycle for cycle, _ in self.grants.get(ident, [])]
+
+        operations = []
+        current = {}
+        for cycle, port, opcode, line, ident in self.snoops:
+            if bank_of(line) != bank:
+                continue
+            key = (ident, line, opcode)
+            operation = current.get(key)
+            if (operation is None or port in operation[3]
+                    or granted(line_grants.get(line, []), operation[0], cycle)
+                    or granted(cycles_of(ident), operation[0], cycle)):
+                operation = (cycle, line, opcode, set(), ident)
+                current[key] = operation
+                operations.append(operation)
+            operation[3].add(port)
+
+        results = []
+        for cycle, line, opcode, ports, ident in operations:
+            back = (ident & 0x3F) >= VICTIM_ID_BASE
+            grants = self.grants.get(ident, [])
+            index = bisect.bisect_right(cycles_of(ident), cycle)
+            if opcode == SnpOp.INV and index < len(grants) and grants[index][1] != line:
+                back = True
+            results.append((line, opcode, ports, back))
+        return results
+
+    def back_invalidations(self, bank):
+        return sum(1 for *_, back in self.snoop_operations(bank) if back)
+
+    def back_messages(self, bank):
+        return sum(len(ports) for _, _, ports, back in self.snoop_operations(bank) if back)
 
     def read_before_request(self):
         return [line for cycle, line in self.reads if self.first_request.get(line, cycle + 1) > cycle]
@@ -210,9 +287,6 @@ class Comparison:
     def within(self, name, seen, low, high):
         self._note(low <= seen <= high, f"{name}: counted {seen}, expected {low} to {high}")
 
-    def one_of(self, name, seen, choices):
-        self._note(seen in choices, f"{name}: counted {seen}, expected one of {sorted(set(choices))}")
-
     def verdict(self):
         assert not self.problems, f"{len(self.problems)} counter mismatches, first: {self.problems[0]}"
 
@@ -228,8 +302,12 @@ async def counting(dut, **options):
     return env, Tally(env), Comparison(dut._log)
 
 
-def compare_traffic(check, counts, tally):
-    # exact for every counter whose events the ports show one for one
+def compare_traffic(check, counts, tally, lookups=None, snoops=True):
+    """Exact checks of every counter that the ports show one for one.
+
+    lookups gives the lookups expected per bank where the traffic has more than the ports' requests, and
+    snoops=False leaves the snoop counts to the test where some snoops answer no port request.
+    """
     for port in range(NUM_PORTS):
         check.exact(f"PORT_REQUESTS({port})", counts[("port_requests", port)], tally.requests[port])
     for master in range(MASTERS):
@@ -238,20 +316,19 @@ def compare_traffic(check, counts, tally):
     for bank in range(NUM_BANKS):
         check.exact(f"BANK_WRITEBACKS({bank})", counts[("writebacks", bank)], tally.writebacks_taken[bank])
 
-        # every lookup hits or misses, every demand request is looked up, and every memory read or
+        # every lookup hits or misses, every request is looked up once, and every memory read or
         # victim refill comes from its own missed lookup
-        lookups, hits, misses = (counts[(name, bank)] for name in ("lookups", "hits", "misses"))
-        check.exact(f"BANK_HITS({bank}) + BANK_MISSES({bank})", hits + misses, lookups)
-        requests = tally.bank_requests(bank, DEMANDS)
-        check.at_least(f"BANK_LOOKUPS({bank})", lookups, requests)
+        found, hits, misses = (counts[(name, bank)] for name in ("lookups", "hits", "misses"))
+        check.exact(f"BANK_HITS({bank}) + BANK_MISSES({bank})", hits + misses, found)
+        expected = tally.bank_lookups(bank) if lookups is None else lookups[bank]
+        check.exact(f"BANK_LOOKUPS({bank})", found, expected)
         check.at_least(f"BANK_MISSES({bank})", misses, tally.bank_reads(bank) + counts[("victim_hits", bank)])
 
-        # whether a snoop to several L1s or a back-invalidation counts once, per message or not at
-        # all is open, so only the bounds are checked
-        messages = tally.bank_snoops(bank)
-        check.within(f"BANK_SNOOPS({bank})", counts[("snoops", bank)], min(messages, 1), messages)
-        inv = sum(1 for entry in tally.snoops if bank_of(entry[3]) == bank and entry[2] == SnpOp.INV)
-        check.within(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], 0, inv)
+        # one snoop per line snooped, and one back-invalidation per victim line
+        if snoops:
+            operations = tally.snoop_operations(bank)
+            check.exact(f"BANK_SNOOPS({bank})", counts[("snoops", bank)], len(operations))
+            check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], tally.back_invalidations(bank))
 
 
 def idle_bank_zero(check, counts, bank):
@@ -336,7 +413,7 @@ async def counters_sequential_exact(dut):
         check.exact(f"BANK_MISSES({bank})", counts[("misses", bank)], tally.bank_reads(bank))
         # every snoop here has one target and none is a back-invalidation
         check.exact(f"BANK_SNOOPS({bank})", counts[("snoops", bank)], tally.bank_snoops(bank))
-        check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], tally.bank_snoops(bank, back=True))
+        check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], 0)
         check.exact(f"BANK_VICTIM_HITS({bank})", counts[("victim_hits", bank)], 0)
         for name in REPLAYS:
             check.exact(f"{name} of bank {bank}", counts[(name, bank)], 0)
@@ -454,7 +531,7 @@ async def counters_replays_and_victims(dut):
     counts = await read_counters(env, [("replay_ways_busy", bank), ("back_invalidates", bank)])
     # one replay when the way is found busy, and at most one more for the release of the first line
     check.within("BANK_REPLAY_WAYS_BUSY behind a held way", counts[("replay_ways_busy", bank)], 1, 2)
-    check.exact("BANK_BACK_INVALIDATES of the owned victim", counts[("back_invalidates", bank)], tally.bank_snoops(bank, back=True))
+    check.exact("BANK_BACK_INVALIDATES of the owned victim", counts[("back_invalidates", bank)], tally.back_invalidations(bank))
 
     # dirty lines with no L1 holder, one a set, each in the only way its ports may use
     dirty = [bank_line(bank, 8 + index) for index in range(72)]
@@ -516,7 +593,6 @@ async def counters_replays_and_victims(dut):
     check.within("BANK_REPLAY_NO_TRACKER", counts[("replay_no_tracker", bank)], 1, 2 * env.cycle)
 
     compare_traffic(check, counts, tally)
-    check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], tally.bank_snoops(bank, back=True))
     check.exact(f"BANK_VICTIM_HITS({bank})", counts[("victim_hits", bank)], 1)
     for other_bank in set(range(NUM_BANKS)) - {bank}:
         idle_bank_zero(check, counts, other_bank)
@@ -534,19 +610,25 @@ async def counters_lookups_of_writebacks_and_evicts(dut):
         await env.execute(0, Load(addr_of(clean)))
         await env.execute(0, Store(addr_of(dirty), dirty))
     await env.wait_idle()
-    names = [("lookups", bank) for bank in range(NUM_BANKS)]
+    names = [(name, bank) for bank in range(NUM_BANKS) for name in ("lookups", "hits", "writebacks")]
     before = await read_counters(env, names)
     mark = len(tally.request_log)
 
-    # an Evict and a WriteBack are decided at P3 from the tag and directory entry of their line
+    # an Evict and a WriteBack are decided at P3 from the tag and directory entry of their line, and
+    # both find the line in the bank
     for clean, dirty in lines:
         assert env.l1s[0].evict(clean) and env.l1s[0].evict(dirty)
         await env.wait_idle()
     after = await read_counters(env, names)
     for bank in range(NUM_BANKS):
-        sent = sum(1 for _, _, line, _ in tally.request_log[mark:] if bank_of(line) == bank)
-        check.exact(f"BANK_LOOKUPS({bank}) for an Evict and a WriteBack", after[("lookups", bank)] - before[("lookups", bank)], sent)
-        check.exact(f"Evicts and WriteBacks to bank {bank}", sent, 2)
+        sent = [opcode for _, _, line, opcode in tally.request_log[mark:] if bank_of(line) == bank]
+        grown = {name: after[(name, bank)] - before[(name, bank)] for name in ("lookups", "hits", "writebacks")}
+        check.exact(f"BANK_LOOKUPS({bank}) for an Evict and a WriteBack", grown["lookups"], len(sent))
+        check.exact(f"BANK_HITS({bank}) for an Evict and a WriteBack", grown["hits"], len(sent))
+        check.exact(f"BANK_WRITEBACKS({bank}) for a WriteBack", grown["writebacks"], 1)
+        check.exact(f"Evicts and WriteBacks to bank {bank}", sorted(sent), [ReqOp.WRITE_BACK, ReqOp.EVICT])
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
     check.verdict()
     await finish(env)
 
@@ -585,17 +667,29 @@ async def counters_random_traffic(dut):
     rate = max((after[("lookups", bank)] - before[("lookups", bank)]) / span for bank in range(NUM_BANKS))
     dut._log.info(f"most lookups a cycle in one bank over {span} cycles: {rate:.2f}")
 
+    # The L1s also evict at random once their programs are done, and an Evict sent while the
+    # counters are read would be in the testbench's count but not in the one read, so the random
+    # evictions stop before the final reads.
+    assert await env.wait_for(lambda: all(l1.program is None for l1 in env.l1s), 80_000), "programs not done"
+    for l1 in env.l1s:
+        l1.config.evict_rate = 0.0
     await finish(env, limit=80_000)
+    start = env.cycle
     counts = await read_counters(env)
+    late = [entry for entry in tally.request_log if entry[0] >= start]
+    assert not late, f"requests sent while the counters were read: {late}"
     compare_traffic(check, counts, tally)
-    snoops = sum(tally.bank_snoops(bank) for bank in range(NUM_BANKS))
-    back = sum(tally.bank_snoops(bank, back=True) for bank in range(NUM_BANKS))
+    snoops = sum(len(tally.snoop_operations(bank)) for bank in range(NUM_BANKS))
+    back = sum(tally.back_invalidations(bank) for bank in range(NUM_BANKS))
+    messages = sum(tally.bank_snoops(bank) for bank in range(NUM_BANKS))
     dut._log.info(
-        f"{sum(tally.requests)} requests, {len(tally.reads)} memory reads, {snoops} snoops of which {back} back-invalidations"
+        f"{sum(tally.requests)} requests, {len(tally.reads)} memory reads, {snoops} snoops in {messages} messages, "
+        f"{back} of them back-invalidations"
     )
     for bank in range(NUM_BANKS):
         dut._log.info("bank %d: %s" % (bank, ", ".join(f"{name} {counts[(name, bank)]}" for name in BANK_EVENTS)))
-        dut._log.info(f"bank {bank}: {tally.bank_snoops(bank)} snoop messages, {tally.bank_snoops(bank, back=True)} to lines with no request open")
+    # a snoop to several L1s and a back-invalidation of a line held twice both occurred
+    assert messages > snoops, "every snoop went to one L1"
     assert back > 0 and sum(tally.writebacks_taken) > 0 and sum(tally.write_beats) > 0, "the traffic lacks an event kind"
     check.verdict()
 
@@ -646,6 +740,13 @@ async def counters_prefetch(dut):
     for name in ("pf_issued", "pf_dropped"):
         check.exact(f"{name} with distance 0 and then disabled", final[name], later[name])
     check.exact("PF_USED with distance 0 and then disabled", final["pf_used"], later["pf_used"])
+
+    # every prefetch placed in a queue head is looked up once, also one that the bank drops
+    counts = await read_counters(env)
+    lookups = sum(counts[("lookups", bank)] for bank in range(NUM_BANKS))
+    requests = sum(tally.bank_lookups(bank) for bank in range(NUM_BANKS))
+    check.exact("BANK_LOOKUPS of all banks", lookups, requests + final["pf_issued"])
+    compare_traffic(check, counts, tally, lookups=[counts[("lookups", bank)] for bank in range(NUM_BANKS)])
     check.verdict()
     await finish(env)
 
@@ -668,7 +769,7 @@ async def counters_snoop_targets(dut):
     messages = len(tally.snoops) - mark
     check.exact("SnpInv messages for a ReadUnique over three sharers", messages, 3)
     fanned = after[("snoops", bank)] - before[("snoops", bank)]
-    check.one_of("BANK_SNOOPS for one snoop to three sharers", fanned, (1, messages))
+    check.exact("BANK_SNOOPS for one snoop to three sharers", fanned, 1)
 
     # a back-invalidation of a line held by two sharers
     await confine(env, range(NUM_PORTS))
@@ -683,9 +784,10 @@ async def counters_snoop_targets(dut):
     await env.wait_idle()
     after = await read_counters(env, names)
     messages = len(tally.snoops) - mark
-    check.exact("back-invalidation messages for a victim held by two sharers", tally.bank_snoops(bank, back=True), 2)
-    check.one_of("BANK_BACK_INVALIDATES for one victim line held twice", after[names[1]] - before[names[1]], (1, messages))
-    check.one_of("BANK_SNOOPS for a back-invalidation to two sharers", after[names[0]] - before[names[0]], (0, 1, messages))
+    check.exact("back-invalidation messages for a victim held by two sharers", tally.back_messages(bank), 2)
+    check.exact("snoop messages after the miss", messages, 2)
+    check.exact("BANK_BACK_INVALIDATES for one victim line held twice", after[names[1]] - before[names[1]], 1)
+    check.exact("BANK_SNOOPS for a back-invalidation to two sharers", after[names[0]] - before[names[0]], 1)
     dut._log.info(
         "one snoop to three sharers counted %d; a back-invalidation to two sharers counted %d back-invalidations and %d snoops"
         % (fanned, after[names[1]] - before[names[1]], after[names[0]] - before[names[0]])
@@ -723,10 +825,9 @@ async def counters_io(dut):
         full_misses[bank] += 1
 
     counts = await read_counters(env)
-    compare_traffic(check, counts, tally)
+    compare_traffic(check, counts, tally, lookups=line_requests)
     for bank in range(NUM_BANKS):
         check.exact(f"BANK_MISSES({bank})", counts[("misses", bank)], tally.bank_reads(bank) + full_misses[bank])
-        check.within(f"BANK_LOOKUPS({bank})", counts[("lookups", bank)], line_requests[bank], 2 * env.cycle)
         check.exact(f"BANK_SNOOPS({bank})", counts[("snoops", bank)], tally.bank_snoops(bank))
         check.exact(f"snoop messages of bank {bank}", tally.bank_snoops(bank), 2)
         check.exact(f"BANK_BACK_INVALIDATES({bank})", counts[("back_invalidates", bank)], 0)
@@ -781,10 +882,58 @@ async def counters_maintenance(dut):
     check.exact("MAINT_STATUS write error", write_error, 1)
     check.exact("requests from the cores", sum(tally.requests), 0)
     check.exact(f"BANK_WRITEBACKS({bank})", counts[("writebacks", bank)], 0)
+
+    # line operations are not lookups and their retries are not replays; the snoops are a SnpDown for
+    # the clean, a SnpInv for the invalidate and a SnpInv of the cleaned line's sharer by the flush
+    check.exact(f"snoops of the operations in bank {bank}", len(tally.snoop_operations(bank)), 3)
+    for other in range(NUM_BANKS):
+        for name in ("lookups",) + REPLAYS:
+            check.exact(f"{name} of bank {other}", counts[(name, other)], 0)
     dut._log.info(
         f"maintenance in bank {bank}: {tally.bank_snoops(bank)} snoop messages; "
         + ", ".join(f"{name} {counts[(name, bank)]}" for name in BANK_EVENTS)
     )
+    check.verdict()
+    await finish(env)
+
+
+@cocotb.test()
+async def counters_replay_behind_line_operation(dut):
+    env, tally, check = await counting(dut, memory_config=FAST_MEMORY)
+    maint = Maintenance(env)
+    bank = 1
+
+    # a clean of a dirty line with no holder, and a load of the line sent from 8 cycles before to 15
+    # cycles after the command, so that some load reaches P3 right behind the line operation
+    offsets = range(-8, 16)
+    for offset in offsets:
+        line = line_at(bank, 40 + offset, 0x1A0)
+        await env.execute(0, Store(addr_of(line), offset & 0xFF))
+        assert env.l1s[0].evict(line)
+        assert await env.wait_for(lambda: not env.l1s[0].writebacks, 2_000)
+        await maint.aim(BY_ADDRESS, line)
+        load = Load(addr_of(line))
+        if offset < 0:
+            env.l1s[1 + offset % 7].submit(load)
+            await env.cycles(-offset)
+        await maint.start(CLEAN, BY_ADDRESS, line, aim=False)
+        if offset >= 0:
+            await env.cycles(offset)
+            env.l1s[1 + offset % 7].submit(load)
+        await maint.wait()
+        assert await env.wait_for(lambda: load.done, 5_000), f"load {offset} cycles after the clean not done"
+    await env.wait_idle()
+
+    # every load hits the cleaned line, so the only replays are those behind the clean, at most one a load
+    counts = await read_counters(env)
+    compare_traffic(check, counts, tally)
+    behind = counts[("replay_behind_maint", bank)]
+    check.within(f"BANK_REPLAY_BEHIND_MAINT({bank})", behind, 1, len(offsets))
+    for other in range(NUM_BANKS):
+        for name in REPLAYS:
+            if (name, other) != ("replay_behind_maint", bank):
+                check.exact(f"{name} of bank {other}", counts[(name, other)], 0)
+    dut._log.info(f"{behind} of {len(offsets)} loads replayed behind the clean of their line")
     check.verdict()
     await finish(env)
 
@@ -849,8 +998,10 @@ async def counters_errors(dut):
     check.exact("CNT_PROTOCOL_ERR", counts["protocol_err"], 5)
     check.exact("failed line reads seen", sum(tally.failed_reads), 3)
     check.exact("failed writes seen", sum(tally.failed_writes), 2)
-    # whether the dropped request counts as accepted is open
-    check.one_of("PORT_REQUESTS(7)", counts[("port_requests", 7)], (tally.requests[7] - 1, tally.requests[7]))
-    dut._log.info(f"PORT_REQUESTS(7) counted {counts[('port_requests', 7)]} of {tally.requests[7]} sent, one undefined")
+    # the request with an undefined opcode is dropped at the port, and the refused atomics are not lookups
+    sent = sum(1 for _, port, _, _ in tally.request_log if port == 7)
+    check.exact("req transfers of port 7", sent, tally.requests[7] + 1)
+    check.exact("refused atomics", sum(tally.refused), 3)
+    compare_traffic(check, counts, tally)
     check.verdict()
     await finish(env)

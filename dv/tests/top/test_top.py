@@ -149,16 +149,9 @@ CASES["counters"] = [
     "counters_io",
     "counters_snoop_targets",
     "counters_maintenance",
+    "counters_replay_behind_line_operation",
     "counters_errors",
 ]
-EXPECTED_FAILURES["counters_random_traffic"] = (
-    "PORT_REQUESTS(0) reads 399 after 400 req transfers on port 0 under random traffic with the maintenance "
-    "operations merged; the cause has not been analysed"
-)
-EXPECTED_FAILURES["counters_lookups_of_writebacks_and_evicts"] = (
-    "an Evict and a WriteBack, each decided at P3 from its line's tag and directory entry, leave BANK_LOOKUPS "
-    "unchanged, while the register chapter counts every operation looked up in either pipe"
-)
 # use case 5: maintenance and repartitioning under traffic, in two groups that run side by side
 GROUPS["use_case5"] = {
     "modules": ["tb_top_use_case5"],

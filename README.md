@@ -190,7 +190,7 @@ quarter cycle of external delay at each end.
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 759 ps after synthesis | The whole bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations and the operand shrink, gave 402,341 cells, 57,508 flip-flops, 101 macros and a worst slack of -759 ps (`make synth`, `alq_bank:alq_bank:`, 1 h 34 min). Its worst paths all run from the tracker's entry phase into its wait and way-valid state. Before the atomic, I/O and arbiter changes the bank had -465 ps, with the worst paths from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Registers now cut these paths into the tracker, and the snoop engine reads its lines from the tracker; the tracker alone went from -73 ps to +214 ps. The whole bank has not been synthesized since, so its figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank). The snoop engine now reads each entry's line address from the tracker instead of keeping a copy, which saved about 9,900 cells a bank. |
-| `alq_bank_decide.sv` and `alq_tracker.sv` are past the 600-line split guide | They hold the decisions and entry phases of every request kind. |
+| `alq_tracker.sv` is past the 600-line split guide | It holds the entry phases of every request kind. |
 | The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
 | I/O read misses stream at about 0.7 beats a cycle | The 32 read lines of the I/O slave cover a 128-cycle round trip, and a read miss takes about 175 cycles. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
@@ -202,8 +202,6 @@ quarter cycle of external delay at each end.
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | The equivalence proofs of mutants 12 and 31 are outside CI, and the proof of row 12 no longer runs | `make formal-mutants` runs them. The eqy script of row 12 lacks `alq_atomic.sv` and names the bank's former response picker, so it fails to read the bank. Row 31 passes. |
 | The lookup pipe alone misses 480 MHz by 148 ps | The path runs from the tracker's release vector through the P3 decision into the tracker command (`make synth`, `alq_bank_pipe`). In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. |
-| `PORT_REQUESTS` can read one low under random traffic | In `counters_random_traffic` port 0 sent 400 req transfers and its counter read 399. The test passed before the last maintenance changes were merged, and the cause has not been analysed. It is an expected failure. |
-| `BANK_LOOKUPS` does not count Evict and WriteBack | The register chapter counts every operation looked up in either pipe, but an Evict or a WriteBack decided at P3 leaves the count unchanged. `counters_lookups_of_writebacks_and_evicts` is an expected failure. The chapter also leaves open whether replays, wakes, re-entries and maintenance operations are lookups, whether `BANK_SNOOPS` includes back-invalidations, and whether `BANK_BACK_INVALIDATES` counts lines or messages, so the tests check only bounds there. |
 | Misses that fill one set together can evict a valid line while an allowed way is still invalid | A fill completing at P3 reserves the victim way chosen at P2, which hides the last invalid way from a miss one stage behind. `set_fill_evicts_nothing` (use case 5) is an expected failure. |
 | Two use case 5 tests are still marked as expected failures after their fault was fixed | A miss one stage behind a clean-and-invalidate of a dirty line with no holder read memory before the line's write. Such a miss is now replayed, and `flush_under_traffic` and `line_operation_meets_load` pass, but keep their marks until a full run confirms them. |
 | The prefetcher places few prefetches and none is used in use case 2 | Since the maintenance operations were merged, `use_case2_streaming_prefetch` issues 9 prefetches and reports none used, so it fails on that check before its throughput check. The cause has not been found. |
