@@ -171,14 +171,7 @@ ATOMIC = [
 ]
 
 # known failures of the atomic tests, by case and size, each with its reason
-EVICTION_NOT_SEEN = (
-    "the test needs the atomic's line to be the victim of as many concurrent fills as the set "
-    "has ways; at full size another line is chosen, so the eviction it checks does not occur"
-)
-ATOMIC_FAILURES = {
-    ("atomic_dirty_line_written", "full"): EVICTION_NOT_SEEN,
-    ("atomic_victim_hit", "full"): EVICTION_NOT_SEEN,
-}
+ATOMIC_FAILURES = {}
 
 
 @pytest.mark.parametrize("size", ["small4", "full"])
