@@ -5,7 +5,6 @@ cover
 [options]
 bmc: mode bmc
 bmc: depth 10
-bmc: expect fail
 cover: mode cover
 cover: depth 10
 

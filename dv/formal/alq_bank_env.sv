@@ -34,7 +34,9 @@ module alq_bank_env
     input logic mem_bank_wr_done_valid_i,
     input way_mask_t [Ports-1:0] ctrl_bank_port_mask_i,
     input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
-    input ecc_inject_t ctrl_bank_inject_i
+    input ecc_inject_t ctrl_bank_inject_i,
+    input logic [NumPipes-1:0] maint_bank_valid_i,
+    input logic maint_bank_drain_i
 );
 
   // reset in the first cycle only
@@ -122,7 +124,7 @@ module alq_bank_env
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_open_q <= '0;
+      read_open_q   <= '0;
       second_beat_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
@@ -149,6 +151,10 @@ module alq_bank_env
     // the i/o port and the prefetcher stay idle
     assume (ing_bank_req_valid_i[Ports] == '0 && ing_bank_req_valid_i[Ports+1] == '0);
     assume (!io_bank_commit_valid_i);
+
+    // the maintenance sequencer stays idle, because free line operations would carry
+    // request opcodes that it never issues
+    assume (maint_bank_valid_i == '0 && !maint_bank_drain_i);
 
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
@@ -274,5 +280,7 @@ bind alq_bank alq_bank_env #(
     .mem_bank_wr_done_valid_i(mem_bank_wr_done_valid_i),
     .ctrl_bank_port_mask_i   (ctrl_bank_port_mask_i),
     .ctrl_bank_io_mask_i     (ctrl_bank_io_mask_i),
-    .ctrl_bank_inject_i      (ctrl_bank_inject_i)
+    .ctrl_bank_inject_i      (ctrl_bank_inject_i),
+    .maint_bank_valid_i      (maint_bank_valid_i),
+    .maint_bank_drain_i      (maint_bank_drain_i)
 );
