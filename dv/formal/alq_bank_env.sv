@@ -36,7 +36,9 @@ module alq_bank_env
     input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
     input ecc_inject_t ctrl_bank_inject_i,
     input logic [NumPipes-1:0] maint_bank_valid_i,
-    input logic maint_bank_drain_i
+    input logic maint_bank_drain_i,
+    input logic [NumPipes-1:0] pipe_data_cmd_valid,
+    input darr_cmd_t [NumPipes-1:0] pipe_data_cmd
 );
 
   // reset in the first cycle only
@@ -91,7 +93,8 @@ module alq_bank_env
       ack_sent[port] = ing_bank_srsp_valid_i[port] && bank_ing_srsp_ready_o[port]
           && ing_bank_srsp_i[port].opcode == SrspCompAck;
       snoop_answered[port] = ing_bank_srsp_valid_i[port] && bank_ing_srsp_ready_o[port]
-          && ing_bank_srsp_i[port].opcode == SrspSnpAck;
+          && (ing_bank_srsp_i[port].opcode == SrspSnpAck
+              || (ing_bank_srsp_i[port].opcode == SrspSnpData && ing_bank_srsp_i[port].beat));
     end
   end
 
@@ -114,6 +117,163 @@ module alq_bank_env
       end
       if (bank_egr_snp_valid_o[port] && egr_bank_snp_ready_i[port]) begin
         snoop_id_q[port] <= bank_egr_snp_o.id;
+      end
+    end
+  end
+
+  // queue heads and srsp flits stay until taken
+  logic [Ports+1:0][NumPipes-1:0] held_valid_q;
+  bank_req_t [Ports+1:0][NumPipes-1:0] held_req_q;
+  logic [Ports-1:0] srsp_held_q;
+  srsp_msg_t [Ports-1:0] srsp_msg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+      srsp_held_q  <= '0;
+    end else begin
+      held_valid_q <= ing_bank_req_valid_i & ~bank_ing_req_pop_o;
+      srsp_held_q  <= ing_bank_srsp_valid_i & ~bank_ing_srsp_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_req_q <= ing_bank_req_i;
+    srsp_msg_q <= ing_bank_srsp_i;
+  end
+
+  always_comb begin
+    for (int unsigned source = 0; source < Ports + 2; source++) begin
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (held_valid_q[source][pipe]) begin
+          assume (ing_bank_req_valid_i[source][pipe]
+                  && ing_bank_req_i[source][pipe] == held_req_q[source][pipe]);
+        end
+      end
+    end
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (srsp_held_q[port]) begin
+        assume (ing_bank_srsp_valid_i[port] && ing_bank_srsp_i[port] == srsp_msg_q[port]);
+      end
+    end
+  end
+
+  // L1 state of the sixteen lines, by line-address bits 5:2
+  typedef enum logic [1:0] {
+    L1Invalid   = 2'd0,
+    L1Shared    = 2'd1,
+    L1Exclusive = 2'd2,
+    L1Modified  = 2'd3
+  } l1_state_e;
+
+  localparam int unsigned Lines = 16;
+
+  typedef logic [$clog2(Lines)-1:0] line_index_t;
+
+  l1_state_e [Ports-1:0][Lines-1:0] l1_state_q;
+  line_index_t [Ports-1:0] open_line_q;
+  line_index_t [Ports-1:0] snoop_line_q;
+  logic [Ports-1:0] snoop_known_q;
+  snp_op_e [Ports-1:0] snoop_op_q;
+  logic [Ports-1:0] second_flit_due_q;
+  srsp_msg_t [Ports-1:0] first_flit_q;
+  logic [Ports-1:0] presented;
+  bank_req_t [Ports-1:0] presented_req;
+  logic [Ports-1:0] installed;
+  l1_state_e [Ports-1:0] installed_state;
+  l1_state_e [Ports-1:0] snooped_state;
+  logic [Ports-1:0] snoop_first_flit;
+  logic [Ports-1:0] snoop_data_due;
+
+  always_comb begin
+    presented = '0;
+    presented_req = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (ing_bank_req_valid_i[port][pipe] && !held_valid_q[port][pipe]) begin
+          presented[port] = 1'b1;
+          presented_req[port] = ing_bank_req_i[port][pipe];
+        end
+      end
+    end
+  end
+
+  // a grant installs its line once its last beat has arrived, and one with an error installs nothing
+  always_comb begin
+    installed = '0;
+    installed_state = '{default: L1Invalid};
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (bank_egr_rsp_valid_o[pipe] && egr_bank_rsp_ready_i[pipe]
+            && bank_egr_rsp_o[pipe].dst == PortW'(port)
+            && bank_egr_rsp_o[pipe].msg.opcode == RspGrantMNoData
+            && bank_egr_rsp_o[pipe].msg.status == StatusOk) begin
+          installed[port] = 1'b1;
+          installed_state[port] = L1Modified;
+        end
+        if (bank_egr_dat_valid_o[pipe] && egr_bank_dat_ready_i[pipe]
+            && !bank_egr_dat_o[pipe].to_io && bank_egr_dat_o[pipe].dst == PortW'(port)
+            && bank_egr_dat_o[pipe].msg.beat && bank_egr_dat_o[pipe].msg.status == StatusOk) begin
+          installed[port] = 1'b1;
+          case (bank_egr_dat_o[pipe].msg.opcode)
+            DatGrantS: installed_state[port] = L1Shared;
+            DatGrantE: installed_state[port] = L1Exclusive;
+            default:   installed_state[port] = L1Modified;
+          endcase
+        end
+      end
+    end
+  end
+
+  // a snoop is answered from the state of its line, with data from M, or from E on SnpFwd
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      snooped_state[port] = snoop_known_q[port] ? l1_state_q[port][snoop_line_q[port]] : L1Invalid;
+      snoop_data_due[port] = snooped_state[port] == L1Modified
+          || (snooped_state[port] == L1Exclusive && snoop_op_q[port] == SnpFwd);
+      snoop_first_flit[port] = ing_bank_srsp_valid_i[port] && bank_ing_srsp_ready_o[port]
+          && !ing_bank_srsp_i[port].beat
+          && ing_bank_srsp_i[port].opcode inside {SrspSnpAck, SrspSnpData};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_state_q <= '0;
+      second_flit_due_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        // an Evict drops the line as it is sent
+        if (presented[port] && presented_req[port].opcode == OpEvict) begin
+          l1_state_q[port][presented_req[port].line[5:2]] <= L1Invalid;
+        end
+        if (installed[port]) begin
+          l1_state_q[port][open_line_q[port]] <= installed_state[port];
+        end
+        if (snoop_first_flit[port] && snoop_known_q[port]) begin
+          l1_state_q[port][snoop_line_q[port]] <= ing_bank_srsp_i[port].keep_shared ?
+              L1Shared : L1Invalid;
+        end
+        if (ing_bank_srsp_valid_i[port] && bank_ing_srsp_ready_o[port]
+            && ing_bank_srsp_i[port].opcode == SrspSnpData) begin
+          second_flit_due_q[port] <= !ing_bank_srsp_i[port].beat;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (opened[port]) begin
+        open_line_q[port] <= ing_bank_req_i[port][bank_ing_req_pop_o[port][1]].line[5:2];
+      end
+      if (bank_egr_snp_valid_o[port] && egr_bank_snp_ready_i[port]) begin
+        snoop_line_q[port] <= bank_egr_snp_o.line[5:2];
+        snoop_known_q[port] <= bank_egr_snp_o.line[LineW-1:6] == '0;
+        snoop_op_q[port] <= bank_egr_snp_o.opcode;
+      end
+      if (ing_bank_srsp_valid_i[port] && bank_ing_srsp_ready_o[port]) begin
+        first_flit_q[port] <= ing_bank_srsp_i[port];
       end
     end
   end
@@ -174,17 +334,45 @@ module alq_bank_env
         end
       end
 
-      // srsp flits: an acknowledgment of the last grant or a clean answer to the last snoop,
-      // held until taken, and one snoop at a time in the L1
+      // reads from I, Upgrade from S, Evict from S or E, as the L1 state is when the request is sent
+      if (presented[port]) begin
+        case (presented_req[port].opcode)
+          OpUpgrade: assume (l1_state_q[port][presented_req[port].line[5:2]] == L1Shared);
+          OpEvict: begin
+            assume (l1_state_q[port][presented_req[port].line[5:2]] inside {L1Shared, L1Exclusive});
+          end
+          default:   assume (l1_state_q[port][presented_req[port].line[5:2]] == L1Invalid);
+        endcase
+      end
+
+      // srsp flits: an acknowledgment of the last grant or the answer to the last snoop, held
+      // until taken, with the two flits of a data answer back to back
       if (ing_bank_srsp_valid_i[port]) begin
-        assume (ing_bank_srsp_i[port].opcode inside {SrspCompAck, SrspSnpAck});
-        assume (ing_bank_srsp_i[port].beat == 1'b0 && ing_bank_srsp_i[port].dirty == 1'b0);
         assume (ing_bank_srsp_i[port].poison == '0);
-        if (ing_bank_srsp_i[port].opcode == SrspCompAck) begin
-          assume (grant_due_q[port] && ing_bank_srsp_i[port].id == grant_id_q[port]);
+        if (second_flit_due_q[port]) begin
+          assume (ing_bank_srsp_i[port].opcode == SrspSnpData && ing_bank_srsp_i[port].beat);
+          assume (ing_bank_srsp_i[port].id == first_flit_q[port].id);
+          assume (ing_bank_srsp_i[port].dirty == first_flit_q[port].dirty);
+          assume (ing_bank_srsp_i[port].keep_shared == first_flit_q[port].keep_shared);
         end else begin
-          assume (snoop_due_q[port] && ing_bank_srsp_i[port].id == snoop_id_q[port]);
+          assume (ing_bank_srsp_i[port].opcode inside {SrspCompAck, SrspSnpAck, SrspSnpData});
+          assume (!ing_bank_srsp_i[port].beat);
+          if (ing_bank_srsp_i[port].opcode == SrspCompAck) begin
+            assume (grant_due_q[port] && ing_bank_srsp_i[port].id == grant_id_q[port]);
+            assume (!ing_bank_srsp_i[port].dirty && !ing_bank_srsp_i[port].keep_shared);
+          end else begin
+            assume (snoop_due_q[port] && ing_bank_srsp_i[port].id == snoop_id_q[port]);
+          end
         end
+      end
+
+      // the snoop table, applied when the answer is first offered
+      if (ing_bank_srsp_valid_i[port] && !srsp_held_q[port] && !second_flit_due_q[port]
+          && ing_bank_srsp_i[port].opcode != SrspCompAck) begin
+        assume ((ing_bank_srsp_i[port].opcode == SrspSnpData) == snoop_data_due[port]);
+        assume (ing_bank_srsp_i[port].dirty == (snooped_state[port] == L1Modified));
+        assume (ing_bank_srsp_i[port].keep_shared
+                == (snoop_op_q[port] == SnpDown && snooped_state[port] != L1Invalid));
       end
       assume (!egr_bank_snp_ready_i[port] || !snoop_due_q[port]);
     end
@@ -199,48 +387,26 @@ module alq_bank_env
     assume (!mem_bank_wr_done_valid_i);
   end
 
-  // queue heads and srsp flits stay until taken
-  logic [Ports+1:0][NumPipes-1:0] held_valid_q;
-  bank_req_t [Ports+1:0][NumPipes-1:0] held_req_q;
-  logic [Ports-1:0] srsp_held_q;
-  srsp_msg_t [Ports-1:0] srsp_msg_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q <= '0;
-      srsp_held_q  <= '0;
-    end else begin
-      held_valid_q <= ing_bank_req_valid_i & ~bank_ing_req_pop_o;
-      srsp_held_q  <= ing_bank_srsp_valid_i & ~bank_ing_srsp_ready_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    held_req_q <= ing_bank_req_i;
-    srsp_msg_q <= ing_bank_srsp_i;
-  end
+  // the run reaches a decided miss, an answer, a fill, a grant on dat and a snoop
+  logic fill_seen;
+  logic grant_sent;
 
   always_comb begin
-    for (int unsigned source = 0; source < Ports + 2; source++) begin
-      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-        if (held_valid_q[source][pipe]) begin
-          assume (ing_bank_req_valid_i[source][pipe]
-                  && ing_bank_req_i[source][pipe] == held_req_q[source][pipe]);
-        end
-      end
-    end
-    for (int unsigned port = 0; port < Ports; port++) begin
-      if (srsp_held_q[port]) begin
-        assume (ing_bank_srsp_valid_i[port] && ing_bank_srsp_i[port] == srsp_msg_q[port]);
-      end
+    fill_seen  = 1'b0;
+    grant_sent = 1'b0;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      fill_seen |= pipe_data_cmd_valid[pipe] && pipe_data_cmd[pipe].opcode == DaSlotGrant;
+      grant_sent |= bank_egr_dat_valid_o[pipe] && !bank_egr_dat_o[pipe].to_io;
     end
   end
 
-  // the run reaches a decided miss and an answer
   always_comb begin
     if (started_q && rst_ni) begin
       cover (bank_mem_rd_valid_o);
       cover (bank_egr_rsp_valid_o != '0);
+      cover (fill_seen);
+      cover (grant_sent);
+      cover (bank_egr_snp_valid_o != '0);
     end
   end
 
@@ -282,5 +448,7 @@ bind alq_bank alq_bank_env #(
     .ctrl_bank_io_mask_i     (ctrl_bank_io_mask_i),
     .ctrl_bank_inject_i      (ctrl_bank_inject_i),
     .maint_bank_valid_i      (maint_bank_valid_i),
-    .maint_bank_drain_i      (maint_bank_drain_i)
+    .maint_bank_drain_i      (maint_bank_drain_i),
+    .pipe_data_cmd_valid     (pipe_data_cmd_valid),
+    .pipe_data_cmd           (pipe_data_cmd)
 );
