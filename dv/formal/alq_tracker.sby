@@ -12,11 +12,9 @@ bmc: depth 10
 cover: mode cover
 cover: depth 12
 accept_race: mode bmc
-accept_race: depth 8
-accept_race: expect fail
+accept_race: depth 10
 read_hold: mode bmc
-read_hold: depth 10
-read_hold: expect fail
+read_hold: depth 14
 
 [engines]
 prove: abc pdr
@@ -30,12 +28,12 @@ prove: read_slang -D FORMAL --top alq_tracker -G Ports=2 -G Trackers=4 alq_pkg.s
 bmc: read_slang -D FORMAL --top alq_tracker -G Ports=2 -G Trackers=4 alq_pkg.sv alq_arb_rr.sv alq_bank_pkg.sv alq_tracker_io.sv alq_tracker.sv alq_tracker_order_chk.sv alq_tracker_env.sv alq_tracker_io_env.sv
 cover: read_slang -D FORMAL --top alq_tracker -G Ports=2 -G Trackers=4 alq_pkg.sv alq_arb_rr.sv alq_bank_pkg.sv alq_tracker_io.sv alq_tracker.sv alq_tracker_order_chk.sv alq_tracker_env.sv alq_tracker_io_env.sv
 accept_race: read_slang -D FORMAL -D ALQ_IO_ACCEPT_RACE --top alq_tracker -G Ports=2 -G Trackers=4 alq_pkg.sv alq_arb_rr.sv alq_bank_pkg.sv alq_tracker_io.sv alq_tracker.sv alq_tracker_order_chk.sv alq_tracker_env.sv alq_tracker_io_env.sv
-read_hold: read_slang -D FORMAL -D ALQ_READ_HOLD --top alq_tracker -G Ports=2 -G Trackers=4 alq_pkg.sv alq_arb_rr.sv alq_bank_pkg.sv alq_tracker_io.sv alq_tracker.sv alq_tracker_order_chk.sv alq_tracker_env.sv alq_tracker_io_env.sv
+read_hold: read_slang -D FORMAL --top alq_tracker -G Ports=2 -G Trackers=4 alq_pkg.sv alq_arb_rr.sv alq_bank_pkg.sv alq_tracker_io.sv alq_tracker.sv alq_tracker_order_chk.sv alq_tracker_env.sv alq_tracker_io_env.sv
 prep -top alq_tracker
 # the wait bounds are left to the bounded run
 prove: chformal -assert -remove n:*_within_bound
-# each race task keeps only the property that its counterexample breaks
-accept_race: chformal -assert -remove t:$check n:*chained_entry_follows_active_same_line %d
+# each race run keeps only the properties that the race would break, so it can run deeper
+accept_race: chformal -assert -remove t:$check n:*chained_entry_follows_active_same_line n:*woken_after_release %u %d
 read_hold: chformal -assert -remove t:$check n:*memory_read_within_bound %d
 
 [files]

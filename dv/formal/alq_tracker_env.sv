@@ -267,6 +267,8 @@ module alq_tracker_env
       end else if (cmd.valid) begin
         assume (cmd.alloc || cmd.takeover);
         assume (!cmd.repost && !cmd.io_bypass);
+        // the acceptance race run lets a write allocate with its memory write pending, which reaches
+        // the acceptance in fewer cycles than a real write without a way
 `ifndef ALQ_IO_ACCEPT_RACE
         assume (!cmd.io_mem_write);
 `endif
@@ -368,7 +370,8 @@ module alq_tracker_env
           if (stage_valid_q[pipe][stage]) begin
             assert (32'(stage_entry_q[pipe][stage]) < Trackers);
             assert (phase_q[stage_entry_q[pipe][stage][IndexW-1:0]] == phase_of(
-                    stage_kind_q[pipe][stage]));
+                stage_kind_q[pipe][stage]
+            ));
             assert (stage_kind_q[pipe][stage] != KindWake
                     || head_q[stage_entry_q[pipe][stage][IndexW-1:0]]);
             for (int unsigned other_pipe = 0; other_pipe < NumPipes; other_pipe++) begin
@@ -389,8 +392,9 @@ module alq_tracker_env
     for (int unsigned port = 0; port < Ports; port++) begin
       assume (!srsp_trk_ack_valid_i[port] || waiting(srsp_trk_ack_entry_i[port], in_pipe));
     end
-    assume (!snp_trk_done_valid_i || snp_trk_done_back_invalidate_i
-            || waiting(snp_trk_done_entry_i, in_pipe));
+    assume (!snp_trk_done_valid_i || snp_trk_done_back_invalidate_i || waiting(
+        snp_trk_done_entry_i, in_pipe
+    ));
     for (int unsigned source = 0; source < 3; source++) begin
       assume (!data_trk_event_valid_i[source] || waiting(data_trk_event_i[source].entry, in_pipe));
     end
@@ -445,20 +449,6 @@ module alq_tracker_env
     end
   end
 
-  // The pipes do not count an accepted memory write of an i/o write as a release, so a request
-  // chained onto that entry in the same cycle is never woken. The race is left out here and
-  // shown by its own task, which lets a write without a way allocate with its memory write
-  // pending to keep the run short.
-`ifndef ALQ_IO_ACCEPT_RACE
-  always_comb begin
-    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      assume (!(data_trk_io_accept_valid_i && pipe_trk_cmd_i[pipe].valid
-                && pipe_trk_cmd_i[pipe].alloc && pipe_trk_cmd_i[pipe].chain
-                && pipe_trk_cmd_i[pipe].prev == data_trk_io_accept_entry_i));
-    end
-  end
-`endif
-
   // the runs reach a wake, an i/o write moved ahead of a wake, and an entry used twice
   logic [Trackers-1:0] waiting_q;
   logic [Trackers-1:0] used_q;
@@ -497,14 +487,6 @@ module alq_tracker_env
       cover (reused != '0);
     end
   end
-
-  // A read accepted after it was held does not move the read arbiter on, so the same entry can
-  // win again. The memory side takes every read at once here, and the hold has its own task.
-`ifndef ALQ_READ_HOLD
-  always_comb begin
-    assume (!bank_mem_rd_valid_o || mem_bank_rd_ready_i);
-  end
-`endif
 
 endmodule
 

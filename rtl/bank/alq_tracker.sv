@@ -111,8 +111,8 @@ module alq_tracker
   logic [Trackers-1:0] eligible;
   logic [NumPipes-1:0][Trackers-1:0] pick;
   logic [NumPipes-1:0][EntryW-1:0] pick_entry;
+  logic [Trackers-1:0] read_request;
   logic [Trackers-1:0] read_pick;
-  logic [Trackers-1:0] read_grant;
   logic [Trackers-1:0] read_held_q;
   logic read_hold_q;
   logic [EntryW-1:0] read_entry;
@@ -135,6 +135,7 @@ module alq_tracker
   logic [Trackers-1:0] io_full_q;
   logic [Trackers-1:0] io_committed;
   logic [Trackers-1:0] io_accepted;
+  logic [Trackers-1:0] io_accepted_q;
   logic io_chain;
 
   // an i/o write chained on a woken line that found no way moves to the head
@@ -228,7 +229,7 @@ module alq_tracker
     assign wait_event = wait_events_i[wait_q[entry]];
 
     assign ack_error[entry] = acked[entry] && phase_q[entry] != PhaseAck;
-    assign release_held[entry] = (acked[entry] && phase_q[entry] == PhaseAck) || io_accepted[entry];
+    assign release_held[entry] = (acked[entry] && phase_q[entry] == PhaseAck) || io_accepted_q[entry];
     assign release_line[entry] = release_held[entry] || (cmd_hit != '0 && cmd.release_line);
     assign freed[entry] = valid[entry] && (
         (acked[entry] && phase_q[entry] == PhaseAck && !vlock_q[entry])
@@ -276,7 +277,7 @@ module alq_tracker
         phase_q[entry] <= PhaseFree;
       end else if (acked[entry] && phase_q[entry] == PhaseAck) begin
         phase_q[entry] <= PhaseUnlock;
-      end else if (io_accepted[entry]) begin
+      end else if (io_accepted_q[entry]) begin
         phase_q[entry] <= PhaseDrain;
       end
     end
@@ -443,7 +444,7 @@ module alq_tracker
       end else if (cmd_hit != '0 && cmd.release_line) begin
         drain_count_q[entry] <= cmd.drain_count;
         drain_timer_q[entry] <= DelayW'(DrainDelay);
-      end else if (io_accepted[entry]) begin
+      end else if (io_accepted_q[entry]) begin
         drain_count_q[entry] <= '0;
         drain_timer_q[entry] <= DelayW'(DrainDelay);
       end else if (phase_q[entry] == PhaseDrain) begin
@@ -482,6 +483,17 @@ module alq_tracker
       .trk_data_io_wr_o          (trk_data_io_wr_o),
       .data_trk_io_wr_ready_i    (data_trk_io_wr_ready_i)
   );
+
+  // An i/o write accepted by memory releases its line a cycle later, from this register, and is no
+  // longer shown to the pipes as the tail in that cycle. A request chained onto it as memory accepts
+  // it is then woken, and the late memory ready stays off the pipes and the wake.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_accepted_q <= '0;
+    end else begin
+      io_accepted_q <= io_accepted;
+    end
+  end
 
   // bypass search, at most one i/o write per line is in the bank
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_bypass
@@ -659,18 +671,19 @@ module alq_tracker
     assign trk_pipe_valid_o[pipe] = request != '0;
   end
 
-  // memory reads, one entry at a time, held until accepted
+  // a memory read held off by memory stays the only requester until it is accepted, so the arbiter
+  // moves on past it like past any other accepted read
+  assign read_request = read_hold_q ? (mem_read_q & read_held_q) : mem_read_q;
+
   alq_arb_rr #(
       .N(Trackers)
   ) u_read_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(mem_read_q),
-      .grant_o  (read_grant),
-      .accept_i (mem_bank_rd_ready_i && !read_hold_q)
+      .request_i(read_request),
+      .grant_o  (read_pick),
+      .accept_i (mem_bank_rd_ready_i)
   );
-
-  assign read_pick = read_hold_q ? read_held_q : read_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -699,7 +712,7 @@ module alq_tracker
   // view
   for (genvar entry = 0; entry < Trackers; entry++) begin : g_view
     assign trk_line_o[entry] = line_q[entry];
-    assign trk_tail_o[entry] = active_q[entry] && !has_next_q[entry];
+    assign trk_tail_o[entry] = active_q[entry] && !has_next_q[entry] && !io_accepted_q[entry];
     assign trk_vlock_o[entry] = vlock_q[entry];
     assign trk_vline_o[entry] = vline_q[entry];
     assign trk_hold_o[entry] = active_q[entry] && way_valid_q[entry];

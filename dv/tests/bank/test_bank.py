@@ -187,3 +187,13 @@ def test_bank_atomic(case, size, monkeypatch, request):
     if (case, size) in ATOMIC_FAILURES:
         request.applymarker(pytest.mark.xfail(strict=False, reason=ATOMIC_FAILURES[(case, size)]))
     bank_sim("tb_bank_far_atomic", size, case, 4, monkeypatch)
+
+
+# tracker races: a read chained onto an I/O write in the cycle memory accepts it, and held memory reads
+TRACKER = ["io_write_accept_meets_chain", "memory_reads_held"]
+
+
+@pytest.mark.parametrize("size", ["small4", "full"])
+@pytest.mark.parametrize("case", TRACKER)
+def test_bank_tracker(case, size, monkeypatch):
+    bank_sim("tb_bank_tracker", size, case, 8, monkeypatch)

@@ -134,7 +134,7 @@ requirements.
 | Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
-| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset; two known faults reproduced | `make formal` (`alq_tracker`) |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims | proved | no failure in 10 cycles from reset, which reaches the first decisions only | `make formal` (`alq_bank`) |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 | Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,497 of 3,501) and 99.7% of branch arms (3,437 of 3,448), every bin hit but the two listed gaps | `make coverage` (153 runs) |
@@ -207,8 +207,6 @@ quarter cycle of external delay at each end.
 | Misses that fill one set together can evict a valid line while an allowed way is still invalid | A fill completing at P3 reserves the victim way chosen at P2, which hides the last invalid way from a miss one stage behind. `set_fill_evicts_nothing` (use case 5) is an expected failure. |
 | Two use case 5 tests are still marked as expected failures after their fault was fixed | A miss one stage behind a clean-and-invalidate of a dirty line with no holder read memory before the line's write. Such a miss is now replayed, and `flush_under_traffic` and `line_operation_meets_load` pass, but keep their marks until a full run confirms them. |
 | The prefetcher places few prefetches and none is used in use case 2 | Since the maintenance operations were merged, `use_case2_streaming_prefetch` issues 9 prefetches and reports none used, so it fails on that check before its throughput check. The cause has not been found. |
-| A request can chain onto an I/O write in the cycle memory accepts the write, and is then never woken | The pipes see only acknowledged entries as releasing (`trk_release_o`). Shown by the expected-failure run `alq_tracker:accept_race` of `make formal`. |
-| A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
 | The whole-bank proof fails `answer_once_to_open_request` at step 9 | With the maintenance operations and the operand shrink merged, `alq_bank:bmc` finds an rsp message that answers no open request of its port in the ninth cycle from reset. It passed before those merges. Whether the bank or the proof's environment (which offers ReadShared, ReadUnique, Upgrade and Evict) is at fault has not been analysed, so the run is kept as an expected failure. |
 | The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
 | `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
