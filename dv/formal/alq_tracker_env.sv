@@ -86,21 +86,53 @@ module alq_tracker_env
     end
   end
 
+  // the entry that an event names, as a vector over the entries
+  function automatic logic [Trackers-1:0] entry_bit(logic valid, logic [EntryW-1:0] entry);
+    logic [Trackers-1:0] bits;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      bits[index] = valid && entry == EntryW'(index);
+    end
+    return bits;
+  endfunction
+
+  // allocations, i/o write allocations and snoop phases by entry
+  logic [NumPipes-1:0] cmd_alloc;
+  logic [NumPipes-1:0] io_write_alloc;
+  logic [NumPipes-1:0] cmd_snoop;
+  logic [Trackers-1:0] alloc;
+  logic [Trackers-1:0] io_alloc;
+  logic [Trackers-1:0] snoop_entered;
+
+  always_comb begin
+    alloc = '0;
+    io_alloc = '0;
+    snoop_entered = '0;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      cmd_alloc[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc;
+      io_write_alloc[pipe] = cmd_alloc[pipe] && pipe_trk_cmd_i[pipe].opcode == OpIoWrite;
+      cmd_snoop[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].phase == PhaseSnoop
+          && !pipe_trk_cmd_i[pipe].repost;
+      alloc = alloc | entry_bit(cmd_alloc[pipe], pipe_trk_cmd_i[pipe].entry);
+      io_alloc = io_alloc | entry_bit(io_write_alloc[pipe], pipe_trk_cmd_i[pipe].entry);
+      snoop_entered = snoop_entered | entry_bit(cmd_snoop[pipe], pipe_trk_cmd_i[pipe].entry);
+    end
+  end
+
   // memory writes of i/o writes without a way, accepted once each
   logic [Trackers-1:0] io_write_sent_q;
+  logic [Trackers-1:0] io_write_sent;
+  logic [Trackers-1:0] io_write_accepted;
+
+  assign io_write_sent = entry_bit(
+      trk_data_io_wr_valid_o && data_trk_io_wr_ready_i, trk_data_io_wr_o.tag
+  );
+  assign io_write_accepted = entry_bit(data_trk_io_accept_valid_i, data_trk_io_accept_entry_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_write_sent_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (data_trk_io_accept_valid_i && data_trk_io_accept_entry_i == EntryW'(entry)) begin
-          io_write_sent_q[entry] <= 1'b0;
-        end else if (trk_data_io_wr_valid_o && data_trk_io_wr_ready_i
-                     && trk_data_io_wr_o.tag == EntryW'(entry)) begin
-          io_write_sent_q[entry] <= 1'b1;
-        end
-      end
+      io_write_sent_q <= (io_write_sent_q | io_write_sent) & ~io_write_accepted;
     end
   end
 
@@ -120,60 +152,48 @@ module alq_tracker_env
 
   // the i/o port commits a write once, after the bank has shown it ready
   logic [Trackers-1:0] ready_shown_q;
+  logic [Trackers-1:0] ready_shown;
+  logic [Trackers-1:0] committed;
+
+  assign ready_shown = entry_bit(bank_io_ready_valid_o, bank_io_ready_o.entry);
+  assign committed   = entry_bit(data_trk_commit_valid_i, data_trk_commit_entry_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_shown_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (data_trk_commit_valid_i && data_trk_commit_entry_i == EntryW'(entry)) begin
-          ready_shown_q[entry] <= 1'b0;
-        end else if (bank_io_ready_valid_o && bank_io_ready_o.entry == EntryW'(entry)) begin
-          ready_shown_q[entry] <= 1'b1;
-        end
-      end
+      ready_shown_q <= (ready_shown_q | ready_shown) & ~committed;
     end
   end
 
   // one snoop completion for each snoop phase entered by a command
   logic [Trackers-1:0] snoop_open_q;
+  logic [Trackers-1:0] snoop_done;
+
+  assign snoop_done = entry_bit(
+      snp_trk_done_valid_i && !snp_trk_done_back_invalidate_i, snp_trk_done_entry_i
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snoop_open_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (snp_trk_done_valid_i && !snp_trk_done_back_invalidate_i
-            && snp_trk_done_entry_i == EntryW'(entry)) begin
-          snoop_open_q[entry] <= 1'b0;
-        end
-        for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-          if (pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].entry == EntryW'(entry)
-              && pipe_trk_cmd_i[pipe].phase == PhaseSnoop && !pipe_trk_cmd_i[pipe].repost) begin
-            snoop_open_q[entry] <= 1'b1;
-          end
-        end
-      end
+      snoop_open_q <= (snoop_open_q & ~snoop_done) | snoop_entered;
     end
   end
 
   // the i/o port keeps one write per line in the bank
   logic [Trackers-1:0] io_write_q;
-  logic [NumPipes-1:0] io_write_alloc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_write_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (phase_q[entry] == PhaseFree) begin
+        if (alloc[entry]) begin
+          io_write_q[entry] <= io_alloc[entry];
+        end else if (phase_q[entry] == PhaseFree) begin
           io_write_q[entry] <= 1'b0;
-        end
-        for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-          if (pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc
-              && pipe_trk_cmd_i[pipe].entry == EntryW'(entry)) begin
-            io_write_q[entry] <= pipe_trk_cmd_i[pipe].opcode == OpIoWrite;
-          end
         end
       end
     end
@@ -181,8 +201,6 @@ module alq_tracker_env
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      io_write_alloc[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc
-          && pipe_trk_cmd_i[pipe].opcode == OpIoWrite;
       if (io_write_alloc[pipe]) begin
         for (int unsigned entry = 0; entry < Trackers; entry++) begin
           assume (!(io_write_q[entry] && phase_q[entry] != PhaseFree
@@ -310,6 +328,7 @@ module alq_tracker_env
   // induction helpers: an issued entry is live, waits for nothing and is in one stage only
   always_comb begin
     if (started_q) begin
+      assert (!trk_data_io_wr_valid_o || 32'(trk_data_io_wr_o.tag) < Trackers);
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
         if (phase_q[entry] != PhaseFree) begin
           assert (io_write_q[entry] == (opcode_q[entry] == OpIoWrite));
@@ -454,17 +473,7 @@ module alq_tracker_env
   logic [Trackers-1:0] used_q;
   logic [Trackers-1:0] reused;
 
-  always_comb begin
-    reused = '0;
-    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc
-            && pipe_trk_cmd_i[pipe].entry == EntryW'(entry) && used_q[entry]) begin
-          reused[entry] = 1'b1;
-        end
-      end
-    end
-  end
+  assign reused = alloc & used_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
