@@ -1,21 +1,11 @@
-import inspect
-
 import cocotb
 
 from tb.bank_adapter import RD_REQ, WR_REQ
-from tb.bank_env import BankEnv
 from tb.protocol import ReqOp, Status
-from tb_bank_io import IoPort, random_words, tracker_writes
+from tb_bank_io import IoPort, random_words, started, tracker_writes
 
 RS = ReqOp.READ_SHARED
 LIMIT = 5000
-
-
-async def started(dut, **options):
-    name = inspect.stack()[1].function
-    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
-    await env.start()
-    return env
 
 
 class ReadyOnChain:
