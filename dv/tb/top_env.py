@@ -3,7 +3,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, RisingEdge
+from cocotb.triggers import Event, FallingEdge, Lock, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from .axi_memory import AxiMemoryModel, Memory, MemoryConfig
@@ -328,6 +328,7 @@ class TopEnv:
         self.packed.on_error = self.reference.error
         self._loop = None
         self.apb = None
+        self.apb_lock = Lock()
         self.cycle_hooks = []
         # called with the sampled outputs of both memory masters, before the memory models answer them
         self.memory_hooks = []
@@ -513,16 +514,22 @@ class TopEnv:
 
     # control port
 
+    # One access at a time, because the APB master hands a read result to whichever read
+    # collects it first and drops the others, so concurrent readers would hang.
+
     async def read_register(self, offset):
-        if self.apb is None:
-            self.apb = ApbMaster(ApbBus.from_prefix(self.dut, "s_apb"), self.dut.clk_i)
-        value = await self.apb.read(offset)
+        async with self.apb_lock:
+            value = await self._control().read(offset)
         return value if isinstance(value, int) else int.from_bytes(value, "little")
 
     async def write_register(self, offset, value):
+        async with self.apb_lock:
+            await self._control().write(offset, value)
+
+    def _control(self):
         if self.apb is None:
             self.apb = ApbMaster(ApbBus.from_prefix(self.dut, "s_apb"), self.dut.clk_i)
-        await self.apb.write(offset, value)
+        return self.apb
 
     def poison_word(self, addr):
         self.memory.poison.add(addr & ~7)

@@ -2,11 +2,10 @@ from collections import Counter
 
 import cocotb
 
-from tb.l1_model import L1Config, Load, Store
+from tb.l1_model import Load, Store
 from tb.protocol import NUM_PORTS, addr_of, bank_of, line_of
-from tb.top_env import TopEnv
 from tb.traffic import ValueSource
-from top_common import finish, start_env
+from top_common import finish
 from use_case5_common import (
     ALL_WAYS,
     BUSY,
@@ -17,7 +16,6 @@ from use_case5_common import (
     ERR_ADDR_HI,
     ERR_ADDR_LO,
     ERR_INFO,
-    FAST_MEMORY,
     FLUSH,
     INVALIDATE,
     IRQ_ENABLE,
@@ -30,18 +28,20 @@ from use_case5_common import (
     MAINT_ADDR_LO,
     MAINT_CMD,
     MAINT_STATUS,
-    Maintenance,
     SETS,
     STATUS,
     WHOLE_CACHE,
     WRITE_ERROR,
-    background,
+    check_flushed,
     check_image,
     figure,
     hold_writes,
     line_at,
-    probe,
-    run_programs,
+    make_dirty,
+    probe_all,
+    probe_misses,
+    start_background,
+    start_maint_env,
     stop_programs,
 )
 
@@ -55,15 +55,10 @@ FLUSH_LINES = 1024
 
 @cocotb.test()
 async def flush_under_traffic(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=51)
-    env.watch_memory()
-    maint = Maintenance(env)
+    env, maint = await start_maint_env(dut, seed=51)
     lines = list(range(line_of(FLUSH_BASE), line_of(FLUSH_BASE) + FLUSH_LINES))
-    ports = range(NUM_PORTS)
 
-    stop = [False]
-    for port in ports:
-        env.l1s[port].run(background(port, lines, stop, seed=51, read_fraction=0.4))
+    stop = start_background(env, lines, seed=51, read_fraction=0.4)
     # three flushes, each after a different stretch of traffic
     results = []
     for gap in (3_000, 1_500, 2_200):
@@ -79,24 +74,19 @@ async def flush_under_traffic(dut):
 
     # traffic goes on, then every line is read back
     await env.cycles(1_000)
-    await stop_programs(env, stop, ports)
-    await run_programs(env, {port: probe(lines[port::NUM_PORTS]) for port in ports})
+    await stop_programs(env, stop, range(NUM_PORTS))
+    await probe_all(env, lines)
     await finish(env)
 
 
 @cocotb.test()
 async def flush_after_traffic_empties_cache(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=52)
-    env.watch_memory()
-    maint = Maintenance(env)
+    env, maint = await start_maint_env(dut, seed=52)
     lines = list(range(line_of(FLUSH_BASE), line_of(FLUSH_BASE) + FLUSH_LINES))
-    ports = range(NUM_PORTS)
 
-    stop = [False]
-    for port in ports:
-        env.l1s[port].run(background(port, lines, stop, seed=52, read_fraction=0.5))
+    stop = start_background(env, lines, seed=52, read_fraction=0.5)
     await env.cycles(4_000)
-    await stop_programs(env, stop, ports)
+    await stop_programs(env, stop, range(NUM_PORTS))
     modified = sum(1 for l1 in env.l1s for _, entry in l1.lines() if entry.state == "M")
     stale = len(env.reference.maint_image_differences(env.memory, lines))
     assert modified and stale, f"{modified} lines modified in the L1s and {stale} stale words in memory before the flush"
@@ -105,35 +95,20 @@ async def flush_after_traffic_empties_cache(dut):
     cycles = await maint.run(CLEAN_INVALIDATE, WHOLE_CACHE)
     flushed = sum(env.line_writes.values()) - written
     await env.wait_idle()
-    check_image(env, lines)
-    held = [(l1.index, line) for l1 in env.l1s for line, _ in l1.lines()]
-    assert not held, f"{len(held)} lines still valid in the L1 models after the flush, first {held[0]}"
+    check_flushed(env, lines)
 
-    # every line read again must come from memory, and memory is not written
-    reads = Counter(env.line_reads)
-    written = sum(env.line_writes.values())
-    await run_programs(env, {port: probe(lines[port::NUM_PORTS]) for port in ports})
-    valid = [line for line in lines if env.line_reads[line] == reads[line]]
-    assert not valid, f"{len(valid)} lines still valid in the L2 after the flush, first {valid[0]:#x}"
-    assert sum(env.line_writes.values()) == written, "reading a flushed cache wrote memory"
+    await probe_misses(env, lines)
     figure(dut, f"flush after traffic = {cycles} cycles, {flushed} lines written, {modified} of them modified in an L1")
     await finish(env)
 
 
 @cocotb.test()
 async def flush_miss_behind_victim_write(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=54)
-    env.watch_memory()
-    maint = Maintenance(env)
+    env, maint = await start_maint_env(dut, seed=54)
     values = ValueSource(0)
     lines = [line_at(bank, set_index, 0x140) for bank in range(4) for set_index in range(8)]
-
-    # lines dirty in the L2 with no holder
-    owner = env.l1s[0]
     for line in lines:
-        await env.execute(0, Store(addr_of(line), values.next()))
-        assert owner.evict(line)
-    assert await env.wait_for(lambda: not owner.writebacks, 2_000)
+        await make_dirty(env, line, values.next())
     await env.wait_idle()
     reads, writes = Counter(env.line_reads), Counter(env.line_writes)
 
@@ -147,7 +122,7 @@ async def flush_miss_behind_victim_write(dut):
         env.l1s[1 + index % 4].submit(loads[-1])
     await env.cycles(600)
     early = [line for line in lines if env.line_reads[line] > reads[line] and env.line_writes[line] == writes[line]]
-    busy = (await env.read_register(MAINT_STATUS)) & BUSY
+    busy = await maint.busy()
     for model, saved in held:
         model.config = saved
     await maint.wait()
@@ -181,16 +156,13 @@ class IrqWatch:
 
 @cocotb.test()
 async def maintenance_status_and_interrupt(dut):
-    env = TopEnv(dut, L1Config(), FAST_MEMORY, seed=53)
-    env.watch_memory()
+    env, maint = await start_maint_env(dut, seed=53, started=False)
     irq = IrqWatch(env)
-    maint = Maintenance(env)
-    await env.start()
 
     # a command written during the initialisation walk is held until the banks are ready
     await maint.start(CLEAN, BY_ADDRESS, line_at(1, 17, 0x123))
     assert not (await env.read_register(STATUS)) & 1, "the banks finished initialisation before the first command"
-    assert (await env.read_register(MAINT_STATUS)) & BUSY, "busy not set after a command written during initialisation"
+    assert await maint.busy(), "busy not set after a command written during initialisation"
     await env.wait_started()
     await maint.wait(clear=False)
     assert await env.read_register(IRQ_ENABLE) == IRQ_ENABLE_RESET
@@ -207,9 +179,9 @@ async def maintenance_status_and_interrupt(dut):
     start = await maint.start(CLEAN, BY_ADDRESS, line_at(2, 40, 0x124))
     while True:
         begin = env.cycle
-        status = await env.read_register(MAINT_STATUS)
-        samples.append((begin, env.cycle, status & BUSY))
-        if not status & BUSY:
+        busy = await maint.busy()
+        samples.append((begin, env.cycle, busy))
+        if not busy:
             break
         assert env.cycle - start < 5_000, "clean of an absent line still busy after 5,000 cycles"
     assert samples[0][2], "busy not seen in the read after the starting write"
@@ -225,7 +197,7 @@ async def maintenance_status_and_interrupt(dut):
     # an operation field of zero only updates the register
     await env.write_register(MAINT_CMD, BY_SET_WAY << 4)
     await env.cycles(200)
-    assert not (await env.read_register(MAINT_STATUS)) & BUSY, "a command with no operation started one"
+    assert not await maint.busy(), "a command with no operation started one"
     assert not (await env.read_register(IRQ_STATUS)) & IRQ_MAINT_DONE, "a command with no operation completed one"
     assert await env.read_register(MAINT_CMD) == BY_SET_WAY << 4
 

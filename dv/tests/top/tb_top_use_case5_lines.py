@@ -1,37 +1,36 @@
 import random
-from collections import Counter, deque
+from collections import Counter
 
 import cocotb
 
-from tb.l1_model import Fence, L1Config, Load, Store
+from tb.l1_model import Fence, Load, Store
 from tb.protocol import LINE_BYTES, NUM_PORTS, SnpOp, addr_of, bank_of
-from tb.top_env import TopEnv
 from tb.traffic import ValueSource
-from top_common import finish, snooped, start_env
+from top_common import finish, snooped
 from use_case5_common import (
     ALL_WAYS,
-    BUSY,
     BY_ADDRESS,
     BY_SET_WAY,
     CLEAN,
     CLEAN_INVALIDATE,
-    FAST_MEMORY,
-    IO_MASK,
     INVALIDATE,
-    MAINT_STATUS,
-    Maintenance,
+    IO_MASK,
     NAMES,
-    PORT_MASK,
     TARGETS,
     WAYS,
+    Maintenance,
     background,
     figure,
     hold_writes,
+    keep_snoops,
     line_at,
-    probe,
-    run_programs,
+    make_dirty,
+    probe_all,
     set_of,
+    start_background,
+    start_maint_env,
     stop_programs,
+    write_masks,
 )
 
 
@@ -69,11 +68,11 @@ class LineCases:
             await env.execute(1, Load(addr_of(line)))
             assert owner.state_of(line) == env.l1s[1].state_of(line) == "S"
             return
+        if state == "dirty":
+            await make_dirty(env, line, self.values.next(), word=self.index % 8)
+            return
         await env.execute(0, Store(addr_of(line) + 8 * (self.index % 8), self.values.next()))
         assert owner.state_of(line) == "M"
-        if state == "dirty":
-            assert owner.evict(line)
-            assert await env.wait_for(lambda: line not in owner.writebacks, 2_000), "WriteBack not answered"
 
     async def reader_load(self, line):
         # a port that holds no copy, so that the load reaches the L2
@@ -159,7 +158,7 @@ class LineCases:
 
         await self.maint.start(operation, BY_ADDRESS, line)
         await env.cycles(400)
-        busy = (await env.read_register(MAINT_STATUS)) & BUSY
+        busy = await self.maint.busy()
         model.config = saved
         await self.maint.wait()
         assert busy, f"{name}: completed before its victim write was answered"
@@ -187,7 +186,7 @@ class LineCases:
         env.l1s[1].submit(load)
         await env.cycles(300)
         early = env.line_reads[line] - reads
-        busy = (await env.read_register(MAINT_STATUS)) & BUSY
+        busy = await self.maint.busy()
         model.config = saved
         await self.maint.wait()
         assert await env.wait_for(lambda: load.done, 5_000), f"{name}: the load did not complete"
@@ -200,19 +199,15 @@ class LineCases:
 
 @cocotb.test()
 async def line_operations_under_traffic(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=55)
-    env.watch_memory()
+    env, _ = await start_maint_env(dut, seed=55)
     cases = LineCases(env)
 
     # ports 0 and 1 allocate only in the target way, the traffic ports everywhere else
-    for port in range(NUM_PORTS):
-        await env.write_register(PORT_MASK + 4 * port, 1 << TARGET_WAY if port < 2 else ALL_WAYS & ~(1 << TARGET_WAY))
+    await write_masks(env, {port: 1 << TARGET_WAY if port < 2 else ALL_WAYS & ~(1 << TARGET_WAY) for port in range(NUM_PORTS)})
     crowd = [line_at(bank, set_index, 0x500) for bank in range(4) for set_index in range(128, 192)]
     crowd += [line_at(index % 4, 16 + index, CASE_TAG + 1 + tag) for index in range(32) for tag in range(4)]
     traffic = range(2, NUM_PORTS)
-    stop = [False]
-    for port in traffic:
-        env.l1s[port].run(background(port, crowd, stop, seed=55, idle=0.3))
+    stop = start_background(env, crowd, seed=55, ports=traffic, idle=0.3)
     requests = env.reference.completed
 
     for operation in (CLEAN, INVALIDATE, CLEAN_INVALIDATE):
@@ -243,23 +238,18 @@ async def line_operations_under_traffic(dut):
 
 @cocotb.test()
 async def line_operation_meets_load(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=56)
     order = []
-    env.watch_memory(lambda kind, line, cycle: order.append((line, kind)))
-    maint = Maintenance(env)
+    env, maint = await start_maint_env(dut, seed=56, on_access=lambda kind, line, cycle: order.append((line, kind)))
     values = ValueSource(0)
-    owner = env.l1s[0]
     races = Counter()
     failures = []
 
     # a load of a dirty line with no holder, sent from 8 cycles before to 15 cycles after the command
-    await env.write_register(PORT_MASK, 1 << TARGET_WAY)
+    await write_masks(env, {0: 1 << TARGET_WAY})
     for operation, target in ((CLEAN_INVALIDATE, BY_ADDRESS), (CLEAN, BY_ADDRESS), (CLEAN_INVALIDATE, BY_SET_WAY)):
         for offset in range(-8, 16):
             line = line_at(offset % 4, 64 + offset, 0x160 + operation + 4 * target)
-            await env.execute(0, Store(addr_of(line), values.next()))
-            assert owner.evict(line)
-            assert await env.wait_for(lambda: not owner.writebacks, 2_000)
+            await make_dirty(env, line, values.next())
             del order[:]
             await maint.aim(target, line, TARGET_WAY)
             load = Load(addr_of(line))
@@ -291,9 +281,7 @@ async def line_operation_meets_load(dut):
 
 @cocotb.test()
 async def line_operation_meets_writeback(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=58)
-    env.watch_memory()
-    maint = Maintenance(env)
+    env, maint = await start_maint_env(dut, seed=58)
     values = ValueSource(0)
     owner = env.l1s[0]
     outcomes = Counter()
@@ -336,9 +324,7 @@ async def line_operation_meets_writeback(dut):
 
 @cocotb.test()
 async def clean_operations_random_traffic(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=57)
-    env.watch_memory()
-    maint = Maintenance(env)
+    env, maint = await start_maint_env(dut, seed=57)
     rng = random.Random(57)
     hot_sets = range(200, 208)
     quiet_sets = range(220, 224)
@@ -379,7 +365,7 @@ async def clean_operations_random_traffic(dut):
     quiet_reads = sum(env.line_reads[line] for line in quiet)
     await stop_programs(env, stop, range(NUM_PORTS))
 
-    await run_programs(env, {port: probe(hot[port::NUM_PORTS] + quiet[port::NUM_PORTS]) for port in range(NUM_PORTS)})
+    await probe_all(env, hot + quiet)
     assert written > 0, "no operation found a dirty line"
     assert quiet_reads > len(quiet), "no invalidated quiet line was read again from memory"
     figure(dut, f"random line operations under traffic = {maint.completed} operations, {written} memory writes meanwhile")
@@ -442,10 +428,9 @@ Q_MASKS = (0xFFF0, 0xFF00, 0x0FF0, 0xF0F0, 0xFFF0)
 
 @cocotb.test()
 async def partition_four_ways_under_rewrites(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=59)
+    env, _ = await start_maint_env(dut, seed=59)
     watch = PartitionWatch(env)
-    for l1 in env.l1s:
-        l1.snoop_log = deque(maxlen=200_000)
+    keep_snoops(env)
     rng = random.Random(59)
     p_sets = [(bank, 300) for bank in range(4)]
     q_sets = [(bank, 301) for bank in range(4)]
@@ -467,9 +452,7 @@ async def partition_four_ways_under_rewrites(dut):
         watch.owner[line] = "Q"
     watch.static = set(p_static) | {line for lines in q_static.values() for line in lines}
 
-    await env.write_register(PORT_MASK, P_MASKS[0])
-    for port in q_ports:
-        await env.write_register(PORT_MASK + 4 * port, Q_MASKS[0])
+    await write_masks(env, {0: P_MASKS[0]} | {port: Q_MASKS[0] for port in q_ports})
 
     # one store at a time, because misses that fill a set together can evict early
     await place(env, {0: p_static, **q_static})
@@ -507,9 +490,7 @@ async def partition_four_ways_under_rewrites(dut):
         while any(l1.program is not None for l1 in env.l1s):
             await env.cycles(rng.randrange(100, 300))
             rewrites += 1
-            await env.write_register(PORT_MASK, P_MASKS[rewrites % len(P_MASKS)])
-            port = rng.choice(q_ports)
-            await env.write_register(PORT_MASK + 4 * port, rng.choice(Q_MASKS))
+            await write_masks(env, {0: P_MASKS[rewrites % len(P_MASKS)], rng.choice(q_ports): rng.choice(Q_MASKS)})
         await env.wait_idle()
         watch.check_snoops(since)
         env.check()
@@ -530,13 +511,10 @@ IO_MASKS = (0x000F, 0x0003, 0x000C, 0x0007)
 
 @cocotb.test()
 async def io_class_partition_under_rewrites(dut):
-    env = TopEnv(dut, L1Config(), FAST_MEMORY, seed=60)
-    dma = env.enable_dma(io_class=1)
-    await env.start()
-    await env.wait_started()
+    env, _ = await start_maint_env(dut, seed=60, io_class=1)
+    dma = env.dma
     watch = PartitionWatch(env)
-    for l1 in env.l1s:
-        l1.snoop_log = deque(maxlen=200_000)
+    keep_snoops(env)
     rng = random.Random(60)
 
     # the ports fill their twelve ways of each set with dirty lines, and I/O class 1 writes eight lines through four ways
@@ -548,9 +526,8 @@ async def io_class_partition_under_rewrites(dut):
         io_lines += [line_at(bank, 310, 0xB00 + tag) for tag in range(8)]
     watch.static = {line for lines in port_lines.values() for line in lines}
     watch.owner = {line: "port" for line in watch.static} | {line: "io" for line in io_lines}
-    for port in range(NUM_PORTS):
-        await env.write_register(PORT_MASK + 4 * port, 0xFFF0)
-    await env.write_register(IO_MASK + 4, IO_MASKS[0])
+    await write_masks(env, dict.fromkeys(range(NUM_PORTS), 0xFFF0))
+    await write_masks(env, {1: IO_MASKS[0]}, base=IO_MASK)
 
     def stores(port, lines, count=1):
         values = ValueSource(port)
@@ -578,7 +555,7 @@ async def io_class_partition_under_rewrites(dut):
         writes += dma.write_line_data(addr_of(line), rng.getrandbits(8 * LINE_BYTES).to_bytes(LINE_BYTES, "little"), ident=index % 4)
         if env.cycle >= next_rewrite:
             rewrites += 1
-            await env.write_register(IO_MASK + 4, IO_MASKS[rewrites % len(IO_MASKS)])
+            await write_masks(env, {1: IO_MASKS[rewrites % len(IO_MASKS)]}, base=IO_MASK)
             next_rewrite = env.cycle + rng.randrange(100, 300)
     await dma.wait_all(writes)
     await env.wait_for(lambda: all(l1.program is None for l1 in env.l1s), 40_000)
@@ -590,7 +567,7 @@ async def io_class_partition_under_rewrites(dut):
 
     # the ports read the class's lines back, allocating in their own ways
     watch.armed = False
-    await run_programs(env, {port: probe(io_lines[port::NUM_PORTS]) for port in range(NUM_PORTS)})
+    await probe_all(env, io_lines)
     figure(dut, f"I/O class partition = {len(writes)} line writes, {evictions} evictions of the class, {rewrites} mask rewrites")
     await finish(env)
 
@@ -598,16 +575,14 @@ async def io_class_partition_under_rewrites(dut):
 
 @cocotb.test()
 async def set_fill_evicts_nothing(dut):
-    env = await start_env(dut, memory_config=FAST_MEMORY, seed=62)
-    env.watch_memory()
+    env, _ = await start_maint_env(dut, seed=62)
     values = ValueSource(0)
     fills = []
 
     # as many stores to new lines of an empty set as the mask has ways, from all ports at once
     trial = 0
     for mask in (ALL_WAYS, 0xFFF0, 0x0FFF):
-        for port in range(NUM_PORTS):
-            await env.write_register(PORT_MASK + 4 * port, mask)
+        await write_masks(env, dict.fromkeys(range(NUM_PORTS), mask))
         for stagger in range(4):
             bank, set_index = trial % 4, 320 + trial
             trial += 1

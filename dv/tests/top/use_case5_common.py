@@ -1,10 +1,12 @@
 import random
+from collections import Counter, deque
 from dataclasses import replace
 
 from tb.axi_memory import MemoryConfig
-from tb.l1_model import Fence, Load, Store
-from tb.protocol import addr_of, bank_of
+from tb.l1_model import Fence, L1Config, Load, Store
+from tb.protocol import NUM_PORTS, addr_of, bank_of
 from tb.reference import CheckFailure
+from tb.top_env import TopEnv
 from tb.traffic import ValueSource
 
 STATUS = 0x0010
@@ -60,6 +62,36 @@ def figure(dut, text):
     print(line, flush=True)
 
 
+async def start_maint_env(dut, seed, on_access=None, io_class=None, started=True):
+    env = TopEnv(dut, L1Config(), FAST_MEMORY, seed=seed)
+    if io_class is not None:
+        env.enable_dma(io_class=io_class)
+    env.watch_memory(on_access)
+    await env.start()
+    if started:
+        await env.wait_started()
+    return env, Maintenance(env)
+
+
+def keep_snoops(env, count=200_000):
+    for l1 in env.l1s:
+        l1.snoop_log = deque(maxlen=count)
+
+
+async def write_masks(env, masks, base=PORT_MASK):
+    for index, mask in masks.items():
+        await env.write_register(base + 4 * index, mask)
+
+
+async def make_dirty(env, line, value, port=0, word=0):
+    # the line ends dirty in the L2 with no L1 holder
+    owner = env.l1s[port]
+    await env.execute(port, Store(addr_of(line) + 8 * word, value))
+    assert owner.state_of(line) == "M"
+    assert owner.evict(line)
+    assert await env.wait_for(lambda: line not in owner.writebacks, 2_000), f"WriteBack of line {line:#x} not answered"
+
+
 class Maintenance:
     def __init__(self, env):
         self.env = env
@@ -80,10 +112,13 @@ class Maintenance:
         await self.env.write_register(MAINT_CMD, operation | target << 4)
         return self.env.cycle
 
+    async def busy(self):
+        return bool(await self.env.read_register(MAINT_STATUS) & BUSY)
+
     async def wait(self, limit=60_000, poll=16, clear=True):
         env = self.env
         start = env.cycle
-        while (await env.read_register(MAINT_STATUS)) & BUSY:
+        while await self.busy():
             if env.cycle - start > limit:
                 env.dut._log.error(env.pending_summary())
                 raise CheckFailure(f"maintenance operation still busy after {limit} cycles")
@@ -129,6 +164,27 @@ async def run_programs(env, programs, limit=200_000):
     await env.wait_idle()
 
 
+def start_background(env, lines, seed, ports=range(NUM_PORTS), **options):
+    stop = [False]
+    for port in ports:
+        env.l1s[port].run(background(port, lines, stop, seed, **options))
+    return stop
+
+
+async def probe_all(env, lines):
+    await run_programs(env, {port: probe(lines[port::NUM_PORTS]) for port in range(NUM_PORTS)})
+
+
+async def probe_misses(env, lines):
+    # after a flush every line must be read from memory again, and memory must not be written
+    reads = Counter(env.line_reads)
+    written = sum(env.line_writes.values())
+    await probe_all(env, lines)
+    valid = [line for line in lines if env.line_reads[line] == reads[line]]
+    assert not valid, f"{len(valid)} lines still valid in the L2 after the flush, first {valid[0]:#x}"
+    assert sum(env.line_writes.values()) == written, "reading a flushed cache wrote memory"
+
+
 async def stop_programs(env, stop, ports):
     stop[0] = True
     await env.wait_for(lambda: all(env.l1s[port].program is None for port in ports), 40_000)
@@ -145,3 +201,9 @@ def hold_writes(env, line, address=True):
 def check_image(env, lines):
     wrong = env.reference.maint_image_differences(env.memory, lines)
     assert not wrong, f"{len(wrong)} memory words differ from the model's image, first at {wrong[0]:#x}"
+
+
+def check_flushed(env, lines):
+    check_image(env, lines)
+    held = [(l1.index, line) for l1 in env.l1s for line, _ in l1.lines()]
+    assert not held, f"{len(held)} lines still valid in the L1 models after the flush, first {held[0]}"
