@@ -990,6 +990,64 @@ The specification gives no delay from a refused command to its bit in
 ``IRQ_STATUS``, so the test allows eight cycles. Every test of the two groups
 passes. The two groups take about two to three minutes on two pytest workers.
 
+Mixed random traffic
+~~~~~~~~~~~~~~~~~~~~
+
+The ``stress`` group runs every source of traffic at once. The eight L1 models
+run loads, stores, LR/SC pairs and far atomics of every operation and both
+sizes over a few hot lines, a set that holds more lines than it has ways, and
+stride streams over 1,024 cold lines that train the prefetcher, which is
+enabled. The DMA master writes and reads full and partial lines of the same
+lines on eight IDs and all four I/O classes, with random valid and ready gaps,
+and aims part of its writes at lines that an L1 holds modified. Over the
+control port, operations of every kind and target, two whole-cache operations
+and way-mask rewrites of random ports and I/O classes are started at random
+times. The memory models answer with random latency and random ready gaps.
+
+Errors are injected only where the specification gives the outcome: memory
+read errors on lines that only the ports load, memory write errors, single-bit
+ECC errors, misaligned atomics and undefined atomic operations, all-zero
+way-mask writes, and an invalidate written while a flush is busy. Double-bit
+errors are not injected, because under traffic the testbench cannot tell which
+line the next data-array write of a bank belongs to. An invalidate is aimed
+only at lines and sets that nothing writes, because it discards dirty data.
+
+The reference model checks every load, grant, atomic result and DMA read as it
+happens, and the completion watchdog covers every request and DMA burst. Each
+case also ends as a failure after 600,000 cycles. When the traffic has
+stopped, the prefetcher is disabled and a flush must leave memory equal to the
+model's image and no line in an L1, and a read of every line must then read
+memory. The error counters must equal the injected errors that met an access,
+and ``IRQ_STATUS`` must show exactly the error kinds that occurred. Each case
+asserts that its mix occurred: every kind of port operation and DMA burst
+issued and completed, every operation kind and target completed, requests to
+the line or set of a busy operation, an I/O write to a line held modified in
+an L1, a refused command and mask, and prefetches issued.
+
+.. list-table:: Mixed random traffic cases
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Mix
+   * - ``stress_mixed``
+     - 4,000 operations a port, a third of them on the cold streams, 1,000
+       DMA bursts, memory latency of 40 to 200 cycles with ready gaps of a
+       fifth of the cycles.
+   * - ``stress_hot_lines``
+     - 2,200 operations a port, two thirds of them on the hot and atomic
+       lines, L1 models of four lines with one to three credits and paused
+       senders, a maintenance operation every 20 to 300 cycles, and memory
+       latency of 20 to 320 cycles with ready gaps of up to half the cycles.
+   * - ``stress_streams``
+     - 3,000 operations a port, 60% of them on the cold streams, memory
+       latency of 150 to 166 cycles, and 800 DMA bursts of which most are
+       full lines.
+
+The three cases run in one simulation and took 167, 190 and 68 seconds on one
+pytest worker, beside the two use case 5 groups on a second one. Every case
+passes.
+
 Cover points
 ------------
 

@@ -184,6 +184,16 @@ CASES["use_case5_lines"] = [
     "set_fill_evicts_nothing",
 ]
 
+# mixed random traffic from every port, the I/O slave and the control port at once
+GROUPS["stress"] = {
+    "modules": ["tb_top_stress"],
+    "seed": 21,
+}
+CASES["stress"] = [
+    "stress_mixed",
+    "stress_hot_lines",
+]
+
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
 
