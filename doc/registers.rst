@@ -474,8 +474,8 @@ bank count except ``BANK_SNOOPS`` can grow by two in one cycle, one for each
 lookup pipe.
 
 A bank counts one lookup for every request that it takes from a port, the I/O
-slave or the prefetcher, whatever its opcode, in the cycle the request is
-decided against the state of its line. For most requests that is their first
+slave or the prefetcher, in the cycle the request is decided against the
+state of its line. For most requests that is their first
 pass through a lookup pipe that is not replayed. A request chained behind an
 earlier transaction of its line is counted at its wake instead. Evict,
 WriteBack and a prefetch that the bank drops are lookups. A lookup hits when
