@@ -4,6 +4,7 @@ import cocotb
 
 from tb.bank_adapter import pipe_of
 from tb.bank_env import BankEnv
+from tb.bank_pkg import PKG
 from tb.protocol import ReqOp
 
 RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
@@ -16,7 +17,7 @@ LIMIT = 5000
 # a maintenance result and a miss or replay event are seen this many cycles apart when the two
 # operations leave P3 in consecutive cycles
 NEXT_DECISION = 2
-SET_ALLOC = 0
+BEHIND_MAINT = PKG.ReplayBehindMaint
 
 
 async def started(dut, **options):
@@ -27,13 +28,13 @@ async def started(dut, **options):
 
 
 def watch_decisions(env):
-    """Misses by pipe, and set-allocation replays, which carry no pipe, as pipe None."""
+    """Misses by pipe, and replays behind a line operation, which carry no pipe, as pipe None."""
     decisions = []
 
     def seen(name, index):
         if name == "miss":
             decisions.append((env.cycle, index))
-        elif name == "replay" and index == SET_ALLOC:
+        elif name == "replay" and index == BEHIND_MAINT:
             decisions.append((env.cycle, None))
 
     env.adapter.event_listeners.append(seen)
