@@ -150,7 +150,7 @@ Unused bits read as zero, and offsets not in the map are unmapped.
      - ``PF_USED``
      - WC
      - 0x00000000
-     - demand requests that reached a line already prefetched
+     - demand requests to a line whose prefetch was placed
    * - 0x0300
      - ``MAINT_CMD``
      - RW
@@ -493,10 +493,12 @@ and it goes to the queue head of its bank and lookup pipe. A prefetch is
 dropped and counted in ``PF_DROPPED`` when its bank has ``PF_THRESHOLD`` or
 more trackers busy, when the queue head is still taken, or when the prefetcher
 was disabled after the line was chosen. ``PF_ISSUED`` counts the prefetches
-placed in a queue head. The bank may still drop a prefetch that hits or meets
-an active line. ``PF_USED`` counts the confirming requests that found the
-stream ahead of them, that is demand requests to a line that the stream had
-already prefetched.
+placed in a queue head. The bank may still drop a prefetch that hits, meets an
+active line or finds eight or fewer trackers free. ``PF_USED`` counts the
+confirming requests whose own line the stream had placed in a queue head. A
+request whose prefetch was dropped is not counted, and neither is one that
+arrives in the cycle its prefetch is being placed. Whether the bank then
+filled the line is not recorded.
 
 A prefetch fills the line with no L1 holder under the way mask of the port
 that trained its stream. Clearing ``PF_CTRL`` stops the training of new

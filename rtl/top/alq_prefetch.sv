@@ -43,6 +43,7 @@ module alq_prefetch
   localparam int unsigned ConfW = 2;
   localparam int unsigned IdleTickW = 10;
   localparam int unsigned TrainDepth = 2;
+  localparam int unsigned AheadW = (1 << DistanceW) - 1;
 
   typedef logic signed [DeltaW-1:0] delta_t;
   typedef logic signed [StrideW-1:0] stride_t;
@@ -225,16 +226,16 @@ module alq_prefetch
 
   // t2: the stream written in t2 last cycle is not trusted, because t1 read it
   // before that write
-  logic       [Streams-1:0]                t2_written_q;
-  logic                                    t2_hit;
-  logic       [Streams-1:0]                replaceable;
-  logic                                    t2_allocate;
-  logic       [StreamW-1:0]                t2_victim;
-  logic       [Streams-1:0]                t2_write;
-  logic                                    t2_used;
-  logic       [Streams-1:0][DistanceW-1:0] placed_q;
+  logic       [Streams-1:0]             t2_written_q;
+  logic                                 t2_hit;
+  logic       [Streams-1:0]             replaceable;
+  logic                                 t2_allocate;
+  logic       [StreamW-1:0]             t2_victim;
+  logic       [Streams-1:0]             t2_write;
+  logic                                 t2_used;
+  logic       [Streams-1:0][AheadW-1:0] placed_q;
 
-  line_addr_t                              t2_next;
+  line_addr_t                           t2_next;
 
   assign t2_hit  = t2_valid_q && t2_hit_q && !t2_written_q[t2_stream_q];
   assign t2_next = t2_line_q + line_addr_t'(signed'(t2_stride_q));
@@ -255,7 +256,7 @@ module alq_prefetch
   end
 
   assign t2_allocate = t2_valid_q && !t2_hit && replaceable != '0;
-  assign t2_used = t2_hit && t2_confirm_q && placed_q[t2_stream_q] != '0;
+  assign t2_used = t2_hit && t2_confirm_q && placed_q[t2_stream_q][0];
 
   always_comb begin
     t2_write = '0;
@@ -295,6 +296,7 @@ module alq_prefetch
   logic                        issue_take;
   line_addr_t                  issue_line;
   logic       [PortIndexW-1:0] issue_port;
+  logic       [ DistanceW-1:0] issue_position;
 
   for (genvar stream = 0; stream < Streams; stream++) begin : g_issue_request
     // a stream being trained this cycle waits, so its pointer moves once
@@ -318,15 +320,24 @@ module alq_prefetch
   always_comb begin
     issue_line = '0;
     issue_port = '0;
+    issue_position = '0;
     for (int stream = 0; stream < Streams; stream++) begin
       if (issue_grant[stream]) begin
         issue_line = data_q[stream].next;
         issue_port = data_q[stream].port;
+        issue_position = state_q[stream].issued;
       end
     end
   end
 
   assign issue_take = issue_grant != '0;
+
+  // prefetches ahead of each stream
+  logic [Streams-1:0][DistanceW-1:0] ahead_count;
+
+  for (genvar stream = 0; stream < Streams; stream++) begin : g_ahead
+    assign ahead_count[stream] = state_q[stream].issued;
+  end
 
   // stream table, training ahead of issue
   for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
@@ -385,6 +396,7 @@ module alq_prefetch
   line_addr_t                  i1_line_q;
   logic       [PortIndexW-1:0] i1_port_q;
   logic       [   Streams-1:0] i1_grant_q;
+  logic       [ DistanceW-1:0] i1_position_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,9 +408,10 @@ module alq_prefetch
 
   always_ff @(posedge clk_i) begin
     if (issue_take) begin
-      i1_line_q  <= issue_line;
-      i1_port_q  <= issue_port;
-      i1_grant_q <= issue_grant;
+      i1_line_q     <= issue_line;
+      i1_port_q     <= issue_port;
+      i1_grant_q    <= issue_grant;
+      i1_position_q <= issue_position;
     end
   end
 
@@ -463,23 +476,33 @@ module alq_prefetch
   assign pf_bank_req_valid_o = head_valid_q;
   assign pf_bank_req_o = head_q;
 
-  // prefetches placed ahead of each stream, so that a dropped one is never
-  // counted as used
+  // One flag per prefetch ahead of each stream, oldest in bit 0, set when the line was
+  // placed. A confirming request consumes the oldest flag, so it counts as used only when
+  // its own line was placed. A request that meets its prefetch still in i1 is not counted.
   for (genvar stream = 0; stream < Streams; stream++) begin : g_placed
-    logic placed;
+    logic                 consumed;
+    logic                 restarted;
+    logic                 placed;
+    logic [DistanceW-1:0] position;
+    logic [   AheadW-1:0] kept;
 
-    assign placed = i1_load && i1_grant_q[stream];
+    assign consumed = t2_write[stream] && t2_hit && t2_confirm_q;
+    assign restarted = t2_write[stream] && !(t2_hit && t2_confirm_q);
+    assign placed = i1_load && i1_grant_q[stream] && !restarted &&
+        !(consumed && i1_position_q == '0);
+    assign position = i1_position_q - DistanceW'(consumed);
+    assign kept = consumed ? (placed_q[stream] >> 1) : placed_q[stream];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         placed_q[stream] <= '0;
       end else if (t2_write[stream] || placed) begin
-        if (t2_write[stream] && !(t2_hit && t2_confirm_q)) begin
+        if (restarted) begin
           placed_q[stream] <= '0;
-        end else if (t2_write[stream] && !placed) begin
-          placed_q[stream] <= (placed_q[stream] == '0) ? '0 : placed_q[stream] - 1'b1;
-        end else if (!t2_write[stream] && placed_q[stream] != '1) begin
-          placed_q[stream] <= placed_q[stream] + 1'b1;
+        end else if (placed) begin
+          placed_q[stream] <= kept | (AheadW'(1) << position);
+        end else begin
+          placed_q[stream] <= kept;
         end
       end
     end

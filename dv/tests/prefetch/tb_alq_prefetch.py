@@ -56,8 +56,8 @@ class Stream:
         self.last = line
         self.stride = 0
         self.confirmed = False
-        self.ahead = 0
-        self.placed = 0
+        # one flag per prefetch ahead of the last request, oldest first: placed or dropped
+        self.ahead = []
         self.next = line
         self.last_sample = 0
 
@@ -94,18 +94,15 @@ class PrefetchModel:
             stream = self.streams[index]
             if delta == stream.stride:
                 stream.confirmed = True
-                if stream.placed:
-                    stream.placed -= 1
-                    self.used += 1
                 if stream.ahead:
-                    stream.ahead -= 1
+                    # the request is for the oldest line ahead, used only if that one was placed
+                    self.used += stream.ahead.pop(0)
                 else:
                     stream.next = line + delta
             else:
                 stream.stride = delta
                 stream.confirmed = False
-                stream.ahead = 0
-                stream.placed = 0
+                stream.ahead = []
                 stream.next = line + delta
             stream.last = line
             stream.last_sample = now
@@ -123,15 +120,15 @@ class PrefetchModel:
                 return
 
     def issue(self, stream):
-        while stream.confirmed and stream.ahead < self.distance:
+        while stream.confirmed and len(stream.ahead) < self.distance:
             line = stream.next
-            if self.occupancy[bank_of(line)] < self.threshold:
+            placed = self.occupancy[bank_of(line)] < self.threshold
+            if placed:
                 self.issued.append((stream.port, line))
-                stream.placed += 1
             else:
                 self.dropped.append((stream.port, line))
+            stream.ahead.append(placed)
             stream.next += stream.stride
-            stream.ahead += 1
 
 
 class Bench:
@@ -324,6 +321,26 @@ async def throttle(dut):
     await bench.settle()
     bench.check()
     assert bench.events["used"] == used and len(bench.model.dropped) > 8
+
+
+@cocotb.test()
+async def used_only_when_own_line_placed(dut):
+    """A confirming request counts as used only when the prefetch of its own line was placed."""
+    bench = Bench(dut, distance=4, threshold=40)
+    await bench.reset()
+    base = 11 << 24
+    # every line of bank 2 is dropped, the others are placed
+    bench.set_free(2, 0)
+    for step in range(16):
+        await bench.sample(6, base + step)
+    await bench.settle()
+    bench.check()
+    # the third request confirms the stream, and every later one finds its line ahead
+    requested = range(base + 3, base + 16)
+    expected = sum(bank_of(line) != 2 for line in requested)
+    skipped = sum(bank_of(line) == 2 for line in requested)
+    assert skipped >= 2 and bench.events["used"] == expected, (bench.events, expected, skipped)
+    assert bench.events["dropped"] >= skipped
 
 
 @cocotb.test()

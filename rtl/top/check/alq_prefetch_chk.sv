@@ -1,7 +1,9 @@
 module alq_prefetch_chk
   import alq_pkg::*;
 #(
-    parameter int unsigned Streams = 16
+    parameter int unsigned Streams = 16,
+    parameter int unsigned DistanceW = 5,
+    localparam int unsigned AheadW = (1 << DistanceW) - 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,7 +15,10 @@ module alq_prefetch_chk
     input logic [Streams-1:0] issue_grant,
     input logic [Streams-1:0] t2_write,
     input logic               pf_ctrl_issued_o,
-    input logic               pf_ctrl_dropped_o
+    input logic               pf_ctrl_dropped_o,
+
+    input logic [Streams-1:0][DistanceW-1:0] ahead_count,
+    input logic [Streams-1:0][   AheadW-1:0] placed_q
 );
 
   logic armed;
@@ -51,13 +56,21 @@ module alq_prefetch_chk
   assert property (@(posedge clk_i) disable iff (!armed) $onehot0(issue_grant));
   a_train_onehot :
   assert property (@(posedge clk_i) disable iff (!armed) $onehot0(t2_write));
+  // a placed flag belongs to a prefetch still ahead of its stream
+  for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
+    a_placed_ahead :
+    assert property (@(posedge clk_i) disable iff (!armed)
+        (placed_q[stream] >> ahead_count[stream]) == '0);
+  end
+
   a_event_exclusive :
   assert property (@(posedge clk_i) disable iff (!armed) !(pf_ctrl_issued_o && pf_ctrl_dropped_o));
 
 endmodule
 
 bind alq_prefetch alq_prefetch_chk #(
-    .Streams(Streams)
+    .Streams  (Streams),
+    .DistanceW(DistanceW)
 ) u_alq_prefetch_chk (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -67,5 +80,7 @@ bind alq_prefetch alq_prefetch_chk #(
     .issue_grant        (issue_grant),
     .t2_write           (t2_write),
     .pf_ctrl_issued_o   (pf_ctrl_issued_o),
-    .pf_ctrl_dropped_o  (pf_ctrl_dropped_o)
+    .pf_ctrl_dropped_o  (pf_ctrl_dropped_o),
+    .ahead_count        (ahead_count),
+    .placed_q           (placed_q)
 );
