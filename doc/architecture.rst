@@ -233,8 +233,7 @@ and the window reaches back accordingly. Each cause has an event counter.
      - tag write to the set in the previous four cycles
      - at once
    * - ReplayNoTracker
-     - no tracker entry offered to the pipe, or a prefetch with eight or
-       fewer entries free
+     - no tracker entry offered to the pipe
      - at once when the last free entry was offered to the other pipe,
        otherwise a tracker entry freed, a line released or an I/O write
        chained
@@ -286,7 +285,9 @@ P3 decides a request or a wake in this order.
    chains.
 #. A maintenance operation is decided as described under Maintenance.
 #. A prefetch that hits, meets an active line or meets a victim lock is
-   dropped.
+   dropped. So is a prefetch that finds eight or fewer tracker entries free,
+   or none offered to its pipe, because a replayed prefetch would hold a
+   replay slot that a demand could use.
 #. A line locked as a back-invalidation victim replays the operation.
 #. A demand from a port that finds a prefetch of its line still waiting for
    data takes over that entry, and an Upgrade becomes a ReadUnique. An

@@ -341,8 +341,9 @@ module alq_bank_decide
           // maintenance operations have no path through this bank yet
           protocol_error_o = 1'b1;
         end else if (op_i.kind == KindRequest && is_prefetch && (hit_i || tail_valid_i
-                                                                  || victim_locked_i)) begin
-          // a prefetch that hits or meets a busy line is dropped
+                     || victim_locked_i || !alloc_ok)) begin
+          // A prefetch that hits, meets a busy line or finds no tracker entry it may take is
+          // dropped, so that it never holds a replay slot that a demand could use.
         end else if (victim_locked_i) begin
           retry = 1'b1;
           retry_cause = ReplayWaysBusy;

@@ -612,6 +612,40 @@ async def resource_limits(dut):
 
 
 @cocotb.test()
+async def prefetch_without_tracker(dut):
+    """A prefetch that finds only the demand reserve of trackers free is dropped, never replayed."""
+    env = await started(dut, read_latency=(400, 400))
+    adapter = env.adapter
+    reserve = min(PKG.PrefetchReserve, adapter.trackers - 1)
+
+    # demand misses hold every tracker but the reserve while memory answers
+    lines = [env.fresh_line(index % adapter.sets) for index in range(adapter.trackers - reserve)]
+    requests = [env.agents[index % adapter.ports].issue(RS, line) for index, line in enumerate(lines)]
+    await env.wait_for(lambda: all(env.memory_reads_since(0, line) for line in lines), 1000, "every demand miss allocated")
+
+    line = env.fresh_line(1)
+    queue = adapter.req_queues[adapter.ports + 1][(line >> 2) & 1]
+    start = env.cycle
+    replays = env.replays(PKG.ReplayNoTracker)
+    adapter.enqueue_prefetch(line, 0)
+    await env.wait_for(lambda: not queue, 200, "the prefetch taken from its queue")
+    await env.cycles(8)
+    assert all(request.finished is None for request in requests), "a demand miss ended before the prefetch was decided"
+    await env.run(*requests)
+    await env.cycles(200)
+    assert env.replays(PKG.ReplayNoTracker) == replays, "the prefetch was replayed for want of a tracker"
+    assert not env.memory_reads_since(start, line), "the prefetch read memory once the trackers were free"
+
+    # with every tracker free the same prefetch fills the line
+    start = env.cycle
+    adapter.enqueue_prefetch(line, 0)
+    await env.wait_for(lambda: env.memory_reads_since(start, line), 1000, "the prefetch with every tracker free")
+    await env.cycles(500)
+    await release_all(env, *lines)
+    await env.finish()
+
+
+@cocotb.test()
 async def subbank_full(dut):
     """Hits to one data sub-bank with both dat lanes stalled fill its queue."""
     env = await started(dut)

@@ -34,13 +34,14 @@ DIRECTED = [
     "memory_read_error",
     "memory_write_error",
     "resource_limits",
+    "prefetch_without_tracker",
     "way_partition",
     "response_ids",
     "protocol_error_dropped",
     "reset_under_traffic",
 ]
 
-FULL_SIZE_DIRECTED = ["subbank_full"]
+FULL_SIZE_DIRECTED = ["subbank_full", "prefetch_without_tracker"]
 
 # design faults found by these tests, each with its case
 KNOWN_FAILURES = {}
