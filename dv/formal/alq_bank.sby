@@ -5,9 +5,8 @@ cover
 [options]
 bmc: mode bmc
 bmc: depth 10
-bmc: expect fail
 cover: mode cover
-cover: depth 10
+cover: depth 40
 
 [engines]
 smtbmc yices
