@@ -878,6 +878,61 @@ mask of the I/O class in its ``mask_index``, a prefetch under the mask of the
 port in its ``mask_index``, and any other source under the mask of I/O
 class 0. The registers are given in the register chapter.
 
+Prefetcher
+----------
+
+The prefetcher (``alq_prefetch``) trains on the ReadShared and ReadUnique
+requests that the ports accept and places line prefetches in eight queue
+heads, one per bank and lookup pipe. The bank arbiter takes a head like the
+queue head of a port, oldest first, with the age given to the prefetch when it
+was placed. The stream rules, the throttle and the counters are given in the
+register chapter, section Prefetcher.
+
+.. list-table:: Prefetcher stages
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - t0
+     - one training sample a cycle from the two-entry queues of the ports, in
+       turn, never from the port whose sample is in t1
+   * - t1
+     - distance to every stream of the port, stride match
+   * - t2
+     - stream update or allocation, ``PF_USED`` event
+   * - issue
+     - one confirmed stream a cycle, in turn, among those with fewer than
+       ``PF_DISTANCE`` prefetches ahead
+   * - i1
+     - throttle and queue head check, then placement or drop
+
+The throttle compares the busy trackers of the bank with ``PF_THRESHOLD``.
+The count is the registered free count of the tracker, registered once more
+in the prefetcher, so it is two cycles old at i1. The bank decides the
+prefetch at P3 on its own count and drops one that finds eight or fewer
+entries free, as it drops one that hits or meets an active line, so a
+prefetch never waits in a replay slot.
+
+Each stream keeps one flag per prefetch ahead of its last request, oldest
+first, set when the prefetch was placed. A confirming request is for the
+oldest line ahead, so it takes the oldest flag and counts in ``PF_USED`` only
+when that flag is set.
+
+In use case 2 the demand misses keep every bank at 43 to 48 of its 48
+trackers busy, 47.4 on average over the measured window. At the reset
+threshold of 36 every prefetch chosen in the window is therefore dropped by
+the throttle, and the few placed in the first cycles meet lines that the L1s
+have already requested. With the threshold at 48 about 3,700 prefetches reach
+the banks in the window and nearly all are dropped at P3 for want of a
+tracker, while the read rate stays within 0.001 lines a cycle. A prefetch
+cannot shorten the time that a line holds a tracker entry, because its own
+entry lasts from allocation to fill and the hit or takeover of the demand
+then holds one until the acknowledgment, so a stream bound by the trackers
+gains nothing from prefetching. These figures come from one run at each
+threshold on a build with the prefetcher and decision signals visible to the
+testbench.
+
 Maintenance
 -----------
 

@@ -106,9 +106,10 @@ CASES = {
 EXPECTED_FAILURES = {
     "flush_time_full_cache": "the flush of a full dirty cache does not complete within 400,000 cycles, against a "
     "bound of 40,960 from one line a cycle to memory",
-    "use_case2_streaming": "memory reads reach 0.839 lines per cycle against a target of 0.85",
+    "use_case2_streaming": "memory reads reach 0.834 lines per cycle against a target of 0.85",
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
-    "reach 0.836 lines per cycle against a target of 0.85",
+    "reach 0.837 lines per cycle against a target of 0.85, and the throttle drops every prefetch chosen in the "
+    "window, because demand misses keep nearly all 48 trackers of each bank busy",
 }
 
 # I/O-coherent port and use case 4

@@ -118,8 +118,8 @@ requirements.
 |---|---|---|---|
 | Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.242 | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.839 (missed) | `make test` (`use_case2_streaming`) |
-| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.836 (missed) | `make test` (`use_case2_streaming_prefetch`) |
+| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.834 (missed) | `make test` (`use_case2_streaming`) |
+| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.837 (missed), no prefetch placed in the window | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
@@ -185,7 +185,7 @@ quarter cycle of external delay at each end.
 
 | Issue | Reason |
 |---|---|
-| Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
+| Use case 2 reaches 0.834 memory lines per cycle against 0.85, and 0.837 with the prefetcher on | The 48 trackers of each bank are nearly all busy for the round trip of a miss (47.4 on average), so the trackers bound the stream. The streams are twice the capacity, so that they outlast the window that follows the filling of the cache. With streams of 1.5 times the capacity, a cache that filled late put their end inside the window, which read 0.816 with prefetch off after the maintenance operations were merged. Earlier figures were 0.831, 0.840 and 0.839 with prefetch off, and 0.836 (threshold 36) and 0.786 (threshold 48, distance 16) with prefetch on. Both tests are expected failures. |
 | The flush of a full dirty cache does not complete | `flush_time_full_cache` fills the 2 MiB cache with dirty lines, and the flush was still busy 400,000 cycles after its command, against a bound of 40,960 cycles (32,768 lines at the one line a cycle of the two memory masters, plus a quarter). The simulation ran several times faster than while lines were moving, which points to a hang rather than a slow walk. The cause has not been found. A flush after random traffic completes, so neither full-cache figure is measured. The test is an expected failure. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 759 ps after synthesis | The whole bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations and the operand shrink, gave 402,341 cells, 57,508 flip-flops, 101 macros and a worst slack of -759 ps (`make synth`, `alq_bank:alq_bank:`, 1 h 34 min). Its worst paths all run from the tracker's entry phase into its wait and way-valid state. Before the atomic, I/O and arbiter changes the bank had -465 ps, with the worst paths from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Registers now cut these paths into the tracker, and the snoop engine reads its lines from the tracker; the tracker alone went from -73 ps to +214 ps. The whole bank has not been synthesized since, so its figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
@@ -203,7 +203,7 @@ quarter cycle of external delay at each end.
 | The lookup pipe alone misses 480 MHz by 148 ps | The path runs from the tracker's release vector through the P3 decision into the tracker command (`make synth`, `alq_bank_pipe`). In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. |
 | `PORT_REQUESTS` can read one low under random traffic | In `counters_random_traffic` port 0 sent 400 req transfers and its counter read 399. The test passed before the last maintenance changes were merged, and the cause has not been analysed. It is an expected failure. |
 | `BANK_LOOKUPS` does not count Evict and WriteBack | The register chapter counts every operation looked up in either pipe, but an Evict or a WriteBack decided at P3 leaves the count unchanged. `counters_lookups_of_writebacks_and_evicts` is an expected failure. The chapter also leaves open whether replays, wakes, re-entries and maintenance operations are lookups, whether `BANK_SNOOPS` includes back-invalidations, and whether `BANK_BACK_INVALIDATES` counts lines or messages, so the tests check only bounds there. |
-| The prefetcher places few prefetches and none is used in use case 2 | Since the maintenance operations were merged, `use_case2_streaming_prefetch` issues 9 prefetches and reports none used, so it fails on that check before its throughput check. The cause has not been found. |
+| The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window (17,238). The eight or nine placed in the first cycles meet lines that the L1s have already requested. The design before the maintenance operations behaves the same. Its test passed the prefetch check only while `PF_USED` counted every confirmation of a stream with a prefetch chosen ahead, placed or not. With the threshold at 48, nearly every prefetch is dropped at P3 for want of a tracker, and the rate is unchanged. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
 | The whole-bank proof fails `answer_once_to_open_request` at step 9 | With the maintenance operations and the operand shrink merged, `alq_bank:bmc` finds an rsp message that answers no open request of its port in the ninth cycle from reset. It passed before those merges. Whether the bank or the proof's environment (which offers ReadShared, ReadUnique, Upgrade and Evict) is at fault has not been analysed, so the run is kept as an expected failure. |
 | The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
 | `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
