@@ -200,7 +200,7 @@ quarter cycle of external delay at each end.
 | A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. ECC injection applies to slot writes only, never to an atomic's row write. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
-| The equivalence proofs of mutants 12 and 31 are outside CI, and the proof of row 12 no longer runs | `make formal-mutants` runs them. The eqy script of row 12 lacks `alq_atomic.sv` and names the bank's former response picker, so it fails to read the bank. Row 31 passes. |
+| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them, and both pass. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. |
 | The lookup pipe alone misses 480 MHz by 148 ps | The path runs from the tracker's release vector through the P3 decision into the tracker command (`make synth`, `alq_bank_pipe`). In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. |
 | `PORT_REQUESTS` can read one low under random traffic | In `counters_random_traffic` port 0 sent 400 req transfers and its counter read 399. The test passed before the last maintenance changes were merged, and the cause has not been analysed. It is an expected failure. |
 | `BANK_LOOKUPS` does not count Evict and WriteBack | The register chapter counts every operation looked up in either pipe, but an Evict or a WriteBack decided at P3 leaves the count unchanged. `counters_lookups_of_writebacks_and_evicts` is an expected failure. The chapter also leaves open whether replays, wakes, re-entries and maintenance operations are lookups, whether `BANK_SNOOPS` includes back-invalidations, and whether `BANK_BACK_INVALIDATES` counts lines or messages, so the tests check only bounds there. |
