@@ -1002,7 +1002,9 @@ lines on eight IDs and all four I/O classes, with random valid and ready gaps,
 and aims part of its writes at lines that an L1 holds modified. Over the
 control port, operations of every kind and target, two whole-cache operations
 and way-mask rewrites of random ports and I/O classes are started at random
-times. The memory models answer with random latency and random ready gaps.
+times, and half of the operations by address are aimed at a line with a
+request in flight, when there is one. The memory models answer with random latency and random
+ready gaps.
 
 Errors are injected only where the specification gives the outcome: memory
 read errors on lines that only the ports load, memory write errors, single-bit
@@ -1044,9 +1046,11 @@ an L1, a refused command and mask, and prefetches issued.
        latency of 150 to 166 cycles, and 800 DMA bursts of which most are
        full lines.
 
-The three cases run in one simulation and took 167, 190 and 68 seconds on one
-pytest worker, beside the two use case 5 groups on a second one. Every case
-passes.
+The three cases run in one simulation and took 142, 112 and 173 seconds on one
+pytest worker, beside another simulation on a second one. ``stress_mixed`` and
+``stress_streams`` pass. ``stress_hot_lines`` is an expected failure, because
+the memory interface's ``write_after_write`` assertion fails in a flush under
+traffic, and it runs last, because a failed RTL assertion ends the simulation.
 
 Cover points
 ------------

@@ -157,6 +157,10 @@ class DmaMaster:
         self.writes_open = {}
         self.reads_open = {}
         self.completed = []
+        # The channel sinks run from construction, and before the first reset the block's
+        # B and R valid flops hold their random initial values, so beats are taken only once
+        # the first reset has ended.
+        self.live = False
         cocotb.start_soon(self._collect_b())
         cocotb.start_soon(self._collect_r())
 
@@ -339,6 +343,8 @@ class DmaMaster:
     async def _collect_b(self):
         while True:
             response = await self.b.recv()
+            if not self.live:
+                continue
             ident = int(response.bid)
             resp = AxiResp(int(response.bresp))
             queue = self.writes_open.get(ident)
@@ -358,6 +364,8 @@ class DmaMaster:
     async def _collect_r(self):
         while True:
             beat = await self.r.recv()
+            if not self.live:
+                continue
             ident = int(beat.rid)
             queue = self.reads_open.get(ident)
             if not queue:

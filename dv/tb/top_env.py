@@ -386,6 +386,8 @@ class TopEnv:
         await FallingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 1
         self.in_reset = False
+        if self.dma is not None:
+            self.dma.live = True
 
     async def _run(self):
         # one callback per cycle: sample at the rising edge, before the block evaluates it, and
@@ -568,6 +570,7 @@ class TopEnv:
             seed=self.seed * 31 + 5 if seed is None else seed,
             io_class=io_class,
         )
+        self.dma.live = not self.in_reset
         # a DMA read is checked against every value its line held while it was open
         self.reference.history = max(self.reference.history, 256)
         names = ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready", "rvalid", "rready", "bvalid", "bready")

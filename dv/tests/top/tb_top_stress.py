@@ -326,8 +326,13 @@ class Control:
         rng = self.rng
         layout = self.layout
         if target == BY_ADDRESS:
+            allowed = layout.quiet + layout.faulty if operation == INVALIDATE else layout.written
+            # often the line of a request in flight, so that the two meet
+            busy = sorted({line for _, _, line in self.env.reference.outstanding.values()} & set(allowed))
+            if busy and rng.random() < 0.5:
+                return Operation(operation, target, line=rng.choice(busy))
             if operation == INVALIDATE:
-                return Operation(operation, target, line=rng.choice(layout.quiet + layout.faulty))
+                return Operation(operation, target, line=rng.choice(allowed))
             lines = layout.cold if rng.random() < 0.2 else layout.shared + layout.atomic
             return Operation(operation, target, line=layout.pick(self.env, rng, lines))
         bank, set_index = rng.choice(layout.quiet_sets if operation == INVALIDATE else layout.written_sets)
@@ -464,7 +469,8 @@ def meetings(operations, requests, dma, layout):
         found[key] += sum(requests.during(line, operation.start, operation.end) for line in lines)
         for _, burst_lines, item in dma.intervals:
             if set(burst_lines) & set(lines) and item.submit_cycle <= operation.end and item.done_cycle >= operation.start:
-                found[f"{key}, I/O"] += 1
+                found[key] += 1
+                found[f"{key} from the I/O slave"] += 1
     return found
 
 
@@ -628,7 +634,7 @@ MIXES = {
         dma_window=16,
         dma_writes=0.5,
         dma_partial=0.3,
-        maintenance_gap=(100, 1_000),
+        maintenance_gap=(30, 300),
         flush_at=(5_000, 14_000),
         mask_gap=(200, 800),
     ),
@@ -641,10 +647,11 @@ async def stress_mixed(dut):
 
 
 @cocotb.test(timeout_time=CYCLE_LIMIT * CLOCK_PS, timeout_unit="ps")
-async def stress_hot_lines(dut):
-    await stress(dut, MIXES["stress_hot_lines"])
-
-
-@cocotb.test(timeout_time=CYCLE_LIMIT * CLOCK_PS, timeout_unit="ps")
 async def stress_streams(dut):
     await stress(dut, MIXES["stress_streams"])
+
+
+# last, because a failed RTL assertion ends the simulation and with it every later case
+@cocotb.test(timeout_time=CYCLE_LIMIT * CLOCK_PS, timeout_unit="ps")
+async def stress_hot_lines(dut):
+    await stress(dut, MIXES["stress_hot_lines"])
