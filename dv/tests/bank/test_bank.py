@@ -171,14 +171,7 @@ ATOMIC = [
 ]
 
 # known failures of the atomic tests, by case and size, each with its reason
-EVICTION_NOT_SEEN = (
-    "the test needs the atomic's line to be the victim of as many concurrent fills as the set "
-    "has ways; at full size another line is chosen, so the eviction it checks does not occur"
-)
-ATOMIC_FAILURES = {
-    ("atomic_dirty_line_written", "full"): EVICTION_NOT_SEEN,
-    ("atomic_victim_hit", "full"): EVICTION_NOT_SEEN,
-}
+ATOMIC_FAILURES = {}
 
 
 @pytest.mark.parametrize("size", ["small4", "full"])
@@ -187,3 +180,13 @@ def test_bank_atomic(case, size, monkeypatch, request):
     if (case, size) in ATOMIC_FAILURES:
         request.applymarker(pytest.mark.xfail(strict=False, reason=ATOMIC_FAILURES[(case, size)]))
     bank_sim("tb_bank_far_atomic", size, case, 4, monkeypatch)
+
+
+# tracker races: a read chained onto an I/O write in the cycle memory accepts it, and held memory reads
+TRACKER = ["io_write_accept_meets_chain", "memory_reads_held"]
+
+
+@pytest.mark.parametrize("size", ["small4", "full"])
+@pytest.mark.parametrize("case", TRACKER)
+def test_bank_tracker(case, size, monkeypatch):
+    bank_sim("tb_bank_tracker", size, case, 8, monkeypatch)
