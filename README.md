@@ -156,7 +156,7 @@ operand and compare value.
 | Memory interface | `alq_mem_if:alq_mem_if:` | 49,195 | 7,002 | 1 | +847 ps |
 | Control | `alq_ctrl:alq_ctrl:` | 19,448 | 3,194 | 0 | +599 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 10,740 | 1,924 | 0 | +881 ps |
-| Prefetcher | `alq_prefetch:alq_prefetch:` | 23,871 | 3,168 | 0 | +557 ps |
+| Prefetcher | `alq_prefetch:alq_prefetch:` | 25,925 | 3,589 | 0 | +528 ps |
 | Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
 | Bank arbiter, operands in every entry | `alq_bank_arb:alq_bank_arb:` | 18,108 | 1,762 | 0 | +41 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,599 | 4,788 | 13 | -148 ps (missed) |
