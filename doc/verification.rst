@@ -1046,11 +1046,13 @@ an L1, a refused command and mask, and prefetches issued.
        latency of 150 to 166 cycles, and 800 DMA bursts of which most are
        full lines.
 
-The three cases run in one simulation and took 142, 112 and 173 seconds on one
-pytest worker, beside another simulation on a second one. ``stress_mixed`` and
-``stress_streams`` pass. ``stress_hot_lines`` is an expected failure, because
-the memory interface's ``write_after_write`` assertion fails in a flush under
-traffic, and it runs last, because a failed RTL assertion ends the simulation.
+The three cases run in one simulation. On one pytest worker, beside another
+simulation on a second one, ``stress_mixed`` took 141 seconds and
+``stress_streams`` 84 seconds, and both pass. ``stress_hot_lines`` is an
+expected failure, because the memory interface's ``write_after_write``
+assertion fails in a flush under traffic after about 13 seconds. A full run of
+its mix takes about three minutes. It runs last, because a failed RTL assertion
+ends the simulation.
 
 Cover points
 ------------
