@@ -590,6 +590,7 @@ async def stress(dut, mix):
            f"({counted['corrected']} corrected), {pf_issued} prefetches")
     await finish(env)
 
+
 # cases
 
 CYCLE_LIMIT = 600_000
