@@ -137,8 +137,10 @@ module alq_bank_decide_request
     begin
       // an opcode with no path through the bank
       decision_o.protocol_error = 1'b1;
-    end else if (from_queue && is_prefetch_i && (hit_i || tail_valid_i || victim_locked_i)) begin
-      // a prefetch that hits or meets a busy line is dropped
+    end else if (from_queue && is_prefetch_i && (hit_i || tail_valid_i || victim_locked_i
+                                                 || !alloc_ok_i)) begin
+      // A prefetch that hits, meets a busy line or finds no tracker entry it may take is
+      // dropped, so that it never holds a replay slot that a demand could use.
     end else if (victim_locked_i) begin
       decision_o = replayed(decision_o, ReplayWaysBusy, WaitUnlock);
     end else if (from_queue && tail_valid_i && tail_prefetch_i && from_port_i
