@@ -603,7 +603,10 @@ module alq_bank_pipe
   // sub-bank credits
   assign p3_subbank = p3_set[SubbankW-1:0];
   assign p3_credit_ok = credit_q[p3_subbank] != '0;
-  assign p3_queue_used = DrainCountW'(SubbankQueueDepth) - DrainCountW'(credit_q[p3_subbank]);
+  // A credit returned in this cycle belongs to a command that has already left the queue, and
+  // the tracker does not count it for an entry that starts its drain now, so it is left out.
+  assign p3_queue_used = DrainCountW'(SubbankQueueDepth) - DrainCountW'(credit_q[p3_subbank])
+      - DrainCountW'(data_pipe_credit_i[p3_subbank]);
 
   for (genvar subbank = 0; subbank < NumSubbanks; subbank++) begin : g_credit
     if ((subbank % 2) == int'(Pipe)) begin : g_own

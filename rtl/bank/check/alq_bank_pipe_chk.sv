@@ -16,7 +16,11 @@ module alq_bank_pipe_chk
     input logic p3_valid_q,
     input logic pipe_arb_replay_valid_o,
     input logic pipe_trk_take_o,
-    input logic trk_pipe_valid_i
+    input logic trk_pipe_valid_i,
+    input logic drain_start,
+    input logic [DrainCountW-1:0] drain_count,
+    input logic [SubbankW-1:0] p3_subbank,
+    input logic [NumSubbanks-1:0] data_pipe_credit_i
 );
 
   logic armed;
@@ -69,6 +73,16 @@ module alq_bank_pipe_chk
   completion_first :
   assert property (@(posedge clk_i) disable iff (idle) pipe_trk_take_o |-> trk_pipe_valid_i);
 
+  // a drain waits for no more credits than its sub-bank has commands queued after this cycle
+  logic [3:0] queued_after;
+
+  assign queued_after = 4'(SubbankQueueDepth) - 4'(credit_q[p3_subbank])
+      - 4'(data_pipe_credit_i[p3_subbank]) + 4'(pipe_data_cmd_valid_o);
+
+  drain_within_queue :
+  assert property (@(posedge clk_i) disable iff (idle)
+      drain_start |-> 4'(drain_count) <= queued_after);
+
 endmodule
 
 bind alq_bank_pipe alq_bank_pipe_chk #(
@@ -86,5 +100,9 @@ bind alq_bank_pipe alq_bank_pipe_chk #(
     .p3_valid_q             (p3_valid_q),
     .pipe_arb_replay_valid_o(pipe_arb_replay_valid_o),
     .pipe_trk_take_o        (pipe_trk_take_o),
-    .trk_pipe_valid_i       (trk_pipe_valid_i)
+    .trk_pipe_valid_i       (trk_pipe_valid_i),
+    .drain_start            (pipe_trk_cmd_o.valid && pipe_trk_cmd_o.release_line),
+    .drain_count            (pipe_trk_cmd_o.drain_count),
+    .p3_subbank             (p3_subbank),
+    .data_pipe_credit_i     (data_pipe_credit_i)
 );
