@@ -104,8 +104,6 @@ CASES = {
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
-    "flush_time_full_cache": "the flush of a full dirty cache does not complete within 400,000 cycles, against a "
-    "bound of 40,960 from one line a cycle to memory",
     "use_case2_streaming": "memory reads reach 0.839 lines per cycle against a target of 0.85",
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
     "reach 0.836 lines per cycle against a target of 0.85",
