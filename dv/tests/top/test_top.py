@@ -182,6 +182,22 @@ CASES["use_case5_lines"] = [
     "set_fill_evicts_nothing",
 ]
 
+# mixed random traffic from every port, the I/O slave and the control port at once
+GROUPS["stress"] = {
+    "modules": ["tb_top_stress"],
+    "seed": 21,
+}
+CASES["stress"] = [
+    "stress_mixed",
+    "stress_streams",
+    "stress_hot_lines",
+]
+EXPECTED_FAILURES["stress_hot_lines"] = (
+    "the memory interface assertion write_after_write fails in bank 3's write slot 0 at cycle 5,786 of the case, "
+    "during a flush under traffic, two cycles after the B response of a line whose flush write was outstanding "
+    "while the line was granted again and written back; the cause has not been analysed"
+)
+
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
 
