@@ -87,6 +87,7 @@ class AxiMemory:
         self.w_beats = 0
         self.read_lines = Counter()
         self.write_lines = Counter()
+        self.aw_line = None
 
     def value(self, line):
         return self.lines.get(line, initial_line(line))
@@ -96,6 +97,7 @@ class AxiMemory:
         return self.now + self.rng.randint(low, high)
 
     def drive(self, dut):
+        self.aw_line = None
         self.arready = self.rng.random() < self.ready_rate
         self.awready = self.rng.random() < self.ready_rate
         self.wready = self.rng.random() < self.ready_rate
@@ -154,6 +156,7 @@ class AxiMemory:
             assert self.write_lines[line] == 0, f"write of line {line:#x} overtook a write"
             self.write_lines[line] += 1
             self.aw.append(dict(id=ident, line=line))
+            self.aw_line = line
 
         if int(dut.m_axi_wvalid_o.value) and self.wready:
             assert int(dut.m_axi_wstrb_o.value) == (1 << (BEAT_BITS // 8)) - 1
@@ -226,6 +229,7 @@ class BankModel:
         self.image = {}
         self.active = True
         self.fresh = False
+        self.stacked = False
         self.written = set()
         self.reset()
 
@@ -239,6 +243,7 @@ class BankModel:
         self.wr_req = None
         self.busy_lines = Counter()
         self.draining = Counter()
+        self.before_aw = Counter()
         self.read_count = 0
         self.write_count = 0
 
@@ -263,7 +268,7 @@ class BankModel:
             candidates = [
                 line
                 for line in self.lines
-                if not self.busy_lines[line] and not self.draining[line]
+                if not self.busy_lines[line] and (self.stacked or not self.draining[line])
                 and not (self.fresh and line in self.written)
             ]
             if candidates:
@@ -294,6 +299,7 @@ class BankModel:
         if (valids["wr"] >> bank) & 1 and (int(dut.mem_bank_wr_ready_o.value) >> bank) & 1:
             req = self.wr_req
             self.writes[req["tag"]] = dict(line=req["line"])
+            self.before_aw[req["line"]] += 1
             for beat in range(2):
                 item = dict(
                     beat=beat,
@@ -385,6 +391,7 @@ class Bench:
         self.errors_seen = Counter()
         self.rbeat_pulses = 0
         self.wbeat_pulses = 0
+        self.aw_with_younger = 0
         self.cycle = 0
 
     async def start(self):
@@ -430,6 +437,10 @@ class Bench:
         for model in self.banks:
             model.sample(dut, valids, self.errors_expected)
         self.memory.sample(dut)
+        if self.memory.aw_line is not None:
+            model = self.banks[self.memory.aw_line & 1]
+            model.before_aw[self.memory.aw_line] -= 1
+            self.aw_with_younger += model.before_aw[self.memory.aw_line] > 0
         if int(dut.mem_ctrl_err_valid_o.value):
             report = unpack(ERR, int(dut.mem_ctrl_err_o.value))
             self.errors_seen[(report["kind"], report["line"])] += 1
@@ -595,3 +606,48 @@ async def held_read_bypass(dut):
     assert list(bank.reads) == [0], f"reads still open: {sorted(bank.reads)}"
     await bench.drain()
     bench.check_counts()
+
+
+@cocotb.test()
+async def write_behind_held_write(dut):
+    # three writes of one line: the second waits in the hold stage for the first's B while the
+    # third has already taken a slot, and the second must leave without waiting for the third
+    bench = Bench(dut, seed=83, lines_per_bank=8, latency=(10, 10), ready_rate=1.0, read_rate=0.0,
+                  write_rate=0.0, wdat_rate=1.0, bad_lines=0, write_latency=(200, 200))
+    await bench.start()
+    bank = bench.banks[1]
+    line = bank.lines[0]
+    pushed = []
+
+    for tag in (20, 21, 22):
+        bank.free_tags.remove(tag)
+        bank.draining[line] += 1
+        data = bench.rng.getrandbits(2 * BEAT_BITS)
+        bank.wr_req = dict(line=line, tag=tag, data=data, poison=0)
+        pushed.append(data)
+        while bank.wr_req is not None:
+            await bench.step()
+        # the first write is on AW before the others are pushed
+        while tag == 20 and bench.memory.write_lines[line] == 0:
+            await bench.step()
+
+    await bench.drain()
+    bench.check_counts()
+    assert bench.aw_with_younger >= 1, "no write left AW with a younger write of its line waiting"
+    assert bench.memory.value(line) == (pushed[-1], 0), f"line {line:#x} does not hold the last write"
+
+
+@cocotb.test()
+async def stacked_line_writes(dut):
+    # writes of a line are pushed before the previous one's data has left, as a victim entry
+    # reused within a write's latency does
+    bench = Bench(dut, seed=89, lines_per_bank=4, latency=(20, 150), ready_rate=0.8, read_rate=0.3,
+                  write_rate=0.5, wdat_rate=0.9, bad_lines=1)
+    for model in bench.banks:
+        model.stacked = True
+    await bench.start()
+    await bench.run(5000)
+    await bench.drain()
+    bench.check_counts()
+    dut._log.info("%d writes left AW with a younger write of their line waiting", bench.aw_with_younger)
+    assert bench.aw_with_younger >= 20, f"only {bench.aw_with_younger} writes left with a younger one waiting"

@@ -50,6 +50,7 @@ module alq_mem_if_chk
     input line_addr_t slot_line_q[2][WriteSlots],
     input logic [1:0] rd_issue,
     input logic [1:0] wr_issue,
+    input logic [1:0][WriteSlots-1:0] slot_take,
     input logic [1:0][WriteSlots-1:0] slot_retire,
     input logic [MemIdW-2:0] aw_push_slot,
     input line_addr_t aw_push_line,
@@ -205,6 +206,25 @@ module alq_mem_if_chk
     assert property (@(posedge clk_i) disable iff (!armed)
         (slot_retire[bank] & ~slot_hazard_q[bank]) == '0);
 
+    // Each slot records the slots that were open when it was taken, because a write
+    // pushed after the issuing one may already hold a slot of the same line.
+    logic [WriteSlots-1:0] older_q[WriteSlots];
+    logic [WriteSlots-1:0] issue_older;
+
+    for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_older
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          older_q[slot] <= '0;
+        end else if (slot_take[bank][slot]) begin
+          older_q[slot] <= slot_hazard_q[bank] & ~slot_retire[bank];
+        end else begin
+          older_q[slot] <= older_q[slot] & ~slot_retire[bank];
+        end
+      end
+    end
+
+    assign issue_older = aw_push_slot < (MemIdW - 1)'(WriteSlots) ? older_q[aw_push_slot] : '0;
+
     // reads and writes leave only when no older write of their line is open
     for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_slot
       read_after_write :
@@ -214,7 +234,7 @@ module alq_mem_if_chk
 
       write_after_write :
       assert property (@(posedge clk_i) disable iff (!armed)
-          wr_issue[bank] && aw_push_slot != (MemIdW - 1)'(slot) |->
+          wr_issue[bank] && issue_older[slot] |->
           !slot_hazard_q[bank][slot] || slot_line_q[bank][slot] != aw_push_line);
     end
   end
@@ -280,6 +300,7 @@ bind alq_mem_if alq_mem_if_chk #(
     .slot_line_q(slot_line_q),
     .rd_issue(rd_issue),
     .wr_issue(wr_issue),
+    .slot_take(slot_take),
     .slot_retire(slot_retire),
     .aw_push_slot(aw_push.id[MemIdW-2:0]),
     .aw_push_line(aw_push.line),
