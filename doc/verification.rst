@@ -1047,10 +1047,9 @@ an L1, a refused command and mask, and prefetches issued.
        full lines.
 
 The three cases run in one simulation and took 142, 112 and 173 seconds on one
-pytest worker, beside another simulation on a second one. ``stress_mixed`` and
-``stress_streams`` pass. ``stress_hot_lines`` is an expected failure, because
-the memory interface's ``write_after_write`` assertion fails in a flush under
-traffic, and it runs last, because a failed RTL assertion ends the simulation.
+pytest worker, beside another simulation on a second one. All three pass.
+``stress_hot_lines`` runs last, because a failed RTL assertion ends the
+simulation.
 
 Cover points
 ------------

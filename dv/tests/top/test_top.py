@@ -195,11 +195,6 @@ CASES["stress"] = [
     "stress_streams",
     "stress_hot_lines",
 ]
-EXPECTED_FAILURES["stress_hot_lines"] = (
-    "the memory interface assertion write_after_write fails in bank 3's write slot 0 at cycle 5,786 of the case, "
-    "during a flush under traffic, two cycles after the B response of a line whose flush write was outstanding "
-    "while the line was granted again and written back; the cause has not been analysed"
-)
 
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
