@@ -115,14 +115,15 @@ async def watch_woken_operations(dut, counts):
     returns a credit."""
     pipes = [child(dut, f"g_pipe[{pipe}]", "u_pipe") for pipe in range(PIPES)]
     decides = [child(pipe, "u_decide") for pipe in pipes]
+    finishes = [child(decide, "u_maint", "finish") for decide in decides]
     # the kind is the first field of the operation
     shift = len(decides[0].op_i) - KIND_BITS
     while True:
         await FallingEdge(dut.clk_i)
-        for pipe, decide in zip(pipes, decides):
+        for pipe, decide, finish in zip(pipes, decides, finishes):
             if not (int(pipe.p3_valid_q.value) and int(decide.maint_op.value)):
                 continue
-            if int(decide.op_i.value) >> shift != KIND_WAKE or not int(decide.maint_finish.value):
+            if int(decide.op_i.value) >> shift != KIND_WAKE or not int(finish.value):
                 continue
             counts["woken"] += 1
             if (int(pipe.data_pipe_credit_i.value) >> int(pipe.p3_subbank.value)) & 1:
