@@ -786,9 +786,9 @@ read is taken from the port, so that a count that grows by more than the
 cycles between two reads shows two events counted in one cycle. The wrap at
 2^32 is not tested.
 
-Two counts have no exact value that the ports show, so the tests check only
-their bounds: how often a request is replayed, which depends on pipe timing,
-and whether ``PF_USED`` counts a request whose prefetch was dropped.
+How often a request is replayed depends on pipe timing and has no exact
+value that the ports show, so the tests check only its bounds. ``PF_USED``
+counts a demand request only when the prefetch of its own line was placed.
 
 .. list-table:: Event counter tests
    :header-rows: 1
