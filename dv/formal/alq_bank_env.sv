@@ -387,26 +387,79 @@ module alq_bank_env
     assume (!mem_bank_wr_done_valid_i);
   end
 
-  // the run reaches a decided miss, an answer, a fill, a grant on dat and a snoop
-  logic fill_seen;
-  logic grant_sent;
+`ifdef ALQ_BANK_COVER_PATH
+  // cover runs only: both ports read one line once, as early as they can, and the L1s, the
+  // egress and memory answer at once, so that the run is nearly a simulation
+  logic [Ports-1:0] sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= sent_q | opened;
+    end
+  end
 
   always_comb begin
-    fill_seen  = 1'b0;
+    assume (mem_bank_rd_ready_i && egr_bank_rsp_ready_i == '1 && egr_bank_dat_ready_i == '1);
+    assume (mem_bank_rdat_valid_i == (read_open_q != '0) && mem_bank_rdat_i.data == '0);
+    for (int unsigned port = 0; port < Ports; port++) begin
+      assume (egr_bank_snp_ready_i[port] == !snoop_due_q[port]);
+      assume (!ing_bank_req_valid_i[port][1]);
+      assume (ing_bank_req_valid_i[port][0] == (rst_ni && !sent_q[port]));
+      if (ing_bank_req_valid_i[port][0]) begin
+        assume (ing_bank_req_i[port][0].line[5:0] == '0);
+        assume (ing_bank_req_i[port][0].opcode == OpReadShared);
+      end
+      assume (ing_bank_srsp_valid_i[port]
+              == (grant_due_q[port] || snoop_due_q[port] || second_flit_due_q[port]));
+      assume (ing_bank_srsp_i[port].data == '0 && ing_bank_req_i[port][0].txn == '0);
+    end
+  end
+`endif
+
+  // the run reaches a memory read, a fill, a grant on dat, a snoop and an rsp message; each but
+  // the last is held once seen, so that one step of a cover run can show them together
+  logic fill_sent;
+  logic grant_sent;
+  logic read_seen_q;
+  logic fill_seen_q;
+  logic grant_seen_q;
+  logic snoop_seen_q;
+
+  always_comb begin
+    fill_sent  = 1'b0;
     grant_sent = 1'b0;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      fill_seen |= pipe_data_cmd_valid[pipe] && pipe_data_cmd[pipe].opcode == DaSlotGrant;
+      fill_sent |= pipe_data_cmd_valid[pipe] && pipe_data_cmd[pipe].opcode == DaWriteSlot
+          && pipe_data_cmd[pipe].grant_valid;
       grant_sent |= bank_egr_dat_valid_o[pipe] && !bank_egr_dat_o[pipe].to_io;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_seen_q  <= 1'b0;
+      fill_seen_q  <= 1'b0;
+      grant_seen_q <= 1'b0;
+      snoop_seen_q <= 1'b0;
+    end else begin
+      read_seen_q  <= read_seen_q || bank_mem_rd_valid_o;
+      fill_seen_q  <= fill_seen_q || fill_sent;
+      grant_seen_q <= grant_seen_q || grant_sent;
+      snoop_seen_q <= snoop_seen_q || bank_egr_snp_valid_o != '0;
     end
   end
 
   always_comb begin
     if (started_q && rst_ni) begin
-      cover (bank_mem_rd_valid_o);
+      cover (read_seen_q || bank_mem_rd_valid_o);
+      cover (fill_seen_q || fill_sent);
+      cover (grant_seen_q || grant_sent);
+      cover (snoop_seen_q || bank_egr_snp_valid_o != '0);
+`ifndef ALQ_BANK_COVER_PATH
       cover (bank_egr_rsp_valid_o != '0);
-      cover (fill_seen);
-      cover (grant_sent);
-      cover (bank_egr_snp_valid_o != '0);
+`endif
     end
   end
 
