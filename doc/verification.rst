@@ -1220,9 +1220,9 @@ two ports, four sets, two ways, four trackers and two victim entries.
 its time. It fails when a run fails, errors, times out or ends undecided.
 
 Every property is written twice in a checker module of ``rtl/bank/check``:
-once as a concurrent assertion, which every bank and top-level test checks in
-Verilator, and once as an immediate assertion under ``FORMAL``, the form that
-Yosys reads. The two forms test the same signal, which the module computes
+once as a concurrent assertion, which every bank test checks in Verilator,
+and once as an immediate assertion under ``FORMAL``, the form that Yosys
+reads. The top-level tests do not bind these checkers. The two forms test the same signal, which the module computes
 once. The assumptions about the units' surroundings are in harness modules in
 ``dv/formal``, bound into the unit under proof, and are never compiled into a
 simulation.
@@ -1292,6 +1292,24 @@ simulation.
    * - ``request_txn_not_reused``
      - An L1 never reuses the txn of an open request (a testbench check, run
        only in simulation)
+   * - ``exclusive_grant_to_sole_holder``
+     - A GrantE, GrantM or GrantM without data of a line leaves the bank only
+       while no other port holds the line
+   * - ``shared_grant_beside_no_owner``
+     - A GrantS of a line leaves the bank only while no other port holds the
+       line in E or M
+   * - ``one_snoop_per_holder_and_line``
+     - A port is sent no second snoop of a line before it has answered the
+       first
+
+The three ownership properties follow one line, the watched line, at the
+bank's ports. A port holds it from the grant that leaves the bank until the
+port sends an Evict or a WriteBack of the line or answers a snoop of it, and
+an answer to SnpDown with ``keep_shared`` set leaves the port a sharer. A
+grant with an error status gives no copy. In a proof the watched line is any
+line, fixed for the run. In simulation it moves to the line of the next read
+taken whenever no port holds the watched line, no request of it is open and
+no snoop of it is unanswered.
 
 .. list-table:: Proof runs, measured on a shared machine under heavy load
    :header-rows: 1
@@ -1331,16 +1349,22 @@ simulation.
    * - ``alq_bank:bmc``
      - ``alq_bank``, every property of the three checkers
      - smtbmc yices
-     - passed 10 cycles from reset before the maintenance operations and
-       the operand shrink were merged, and now fails
-       ``answer_once_to_open_request`` at step 9 (kept as ``expect fail``
-       until the trace is analysed)
-     - 99 to 233 s
+     - pass, 11 cycles from reset
+     - 415 s, 130 s of processor time
    * - ``alq_bank:cover``, by hand
-     - ``alq_bank``, a memory read and an rsp message leave the bank
+     - ``alq_bank``, a memory read, an rsp message, a fill, a grant on dat and
+       a snoop, with both ports reading one line once and the L1s, the egress
+       and memory answering at once
      - smtbmc yices
-     - reached at cycle 9
-     - 324 s
+     - undecided at cycle 32, checked alone (``skip 32``); a Verilator run of
+       the same stimulus puts the fill at cycle 17, the grant at cycle 22 and
+       the snoop at cycle 32
+     - stopped after 30 min
+   * - ``alq_bank:bmc`` at depth 30, by hand
+     - ``alq_bank``, every property of the three checkers
+     - smtbmc yices
+     - no failure in 16 cycles from reset, then stopped during cycle 16
+     - 26 min, stopped at 40 min
    * - ``alq_tracker:prove``, by hand
      - ``alq_tracker``, every property but the two bounds
      - abc pdr
@@ -1388,11 +1412,22 @@ same properties check in the bank run and in simulation.
 
 The bank harness drives ``alq_bank`` from its ports. Each port has at most one
 request open, to sixteen lines of the bank (four tags in each of the four
-sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. Queue heads
-and srsp flits stay until taken. An L1 acknowledges its last grant, answers
-its last snoop with ``SrspSnpAck`` and holds one snoop at a time. Memory
-returns the two beats of each open read in order and without error. The I/O
-port, the prefetcher and error injection are idle, and every way mask is open.
+sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. The harness
+keeps the MESI state of the sixteen lines in each L1 and keeps the L1
+obligations of the interface specification. A read is sent only for a line in
+I, an Upgrade only from S and an Evict only from S or E, and the Evict drops
+the line as it is sent. A grant installs its state when its last beat
+arrives, and an L1 acknowledges its last grant. It holds one snoop at a time
+and answers it from the state of the snooped line, as the snoop table of the
+interface specification gives, with two ``SrspSnpData`` flits back to back
+when the table returns data. An L1 never writes an E line, so E stays E until
+it is snooped or evicted. Queue heads and srsp flits stay until taken. Memory
+returns the two beats of each open read in order and without error, and
+completes no write. The I/O port, the prefetcher, the maintenance sequencer
+and error injection are idle, and every way mask is open. The maintenance
+inputs must be held idle, because free inputs there present line operations
+with request opcodes that the sequencer never issues, such as a WriteBack
+from the maintenance source, whose answer goes to no port.
 
 Not proved
 ~~~~~~~~~~
@@ -1405,12 +1440,18 @@ PDR did not finish in 15 minutes. The bounds on re-entry and memory reads are
 counted in grants to other entries. That a transaction frees its entry within
 a bound is not stated, because it depends on the L1s, memory and both pipes.
 
-The bank run at 10 cycles reaches the first decisions of the first requests:
-its cover run shows a memory read and an rsp message leaving the bank at cycle
-9. No snoop, resume or grant on dat is reached, so the grant and directory
-rules rest on the unbounded proof of ``alq_bank_decide`` and on simulation.
-WriteBacks, atomics, I/O requests, prefetches, memory errors and reset under
-traffic are not driven in any proof.
+The bank run is bounded at 11 cycles from reset, and each further cycle costs
+minutes of solver time. It covers the first decisions, memory reads and
+answers. With both ports reading one line and L1s, egress and memory that
+never hold back, the first fill is decided at cycle 17, the first grant
+leaves on dat at cycle 22 and the first snoop at cycle 32 (measured in
+Verilator, because the cover run did not finish), so the bounded run
+checks no grant or snoop. Exclusive ownership at the ports and the answers to
+grants therefore rest on the bank tests, which bind the same checkers, and
+the grant and directory rules at P3 on the unbounded proof of
+``alq_bank_decide``. WriteBacks, atomics, I/O requests, prefetches,
+maintenance operations, memory errors, memory write completions, stores to E
+lines and reset under traffic are not driven in any proof.
 
 The mutant equivalence proofs of rows 12 (eqy) and 31 (SymbiYosys) of the
 mutant table run with ``make formal-mutants``, outside ``make formal``.

@@ -135,7 +135,7 @@ requirements.
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset; two known faults reproduced | `make formal` (`alq_tracker`) |
-| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims | proved | no failure in 10 cycles from reset, which reaches the first decisions only | `make formal` (`alq_bank`) |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims: answers, directory rules and exclusive ownership at the ports | proved | no failure in 11 cycles from reset, which covers the first decisions and memory reads but not the first fill (cycle 17), grant (cycle 22) or snoop (cycle 32) | `make formal` (`alq_bank`) |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 | Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,497 of 3,501) and 99.7% of branch arms (3,437 of 3,448), every bin hit but the two listed gaps | `make coverage` (153 runs) |
 
@@ -209,8 +209,8 @@ quarter cycle of external delay at each end.
 | The prefetcher places few prefetches and none is used in use case 2 | Since the maintenance operations were merged, `use_case2_streaming_prefetch` issues 9 prefetches and reports none used, so it fails on that check before its throughput check. The cause has not been found. |
 | A request can chain onto an I/O write in the cycle memory accepts the write, and is then never woken | The pipes see only acknowledged entries as releasing (`trk_release_o`). Shown by the expected-failure run `alq_tracker:accept_race` of `make formal`. |
 | A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
-| The whole-bank proof fails `answer_once_to_open_request` at step 9 | With the maintenance operations and the operand shrink merged, `alq_bank:bmc` finds an rsp message that answers no open request of its port in the ninth cycle from reset. It passed before those merges. Whether the bank or the proof's environment (which offers ReadShared, ReadUnique, Upgrade and Evict) is at fault has not been analysed, so the run is kept as an expected failure. |
-| The tracker proof is bounded at 10 cycles and the whole-bank proof reaches only the first decisions | k-induction of the tracker does not close and PDR did not finish in 15 minutes. The bank run at 10 cycles sends no snoop or grant, so grants and the directory rules are proved on the decision logic alone. |
+| The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. |
+| The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 11 cycles from reset, and each further cycle costs minutes. The first fill is decided at cycle 17, the first grant leaves at cycle 22 and the first snoop at cycle 32 with the stimulus of `alq_bank:cover`, measured in Verilator because that cover run did not finish in 30 minutes, so exclusive ownership at the ports and the answers to grants and snoops are checked in the bank tests only. A run of `alq_bank:bmc` at depth 30 by hand found no failure in 16 cycles from reset, which took 26 minutes, and was stopped during the next cycle after 40 minutes. |
 | `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | CI takes about half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=4`, beside a second CI run for most of the time, the parts took: lint 170 s, elaboration 658 s, proofs 399 s, mutants 1,488 s with one job, and the suite with coverage 1,879 s, most of it behind the top build. Coverage costs about a third more processor time than `make test`. |
