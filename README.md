@@ -118,8 +118,8 @@ requirements.
 |---|---|---|---|
 | Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.242 | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.839 (missed) | `make test` (`use_case2_streaming`) |
-| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.836 (missed) | `make test` (`use_case2_streaming_prefetch`) |
+| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.834 (missed) | `make test` (`use_case2_streaming`) |
+| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.837 (missed), no prefetch placed in the window | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
@@ -134,7 +134,7 @@ requirements.
 | Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
-| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset; two known faults reproduced | `make formal` (`alq_tracker`) |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims: answers, directory rules and exclusive ownership at the ports | proved | no failure in 11 cycles from reset, which covers the first decisions and memory reads but not the first fill (cycle 17), grant (cycle 22) or snoop (cycle 32) | `make formal` (`alq_bank`) |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 | Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,497 of 3,501) and 99.7% of branch arms (3,437 of 3,448), every bin hit but the two listed gaps | `make coverage` (153 runs) |
@@ -156,7 +156,7 @@ operand and compare value.
 | Memory interface | `alq_mem_if:alq_mem_if:` | 49,195 | 7,002 | 1 | +847 ps |
 | Control | `alq_ctrl:alq_ctrl:` | 19,448 | 3,194 | 0 | +599 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 10,740 | 1,924 | 0 | +881 ps |
-| Prefetcher | `alq_prefetch:alq_prefetch:` | 23,871 | 3,168 | 0 | +557 ps |
+| Prefetcher | `alq_prefetch:alq_prefetch:` | 25,925 | 3,589 | 0 | +528 ps |
 | Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
 | Bank arbiter, operands in every entry | `alq_bank_arb:alq_bank_arb:` | 18,108 | 1,762 | 0 | +41 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,599 | 4,788 | 13 | -148 ps (missed) |
@@ -185,7 +185,7 @@ quarter cycle of external delay at each end.
 
 | Issue | Reason |
 |---|---|
-| Use case 2 reaches 0.839 memory lines per cycle against 0.85, and 0.836 with the prefetcher on | Measured with prefetch off at 0.831, 0.840 and 0.839 (the last with sixteen req credits and one rsp output per pipe), and with prefetch on at 0.836 (reset threshold 36) and 0.786 (threshold 48, distance 16). Each bank's 48 trackers are nearly all busy for the round trip of a miss, so prefetches are throttled or take trackers from demand misses. Both tests are expected failures. |
+| Use case 2 reaches 0.834 memory lines per cycle against 0.85, and 0.837 with the prefetcher on | The 48 trackers of each bank are nearly all busy for the round trip of a miss (47.4 on average), so the trackers bound the stream. The streams are twice the capacity, so that they outlast the window that follows the filling of the cache. With streams of 1.5 times the capacity, a cache that filled late put their end inside the window, which read 0.816 with prefetch off after the maintenance operations were merged. Earlier figures were 0.831, 0.840 and 0.839 with prefetch off, and 0.836 (threshold 36) and 0.786 (threshold 48, distance 16) with prefetch on. Both tests are expected failures. |
 | The flush of a full dirty cache does not complete | `flush_time_full_cache` fills the 2 MiB cache with dirty lines, and the flush was still busy 400,000 cycles after its command, against a bound of 40,960 cycles (32,768 lines at the one line a cycle of the two memory masters, plus a quarter). The simulation ran several times faster than while lines were moving, which points to a hang rather than a slow walk. The cause has not been found. A flush after random traffic completes, so neither full-cache figure is measured. The test is an expected failure. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 759 ps after synthesis | The whole bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations and the operand shrink, gave 402,341 cells, 57,508 flip-flops, 101 macros and a worst slack of -759 ps (`make synth`, `alq_bank:alq_bank:`, 1 h 34 min). Its worst paths all run from the tracker's entry phase into its wait and way-valid state. Before the atomic, I/O and arbiter changes the bank had -465 ps, with the worst paths from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Registers now cut these paths into the tracker, and the snoop engine reads its lines from the tracker; the tracker alone went from -73 ps to +214 ps. The whole bank has not been synthesized since, so its figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
@@ -195,20 +195,15 @@ quarter cycle of external delay at each end.
 | I/O read misses stream at about 0.7 beats a cycle | The 32 read lines of the I/O slave cover a 128-cycle round trip, and a read miss takes about 175 cycles. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
-| Two full-size bank atomic tests are expected failures | `atomic_dirty_line_written` and `atomic_victim_hit` need the atomic's line to be the victim of as many concurrent fills as the set has ways. At full size another line is chosen, so the eviction they check does not occur. Both pass at the reduced size. The cause has not been analysed further. |
 | There is no event for a forwarded atomic | Tests can only show that same-line atomics were issued close together at the bank's ports. The atomic unit's own test counts forwarding inside the unit. |
 | A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. ECC injection applies to slot writes only, never to an atomic's row write. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
-| The equivalence proofs of mutants 12 and 31 are outside CI, and the proof of row 12 no longer runs | `make formal-mutants` runs them. The eqy script of row 12 lacks `alq_atomic.sv` and names the bank's former response picker, so it fails to read the bank. Row 31 passes. |
+| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them, and both pass. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. |
 | The lookup pipe alone misses 480 MHz by 148 ps | The path runs from the tracker's release vector through the P3 decision into the tracker command (`make synth`, `alq_bank_pipe`). In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. |
 | `PORT_REQUESTS` can read one low under random traffic | In `counters_random_traffic` port 0 sent 400 req transfers and its counter read 399. The test passed before the last maintenance changes were merged, and the cause has not been analysed. It is an expected failure. |
 | `BANK_LOOKUPS` does not count Evict and WriteBack | The register chapter counts every operation looked up in either pipe, but an Evict or a WriteBack decided at P3 leaves the count unchanged. `counters_lookups_of_writebacks_and_evicts` is an expected failure. The chapter also leaves open whether replays, wakes, re-entries and maintenance operations are lookups, whether `BANK_SNOOPS` includes back-invalidations, and whether `BANK_BACK_INVALIDATES` counts lines or messages, so the tests check only bounds there. |
-| Misses that fill one set together can evict a valid line while an allowed way is still invalid | A fill completing at P3 reserves the victim way chosen at P2, which hides the last invalid way from a miss one stage behind. `set_fill_evicts_nothing` (use case 5) is an expected failure. |
-| Two use case 5 tests are still marked as expected failures after their fault was fixed | A miss one stage behind a clean-and-invalidate of a dirty line with no holder read memory before the line's write. Such a miss is now replayed, and `flush_under_traffic` and `line_operation_meets_load` pass, but keep their marks until a full run confirms them. |
-| The prefetcher places few prefetches and none is used in use case 2 | Since the maintenance operations were merged, `use_case2_streaming_prefetch` issues 9 prefetches and reports none used, so it fails on that check before its throughput check. The cause has not been found. |
-| A request can chain onto an I/O write in the cycle memory accepts the write, and is then never woken | The pipes see only acknowledged entries as releasing (`trk_release_o`). Shown by the expected-failure run `alq_tracker:accept_race` of `make formal`. |
-| A memory read held off by memory does not move the read arbiter on | The same tracker entry can win the next read again, so a read has no bound in reads of other entries while memory holds reads off. Shown by the expected-failure run `alq_tracker:read_hold`. |
+| The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window (17,238). The eight or nine placed in the first cycles meet lines that the L1s have already requested. The design before the maintenance operations behaves the same. Its test passed the prefetch check only while `PF_USED` counted every confirmation of a stream with a prefetch chosen ahead, placed or not. With the threshold at 48, nearly every prefetch is dropped at P3 for want of a tracker, and the rate is unchanged. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
 | The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. |
 | The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 11 cycles from reset, and each further cycle costs minutes. The first fill is decided at cycle 17, the first grant leaves at cycle 22 and the first snoop at cycle 32 with the stimulus of `alq_bank:cover`, measured in Verilator because that cover run did not finish in 30 minutes, so exclusive ownership at the ports and the answers to grants and snoops are checked in the bank tests only. A run of `alq_bank:bmc` at depth 30 by hand found no failure in 16 cycles from reset, which took 26 minutes, and was stopped during the next cycle after 40 minutes. |
 | `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
