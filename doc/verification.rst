@@ -1412,15 +1412,15 @@ no snoop of it is unanswered.
      - ``alq_bank``, every property of the three checkers
      - smtbmc yices
      - pass, 11 cycles from reset
-     - 415 s, 130 s of processor time
+     - 206 to 415 s, 120 to 130 s of processor time
    * - ``alq_bank:cover``, by hand
      - ``alq_bank``, a memory read, an rsp message, a fill, a grant on dat and
        a snoop, with both ports reading one line once and the L1s, the egress
        and memory answering at once
      - smtbmc yices
-     - undecided at cycle 32, checked alone (``skip 32``); a Verilator run of
-       the same stimulus puts the fill at cycle 17, the grant at cycle 22 and
-       the snoop at cycle 32
+     - undecided at cycle 32, checked alone (``skip 32``), with yices and
+       with bitwuzla; a Verilator run of the same stimulus puts the fill at
+       cycle 17, the grant at cycle 22 and the snoop at cycle 32
      - stopped after 30 min
    * - ``alq_bank:bmc`` at depth 30, by hand
      - ``alq_bank``, every property of the three checkers
@@ -1475,10 +1475,10 @@ same properties check in the bank run and in simulation.
 The bank harness drives ``alq_bank`` from its ports. Each port has at most one
 request open, to sixteen lines of the bank (four tags in each of the four
 sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. The harness
-keeps the MESI state of the sixteen lines in each L1 and keeps the L1
-obligations of the interface specification. A read is sent only for a line in
-I, an Upgrade only from S and an Evict only from S or E, and the Evict drops
-the line as it is sent. A grant installs its state when its last beat
+keeps the MESI state of the sixteen lines in each L1, which sends a read only
+for a line in I, an Upgrade only from S and an Evict only from S or E, and
+drops the line as it sends the Evict. The L1s keep the L1 obligations of the
+interface specification. A grant installs its state when its last beat
 arrives, and an L1 acknowledges its last grant. It holds one snoop at a time
 and answers it from the state of the snooped line, as the snoop table of the
 interface specification gives, with two ``SrspSnpData`` flits back to back
@@ -1503,7 +1503,10 @@ counted in grants to other entries. That a transaction frees its entry within
 a bound is not stated, because it depends on the L1s, memory and both pipes.
 
 The bank run is bounded at 11 cycles from reset, and each further cycle costs
-minutes of solver time. It covers the first decisions, memory reads and
+minutes of solver time. At depth 10 it took 101 s of processor time with
+yices, 107 s with bitwuzla and 135 s with boolector, and abc bmc3 could not
+take the model because constant x bits remain after its memories are mapped,
+so the run uses yices. It covers the first decisions, memory reads and
 answers. With both ports reading one line and L1s, egress and memory that
 never hold back, the first fill is decided at cycle 17, the first grant
 leaves on dat at cycle 22 and the first snoop at cycle 32 (measured in
