@@ -1414,14 +1414,13 @@ no snoop of it is unanswered.
      - pass, 11 cycles from reset
      - 206 to 415 s, 120 to 130 s of processor time
    * - ``alq_bank:cover``, by hand
-     - ``alq_bank``, a memory read, an rsp message, a fill, a grant on dat and
-       a snoop, with both ports reading one line once and the L1s, the egress
-       and memory answering at once
-     - smtbmc yices
-     - undecided at cycle 32, checked alone (``skip 32``), with yices and
-       with bitwuzla; a Verilator run of the same stimulus puts the fill at
-       cycle 17, the grant at cycle 22 and the snoop at cycle 32
-     - stopped after 30 min
+     - ``alq_bank``, a memory read, a fill, a grant on dat and a snoop, each
+       held once seen, with both ports reading one line once and the L1s,
+       the egress and memory answering at once
+     - smtbmc bitwuzla
+     - all reached at cycle 32, the only cycle checked (``skip 32``); yices
+       was undecided after 30 minutes
+     - 13 min to decide, longer to write the trace
    * - ``alq_bank:bmc`` at depth 30, by hand
      - ``alq_bank``, every property of the three checkers
      - smtbmc yices
@@ -1507,11 +1506,10 @@ minutes of solver time. At depth 10 it took 101 s of processor time with
 yices, 107 s with bitwuzla and 135 s with boolector, and abc bmc3 could not
 take the model because constant x bits remain after its memories are mapped,
 so the run uses yices. It covers the first decisions, memory reads and
-answers. With both ports reading one line and L1s, egress and memory that
-never hold back, the first fill is decided at cycle 17, the first grant
-leaves on dat at cycle 22 and the first snoop at cycle 32 (measured in
-Verilator, because the cover run did not finish), so the bounded run
-checks no grant or snoop. Exclusive ownership at the ports and the answers to
+answers. With the stimulus of the cover run, which reaches a snoop at cycle
+32, a Verilator run of the bank decides the first fill at cycle 17 and sends
+the first grant on dat at cycle 22 and the first snoop at cycle 32, so the
+bounded run checks no grant or snoop. Exclusive ownership at the ports and the answers to
 grants therefore rest on the bank tests, which bind the same checkers, and
 the grant and directory rules at P3 on the unbounded proof of
 ``alq_bank_decide``. WriteBacks, atomics, I/O requests, prefetches,
