@@ -1282,9 +1282,10 @@ two ports, four sets, two ways, four trackers and two victim entries.
 its time. It fails when a run fails, errors, times out or ends undecided.
 
 Every property is written twice in a checker module of ``rtl/bank/check``:
-once as a concurrent assertion, which every bank test checks in Verilator,
-and once as an immediate assertion under ``FORMAL``, the form that Yosys
-reads. The top-level tests do not bind these checkers. The two forms test the same signal, which the module computes
+once as a concurrent assertion, which the bank tests of ``dv/tests/bank``
+check in Verilator, and once as an immediate assertion under ``FORMAL``, the
+form that Yosys reads. The top-level tests and the tests of
+``dv/tests/bank_unit`` do not bind these checkers. The two forms test the same signal, which the module computes
 once. The assumptions about the units' surroundings are in harness modules in
 ``dv/formal``, bound into the unit under proof, and are never compiled into a
 simulation.
