@@ -21,7 +21,9 @@ module alq_bank_chk
     input logic [NumPipes-1:0] bank_egr_rsp_valid_o,
     input bank_rsp_t [NumPipes-1:0] bank_egr_rsp_o,
     input logic [NumPipes-1:0] egr_bank_rsp_ready_i,
-    input logic [NumPipes-1:0] pipe_io_accept
+    input logic [NumPipes-1:0] pipe_io_accept,
+    input logic [NumPipes-1:0] maint_bank_valid_i,
+    input maint_op_t [NumPipes-1:0] maint_bank_op_i
 );
 
   logic armed;
@@ -89,6 +91,13 @@ module alq_bank_chk
     assert property (@(posedge clk_i) disable iff (idle) $onehot0(offered));
   end
 
+  // the maintenance source offers line operations only
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_maint_offer
+    maint_offer_is_line_operation :
+    assert property (@(posedge clk_i) disable iff (idle)
+        maint_bank_valid_i[pipe] |-> maint_bank_op_i[pipe].opcode inside {OpClean, OpInvalidate, OpCleanInval});
+  end
+
 endmodule
 
 bind alq_bank alq_bank_chk #(
@@ -111,5 +120,7 @@ bind alq_bank alq_bank_chk #(
     .bank_egr_rsp_valid_o (bank_egr_rsp_valid_o),
     .bank_egr_rsp_o       (bank_egr_rsp_o),
     .egr_bank_rsp_ready_i (egr_bank_rsp_ready_i),
-    .pipe_io_accept       (pipe_io_accept)
+    .pipe_io_accept       (pipe_io_accept),
+    .maint_bank_valid_i   (maint_bank_valid_i),
+    .maint_bank_op_i      (maint_bank_op_i)
 );
