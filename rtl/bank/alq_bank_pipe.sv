@@ -100,9 +100,9 @@ module alq_bank_pipe
     output maint_op_t pipe_maint_op_o
 );
 
-  // state rows written at P3 reach reads issued four or more cycles later, and
-  // a tag write lands in the same window, so four writes are kept for merging.
-  localparam int unsigned HistDepth = 4;
+  // State rows written at P3 reach reads issued four or more cycles later, and a tag
+  // write lands in the same window. P2 merges the write leaving P3 with the three kept.
+  localparam int unsigned HistDepth = 3;
 
   typedef logic [Ways-1:0][TagW-1:0] tag_row_t;
 
@@ -121,6 +121,39 @@ module alq_bank_pipe
     logic valid;
     logic [RowBits-1:0] row;
   } alloc_hist_t;
+
+  typedef struct packed {
+    logic row_write;
+    logic [WayW-1:0] row_way;
+    dir_entry_t row_dir;
+    logic plru_touch;
+    logic tag_write;
+    trk_cmd_t trk_cmd;
+    logic snp_valid;
+    snp_req_t snp;
+    logic data_valid;
+    darr_cmd_t data;
+    logic vb_alloc_valid;
+    vb_alloc_t vb_alloc;
+    logic vb_refill_valid;
+    vb_refill_t vb_refill;
+    logic vb_unmatch_valid;
+    logic [3:0] vb_unmatch;
+    logic slot_clear_valid;
+    logic [EntryW-1:0] slot_clear_entry;
+    logic replay_valid;
+    replay_cause_e replay_cause;
+    wait_e replay_wait;
+    logic rsp_valid;
+    bank_rsp_t rsp;
+    logic lookup;
+    logic hit;
+    logic miss;
+    logic writeback;
+    logic back_invalidate;
+    logic victim_hit;
+    logic protocol_error;
+  } decision_t;
 
   // the helpers take whole line addresses and use a field of each
   /* verilator lint_off UNUSEDSIGNAL */
@@ -184,6 +217,9 @@ module alq_bank_pipe
   logic [WayBits-1:0] p2_victim_way;
   logic p2_victim_none;
   logic [PlruW-1:0] p2_plru_unused;
+  logic p2_row_ahead;
+  state_row_t p2_row;
+  logic p2_set_conflict;
   logic [Trackers-1:0] p2_tail_match;
   logic [Trackers-1:0] p2_vlock_match;
   logic [EntryW-1:0] p2_tail_entry;
@@ -194,12 +230,13 @@ module alq_bank_pipe
 
   // P3 registers
   tag_row_t p3_tag_row_q;
-  state_row_t p3_state_row_q;
+  state_row_t p3_row_q;
+  logic p3_set_conflict_q;
   logic [Ways-1:0] p3_tag_match_q;
   logic p3_victim_valid_q;
   logic p3_victim_ahead_q;
   logic [WayBits-1:0] p3_victim_way_q;
-  logic p3_tail_valid_q;
+  logic [Trackers-1:0] p3_tail_match_q;
   logic [EntryW-1:0] p3_tail_entry_q;
   logic p3_vlock_q;
   logic p3_vb_refill_q;
@@ -211,8 +248,6 @@ module alq_bank_pipe
   // P3 decision
   state_hist_t [HistDepth-1:0] state_hist_q;
   alloc_hist_t [HistDepth-1:0] alloc_hist_q;
-  state_row_t p3_row;
-  logic p3_set_conflict;
   logic [Ways-1:0] p3_hit_ways;
   logic p3_hit;
   logic [WayBits-1:0] p3_hit_way;
@@ -223,35 +258,17 @@ module alq_bank_pipe
   logic p3_tail_valid;
   logic [EntryW-1:0] p3_tail_entry;
   logic p3_tail_prefetch;
+  logic p3_chain_select;
+  pipe_op_t p3_chain_op;
   logic [SetW-1:0] p3_set;
   logic [SubbankW-1:0] p3_subbank;
   logic [NumSubbanks-1:0][2:0] credit_q;
   logic p3_credit_ok;
   logic [DrainCountW-1:0] p3_queue_used;
 
-  logic row_write;
-  logic [WayW-1:0] row_way;
-  dir_entry_t row_dir;
-  logic plru_touch;
-  logic tag_write;
-  trk_cmd_t trk_cmd;
-  logic replay_valid;
-  replay_cause_e replay_cause;
-  wait_e replay_wait;
-  logic protocol_error;
-  logic decide_snp_valid;
-  logic decide_data_valid;
-  logic decide_vb_alloc_valid;
-  logic decide_vb_refill_valid;
-  logic decide_vb_unmatch_valid;
-  logic decide_slot_clear_valid;
-  logic decide_rsp_valid;
-  logic decide_lookup;
-  logic decide_hit;
-  logic decide_miss;
-  logic decide_writeback;
-  logic decide_back_invalidate;
-  logic decide_victim_hit;
+  decision_t decision;
+  decision_t decision_head;
+  decision_t decision_chain;
   logic [PlruW-1:0] plru_next;
   logic [Ways-1:0] plru_victim_unused;
   logic [WayBits-1:0] plru_way_unused;
@@ -436,9 +453,11 @@ module alq_bank_pipe
   assign p3_may_allocate = p3_op_q.kind inside {KindRequest, KindWake}
       && p3_op_q.req.src != SrcMaint;
 
+  assign p2_row_ahead = p3_valid_q && row_of(p3_op_q.req.line) == row_of(p2_op_q.req.line);
+
   always_comb begin
     p2_ahead_ways = '0;
-    if (p3_valid_q && row_of(p3_op_q.req.line) == row_of(p2_op_q.req.line)) begin
+    if (p2_row_ahead) begin
       p2_ahead_ways = p3_tag_match_q;
       if (p3_victim_valid_q && p3_may_allocate) begin
         p2_ahead_ways[p3_victim_way_q] = 1'b1;
@@ -492,15 +511,36 @@ module alq_bank_pipe
     end
   end
 
+  // P2: newest copy of the row, and whether a miss retagged a way of it
+  always_comb begin
+    p2_row = state_row;
+    p2_set_conflict = 1'b0;
+    for (int k = HistDepth - 1; k >= 0; k--) begin
+      if (state_hist_q[k].valid && state_hist_q[k].row == row_of(p2_op_q.req.line)) begin
+        p2_row = state_hist_q[k].data;
+      end
+      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == row_of(p2_op_q.req.line)) begin
+        p2_set_conflict = 1'b1;
+      end
+    end
+    if (p2_row_ahead && decision.row_write) begin
+      p2_row = state_write_row;
+    end
+    if (p2_row_ahead && decision.tag_write) begin
+      p2_set_conflict = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (p2_valid_q) begin
       p3_tag_row_q <= tag_row;
-      p3_state_row_q <= state_row;
+      p3_row_q <= p2_row;
+      p3_set_conflict_q <= p2_set_conflict;
       p3_tag_match_q <= p2_tag_match;
       p3_victim_valid_q <= !p2_victim_none && p2_victim_onehot != '0;
       p3_victim_ahead_q <= (p2_mask[Ways-1:0] & ~p2_busy_q) != '0;
       p3_victim_way_q <= p2_victim_way;
-      p3_tail_valid_q <= p2_tail_match != '0;
+      p3_tail_match_q <= p2_tail_match;
       p3_tail_entry_q <= p2_tail_entry;
       p3_vlock_q <= p2_vlock_match != '0;
       p3_vb_refill_q <= p2_vb_refill_match != '0;
@@ -515,7 +555,7 @@ module alq_bank_pipe
   // tracker re-entry reads them from the store at issue, which returns them in P2
   // like the state row
   assign pipe_arb_amo_slot_o = p3_op_q.req.amo_slot;
-  assign pipe_arb_amo_release_o = p3_valid_q && !replay_valid && p3_op_q.kind == KindRequest
+  assign pipe_arb_amo_release_o = p3_valid_q && !decision.replay_valid && p3_op_q.kind == KindRequest
       && p3_op_q.req.opcode == OpAtomic && p3_op_q.req.src < SrcW'(Ports);
   assign amo_request.op = p3_op_q.req.amo_op;
   assign amo_request.size64 = p3_op_q.req.amo_size64;
@@ -549,29 +589,10 @@ module alq_bank_pipe
 
   assign p3_amo = (p3_op_q.kind == KindRequest) ? amo_request : p3_amo_stored_q;
 
-  // P3: newest state row written since this operation read the array
-  always_comb begin
-    p3_row = p3_state_row_q;
-    for (int k = HistDepth - 1; k >= 0; k--) begin
-      if (state_hist_q[k].valid && state_hist_q[k].row == row_of(p3_op_q.req.line)) begin
-        p3_row = state_hist_q[k].data;
-      end
-    end
-  end
-
-  always_comb begin
-    p3_set_conflict = 1'b0;
-    for (int unsigned k = 0; k < HistDepth; k++) begin
-      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == row_of(p3_op_q.req.line)) begin
-        p3_set_conflict = 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     p3_hit_way = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      p3_hit_ways[way] = p3_tag_match_q[way] && p3_row.dir[way].valid;
+      p3_hit_ways[way] = p3_tag_match_q[way] && p3_row_q.dir[way].valid;
       if (p3_hit_ways[way]) begin
         p3_hit_way = p3_hit_way | WayBits'(way);
       end
@@ -579,9 +600,9 @@ module alq_bank_pipe
   end
 
   assign p3_hit = p3_hit_ways != '0;
-  assign p3_hit_dir = p3_row.dir[p3_hit_way];
-  assign p3_op_dir = p3_row.dir[p3_op_q.way[WayBits-1:0]];
-  assign p3_victim_dir = p3_row.dir[p3_victim_way_q];
+  assign p3_hit_dir = p3_row_q.dir[p3_hit_way];
+  assign p3_op_dir = p3_row_q.dir[p3_op_q.way[WayBits-1:0]];
+  assign p3_victim_dir = p3_row_q.dir[p3_victim_way_q];
   assign p3_set = SetW'(set_of(p3_op_q.req.line));
   assign p3_victim_line = line_of(
       {p3_tag_row_q[p3_victim_way_q], set_of(p3_op_q.req.line)}, BankId
@@ -589,8 +610,7 @@ module alq_bank_pipe
 
   // P3: the line's last transaction, counting the one allocated just ahead
   always_comb begin
-    p3_tail_valid = p3_tail_valid_q && trk_tail_i[p3_tail_entry_q[IndexW-1:0]]
-        && !trk_release_i[p3_tail_entry_q[IndexW-1:0]];
+    p3_tail_valid = (p3_tail_match_q & trk_tail_i & ~trk_release_i) != '0;
     p3_tail_entry = p3_tail_entry_q;
     if (p3_same_line_q && ahead_alloc_valid_q) begin
       p3_tail_valid = 1'b1;
@@ -623,14 +643,23 @@ module alq_bank_pipe
     end
   end
 
+  // The tail's release arrives late in the cycle, so a request is decided both as the
+  // head of its line and as chained behind the tail, and the tail picks one.
+  assign p3_chain_select = p3_op_q.kind == KindRequest && p3_tail_valid;
+
+  always_comb begin
+    p3_chain_op = p3_op_q;
+    p3_chain_op.kind = KindRequest;
+  end
+
   alq_bank_decide #(
       .Ports   (Ports),
       .Trackers(Trackers),
       .BankId  (BankId)
-  ) u_decide (
+  ) u_decide_head (
       .op_i              (p3_op_q),
       .set_i             (p3_set),
-      .set_conflict_i    (p3_set_conflict),
+      .set_conflict_i    (p3_set_conflict_q),
       .behind_maint_i    (p3_behind_maint_q),
       .hit_i             (p3_hit),
       .hit_way_i         (WayW'(p3_hit_way)),
@@ -641,7 +670,7 @@ module alq_bank_pipe
       .victim_way_i      (WayW'(p3_victim_way_q)),
       .victim_dir_i      (p3_victim_dir),
       .victim_line_i     (p3_victim_line),
-      .tail_valid_i      (p3_tail_valid),
+      .tail_valid_i      (1'b0),
       .tail_entry_i      (p3_tail_entry),
       .tail_prefetch_i   (p3_tail_prefetch),
       .victim_locked_i   (p3_vlock_q),
@@ -656,61 +685,128 @@ module alq_bank_pipe
       .credit_ok_i       (p3_credit_ok),
       .queue_used_i      (p3_queue_used),
       .amo_i             (p3_amo),
-      .row_write_o       (row_write),
-      .row_way_o         (row_way),
-      .row_dir_o         (row_dir),
-      .plru_touch_o      (plru_touch),
-      .tag_write_o       (tag_write),
-      .trk_cmd_o         (trk_cmd),
-      .snp_valid_o       (decide_snp_valid),
-      .snp_o             (pipe_snp_o),
-      .data_valid_o      (decide_data_valid),
-      .data_o            (pipe_data_cmd_o),
-      .vb_alloc_valid_o  (decide_vb_alloc_valid),
-      .vb_alloc_o        (pipe_data_vb_alloc_o),
-      .vb_refill_valid_o (decide_vb_refill_valid),
-      .vb_refill_o       (pipe_data_vb_refill_o),
-      .vb_unmatch_valid_o(decide_vb_unmatch_valid),
-      .vb_unmatch_o      (pipe_data_unmatch_o),
-      .slot_clear_valid_o(decide_slot_clear_valid),
-      .slot_clear_entry_o(pipe_data_slot_clear_entry_o),
-      .replay_valid_o    (replay_valid),
-      .replay_cause_o    (replay_cause),
-      .replay_wait_o     (replay_wait),
-      .rsp_valid_o       (decide_rsp_valid),
-      .rsp_o             (pipe_rsp_o),
-      .lookup_o          (decide_lookup),
-      .hit_o             (decide_hit),
-      .miss_o            (decide_miss),
-      .writeback_o       (decide_writeback),
-      .back_invalidate_o (decide_back_invalidate),
-      .victim_hit_o      (decide_victim_hit),
-      .protocol_error_o  (protocol_error)
+      .row_write_o       (decision_head.row_write),
+      .row_way_o         (decision_head.row_way),
+      .row_dir_o         (decision_head.row_dir),
+      .plru_touch_o      (decision_head.plru_touch),
+      .tag_write_o       (decision_head.tag_write),
+      .trk_cmd_o         (decision_head.trk_cmd),
+      .snp_valid_o       (decision_head.snp_valid),
+      .snp_o             (decision_head.snp),
+      .data_valid_o      (decision_head.data_valid),
+      .data_o            (decision_head.data),
+      .vb_alloc_valid_o  (decision_head.vb_alloc_valid),
+      .vb_alloc_o        (decision_head.vb_alloc),
+      .vb_refill_valid_o (decision_head.vb_refill_valid),
+      .vb_refill_o       (decision_head.vb_refill),
+      .vb_unmatch_valid_o(decision_head.vb_unmatch_valid),
+      .vb_unmatch_o      (decision_head.vb_unmatch),
+      .slot_clear_valid_o(decision_head.slot_clear_valid),
+      .slot_clear_entry_o(decision_head.slot_clear_entry),
+      .replay_valid_o    (decision_head.replay_valid),
+      .replay_cause_o    (decision_head.replay_cause),
+      .replay_wait_o     (decision_head.replay_wait),
+      .rsp_valid_o       (decision_head.rsp_valid),
+      .rsp_o             (decision_head.rsp),
+      .lookup_o          (decision_head.lookup),
+      .hit_o             (decision_head.hit),
+      .miss_o            (decision_head.miss),
+      .writeback_o       (decision_head.writeback),
+      .back_invalidate_o (decision_head.back_invalidate),
+      .victim_hit_o      (decision_head.victim_hit),
+      .protocol_error_o  (decision_head.protocol_error)
   );
+
+  alq_bank_decide #(
+      .Ports   (Ports),
+      .Trackers(Trackers),
+      .BankId  (BankId)
+  ) u_decide_chain (
+      .op_i              (p3_chain_op),
+      .set_i             (p3_set),
+      .set_conflict_i    (p3_set_conflict_q),
+      .behind_maint_i    (p3_behind_maint_q),
+      .hit_i             (p3_hit),
+      .hit_way_i         (WayW'(p3_hit_way)),
+      .hit_dir_i         (p3_hit_dir),
+      .op_way_dir_i      (p3_op_dir),
+      .victim_valid_i    (p3_victim_valid_q),
+      .victim_ahead_i    (p3_victim_ahead_q),
+      .victim_way_i      (WayW'(p3_victim_way_q)),
+      .victim_dir_i      (p3_victim_dir),
+      .victim_line_i     (p3_victim_line),
+      .tail_valid_i      (1'b1),
+      .tail_entry_i      (p3_tail_entry),
+      .tail_prefetch_i   (p3_tail_prefetch),
+      .victim_locked_i   (p3_vlock_q),
+      .vb_refill_i       (p3_vb_refill_q),
+      .vb_refill_victim_i(p3_vb_refill_idx_q),
+      .vb_drain_i        (p3_vb_drain_q),
+      .alloc_valid_i     (trk_alloc_valid_i),
+      .alloc_entry_i     (trk_alloc_entry_i),
+      .free_count_i      (trk_free_count_i),
+      .vb_free_valid_i   (data_pipe_vb_free_valid_i),
+      .vb_free_victim_i  (data_pipe_vb_free_idx_i),
+      .credit_ok_i       (p3_credit_ok),
+      .queue_used_i      (p3_queue_used),
+      .amo_i             (p3_amo),
+      .row_write_o       (decision_chain.row_write),
+      .row_way_o         (decision_chain.row_way),
+      .row_dir_o         (decision_chain.row_dir),
+      .plru_touch_o      (decision_chain.plru_touch),
+      .tag_write_o       (decision_chain.tag_write),
+      .trk_cmd_o         (decision_chain.trk_cmd),
+      .snp_valid_o       (decision_chain.snp_valid),
+      .snp_o             (decision_chain.snp),
+      .data_valid_o      (decision_chain.data_valid),
+      .data_o            (decision_chain.data),
+      .vb_alloc_valid_o  (decision_chain.vb_alloc_valid),
+      .vb_alloc_o        (decision_chain.vb_alloc),
+      .vb_refill_valid_o (decision_chain.vb_refill_valid),
+      .vb_refill_o       (decision_chain.vb_refill),
+      .vb_unmatch_valid_o(decision_chain.vb_unmatch_valid),
+      .vb_unmatch_o      (decision_chain.vb_unmatch),
+      .slot_clear_valid_o(decision_chain.slot_clear_valid),
+      .slot_clear_entry_o(decision_chain.slot_clear_entry),
+      .replay_valid_o    (decision_chain.replay_valid),
+      .replay_cause_o    (decision_chain.replay_cause),
+      .replay_wait_o     (decision_chain.replay_wait),
+      .rsp_valid_o       (decision_chain.rsp_valid),
+      .rsp_o             (decision_chain.rsp),
+      .lookup_o          (decision_chain.lookup),
+      .hit_o             (decision_chain.hit),
+      .miss_o            (decision_chain.miss),
+      .writeback_o       (decision_chain.writeback),
+      .back_invalidate_o (decision_chain.back_invalidate),
+      .victim_hit_o      (decision_chain.victim_hit),
+      .protocol_error_o  (decision_chain.protocol_error)
+  );
+
+  assign decision = p3_chain_select ? decision_chain : decision_head;
 
   // P3: row write with the replacement touch
   alq_plru #(
       .WAYS(Ways)
   ) u_touch (
-      .state_i     (p3_row.plru),
+      .state_i     (p3_row_q.plru),
       .valid_i     ('0),
       .mask_i      ('1),
       .victim_o    (plru_victim_unused),
       .victim_way_o(plru_way_unused),
       .none_o      (plru_none_unused),
-      .touch_way_i (row_way[WayBits-1:0]),
+      .touch_way_i (decision.row_way[WayBits-1:0]),
       .state_o     (plru_next)
   );
 
   always_comb begin
-    state_write_row = p3_row;
-    state_write_row.dir[row_way[WayBits-1:0]] = row_dir;
-    if (plru_touch) begin
+    state_write_row = p3_row_q;
+    state_write_row.dir[decision.row_way[WayBits-1:0]] = decision.row_dir;
+    if (decision.plru_touch) begin
       state_write_row.plru = plru_next;
     end
   end
 
-  assign state_write = p3_valid_q && row_write;
+  assign state_write = p3_valid_q && decision.row_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -720,7 +816,7 @@ module alq_bank_pipe
       state_hist_q[0].valid <= state_write;
       state_hist_q[0].row   <= row_of(p3_op_q.req.line);
       state_hist_q[0].data  <= state_write_row;
-      alloc_hist_q[0].valid <= p3_valid_q && tag_write;
+      alloc_hist_q[0].valid <= p3_valid_q && decision.tag_write;
       alloc_hist_q[0].row   <= row_of(p3_op_q.req.line);
       for (int unsigned k = 1; k < HistDepth; k++) begin
         state_hist_q[k] <= state_hist_q[k-1];
@@ -734,12 +830,12 @@ module alq_bank_pipe
     if (!rst_ni) begin
       tag_write_q <= 1'b0;
     end else begin
-      tag_write_q <= p3_valid_q && tag_write;
+      tag_write_q <= p3_valid_q && decision.tag_write;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p3_valid_q && tag_write) begin
+    if (p3_valid_q && decision.tag_write) begin
       tag_write_row_q <= row_of(p3_op_q.req.line);
       tag_write_way_q <= p3_victim_way_q;
       tag_write_tag_q <= tag_of(p3_op_q.req.line);
@@ -771,35 +867,42 @@ module alq_bank_pipe
 
   // outputs
   always_comb begin
-    pipe_trk_cmd_o = trk_cmd;
-    pipe_trk_cmd_o.valid = p3_valid_q && trk_cmd.valid;
+    pipe_trk_cmd_o = decision.trk_cmd;
+    pipe_trk_cmd_o.valid = p3_valid_q && decision.trk_cmd.valid;
   end
 
-  assign pipe_arb_replay_valid_o = p3_valid_q && replay_valid && !p3_maint_request;
+  assign pipe_snp_o = decision.snp;
+  assign pipe_data_cmd_o = decision.data;
+  assign pipe_data_vb_alloc_o = decision.vb_alloc;
+  assign pipe_data_vb_refill_o = decision.vb_refill;
+  assign pipe_data_unmatch_o = decision.vb_unmatch;
+  assign pipe_data_slot_clear_entry_o = decision.slot_clear_entry;
+  assign pipe_rsp_o = decision.rsp;
+  assign pipe_arb_replay_valid_o = p3_valid_q && decision.replay_valid && !p3_maint_request;
   assign pipe_arb_replay_o.req = p3_op_q.req;
-  assign pipe_arb_replay_o.cause = replay_cause;
-  assign pipe_arb_replay_o.wait_on = replay_wait;
-  assign pipe_err_valid_o = p3_valid_q && protocol_error;
-  assign pipe_snp_valid_o = p3_valid_q && decide_snp_valid;
-  assign pipe_data_cmd_valid_o = p3_valid_q && decide_data_valid;
-  assign pipe_data_vb_alloc_valid_o = p3_valid_q && decide_vb_alloc_valid;
-  assign pipe_data_vb_refill_valid_o = p3_valid_q && decide_vb_refill_valid;
-  assign pipe_data_unmatch_valid_o = p3_valid_q && decide_vb_unmatch_valid;
-  assign pipe_data_slot_clear_valid_o = p3_valid_q && decide_slot_clear_valid;
-  assign pipe_rsp_valid_o = p3_valid_q && decide_rsp_valid;
-  assign pipe_lookup_o = p3_valid_q && decide_lookup;
-  assign pipe_hit_o = p3_valid_q && decide_hit;
-  assign pipe_miss_o = p3_valid_q && decide_miss;
-  assign pipe_writeback_o = p3_valid_q && decide_writeback;
-  assign pipe_back_invalidate_o = p3_valid_q && decide_back_invalidate;
-  assign pipe_victim_hit_o = p3_valid_q && decide_victim_hit;
+  assign pipe_arb_replay_o.cause = decision.replay_cause;
+  assign pipe_arb_replay_o.wait_on = decision.replay_wait;
+  assign pipe_err_valid_o = p3_valid_q && decision.protocol_error;
+  assign pipe_snp_valid_o = p3_valid_q && decision.snp_valid;
+  assign pipe_data_cmd_valid_o = p3_valid_q && decision.data_valid;
+  assign pipe_data_vb_alloc_valid_o = p3_valid_q && decision.vb_alloc_valid;
+  assign pipe_data_vb_refill_valid_o = p3_valid_q && decision.vb_refill_valid;
+  assign pipe_data_unmatch_valid_o = p3_valid_q && decision.vb_unmatch_valid;
+  assign pipe_data_slot_clear_valid_o = p3_valid_q && decision.slot_clear_valid;
+  assign pipe_rsp_valid_o = p3_valid_q && decision.rsp_valid;
+  assign pipe_lookup_o = p3_valid_q && decision.lookup;
+  assign pipe_hit_o = p3_valid_q && decision.hit;
+  assign pipe_miss_o = p3_valid_q && decision.miss;
+  assign pipe_writeback_o = p3_valid_q && decision.writeback;
+  assign pipe_back_invalidate_o = p3_valid_q && decision.back_invalidate;
+  assign pipe_victim_hit_o = p3_valid_q && decision.victim_hit;
   assign pipe_err_line_o = p3_op_q.req.line;
   assign pipe_err_port_o = p3_op_q.req.src[PortW-1:0];
 
   // maintenance results, a returned operation goes back to the engine
   assign p3_maint_request = p3_op_q.kind == KindRequest && p3_op_q.req.src == SrcMaint;
   assign pipe_maint_result_valid_o = p3_valid_q && p3_maint_request;
-  assign pipe_maint_retry_o = replay_valid;
+  assign pipe_maint_retry_o = decision.replay_valid;
   assign pipe_maint_op_o.opcode = p3_op_q.req.opcode;
   assign pipe_maint_op_o.by_way = p3_op_q.way_valid;
   assign pipe_maint_op_o.line = p3_op_q.req.line;
@@ -808,6 +911,6 @@ module alq_bank_pipe
   logic unused;
   assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,
                     p3_hit_dir.owner, data_pipe_credit_i, ctrl_bank_io_mask_i, p2_mask,
-                    row_way, amo_stored_valid_unused};
+                    decision.row_way, amo_stored_valid_unused};
 
 endmodule
