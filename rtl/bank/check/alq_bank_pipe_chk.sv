@@ -2,7 +2,8 @@ module alq_bank_pipe_chk
   import alq_pkg::*;
   import alq_bank_pkg::*;
 #(
-    parameter int unsigned Ways = NumWays
+    parameter int unsigned Ways = NumWays,
+    parameter int unsigned Trackers = NumTrackers
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,7 +17,8 @@ module alq_bank_pipe_chk
     input logic p3_valid_q,
     input logic pipe_arb_replay_valid_o,
     input logic pipe_trk_take_o,
-    input logic trk_pipe_valid_i
+    input logic trk_pipe_valid_i,
+    input logic [Trackers-1:0] p3_tail_match_q
 );
 
   logic armed;
@@ -69,10 +71,15 @@ module alq_bank_pipe_chk
   completion_first :
   assert property (@(posedge clk_i) disable iff (idle) pipe_trk_take_o |-> trk_pipe_valid_i);
 
+  // the tail's release is picked by this match, so a line has one tail at most
+  one_tail_per_line :
+  assert property (@(posedge clk_i) disable iff (idle) p3_valid_q |-> $onehot0(p3_tail_match_q));
+
 endmodule
 
 bind alq_bank_pipe alq_bank_pipe_chk #(
-    .Ways(Ways)
+    .Ways    (Ways),
+    .Trackers(Trackers)
 ) u_alq_bank_pipe_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
@@ -86,5 +93,6 @@ bind alq_bank_pipe alq_bank_pipe_chk #(
     .p3_valid_q             (p3_valid_q),
     .pipe_arb_replay_valid_o(pipe_arb_replay_valid_o),
     .pipe_trk_take_o        (pipe_trk_take_o),
-    .trk_pipe_valid_i       (trk_pipe_valid_i)
+    .trk_pipe_valid_i       (trk_pipe_valid_i),
+    .p3_tail_match_q        (p3_tail_match_q)
 );
