@@ -127,7 +127,7 @@ requirements.
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -465 ps (missed), 296,619, 40,737, 95 | `make synth` (bank as it stood before the atomic unit, the I/O handling and the arbiter changes) |
-| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more, except the lookup pipe at -148 ps (missed) | `make synth`, see the table below |
+| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more, except the lookup pipe at -112 ps (missed) | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
@@ -159,7 +159,8 @@ operand and compare value.
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 23,871 | 3,168 | 0 | +557 ps |
 | Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
 | Bank arbiter, operands in every entry | `alq_bank_arb:alq_bank_arb:` | 18,108 | 1,762 | 0 | +41 ps |
-| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,599 | 4,788 | 13 | -148 ps (missed) |
+| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 34,952 | 4,590 | 13 | -112 ps (missed) |
+| Lookup pipe, row merge at P3 and one decision | `alq_bank_pipe:alq_bank_pipe:` | 35,711 | 4,791 | 13 | -210 ps (missed) |
 | Lookup pipe, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 33,456 | 4,788 | 13 | +34 ps |
 | Lookup pipe, operands in every entry, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 35,488 | 5,288 | 13 | +47 ps |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 170,832 | 29,859 | 75 | +181 ps |
@@ -176,10 +177,15 @@ off the late command. The second snoop engine row was measured before the
 snoop engine read the line from the tracker and registered its completions.
 The data path,
 victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
-so one run of each stands for both versions. The lookup pipe alone misses
-480 MHz by 148 ps on a path from the tracker's release input through the P3
-decision to the tracker command output, with a
-quarter cycle of external delay at each end.
+so one run of each stands for both versions. In the first lookup pipe row the
+state row merge and the set conflict check are made at P2, and a request is
+decided both as the head of its line and as chained behind the tail, with the
+tail's release picking one at P3. Its paths from registers to outputs have
++160 ps. The pipe still misses 480 MHz by 112 ps on a path from the tracker's
+release input to the tracker command output, with a quarter cycle of external
+delay at each end, because ABC is given no input delays and folds the pick
+back into the decision logic. With both decisions kept as nets (`keep`) the
+run gave -114 ps and 36,634 cells.
 
 ## Known issues
 
@@ -200,7 +206,7 @@ quarter cycle of external delay at each end.
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | The equivalence proofs of mutants 12 and 31 are outside CI, and the proof of row 12 no longer runs | `make formal-mutants` runs them. The eqy script of row 12 lacks `alq_atomic.sv` and names the bank's former response picker, so it fails to read the bank. Row 31 passes. |
-| The lookup pipe alone misses 480 MHz by 148 ps | The path runs from the tracker's release vector through the P3 decision into the tracker command (`make synth`, `alq_bank_pipe`). In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. |
+| The lookup pipe alone misses 480 MHz by 112 ps | The path runs from the tracker's release and tail vectors through the pick between the two P3 decisions into the tracker command (`make synth`, `alq_bank_pipe`). ABC maps without the input delays and moves the pick deep into the decision logic, so the two decision instances would have to be kept as separate hierarchy to hold the structure. In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. |
 | `PORT_REQUESTS` can read one low under random traffic | In `counters_random_traffic` port 0 sent 400 req transfers and its counter read 399. The test passed before the last maintenance changes were merged, and the cause has not been analysed. It is an expected failure. |
 | `BANK_LOOKUPS` does not count Evict and WriteBack | The register chapter counts every operation looked up in either pipe, but an Evict or a WriteBack decided at P3 leaves the count unchanged. `counters_lookups_of_writebacks_and_evicts` is an expected failure. The chapter also leaves open whether replays, wakes, re-entries and maintenance operations are lookups, whether `BANK_SNOOPS` includes back-invalidations, and whether `BANK_BACK_INVALIDATES` counts lines or messages, so the tests check only bounds there. |
 | The prefetcher places few prefetches and none is used in use case 2 | Since the maintenance operations were merged, `use_case2_streaming_prefetch` issues 9 prefetches and reports none used, so it fails on that check before its throughput check. The cause has not been found. |
