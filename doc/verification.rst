@@ -1047,11 +1047,9 @@ an L1, a refused command and mask, and prefetches issued.
        full lines.
 
 The three cases run in one simulation. On one pytest worker, beside another
-simulation on a second one, ``stress_mixed`` took 141 seconds and
-``stress_streams`` 84 seconds, and both pass. ``stress_hot_lines`` is an
-expected failure, because the memory interface's ``write_after_write``
-assertion fails in a flush under traffic after about 13 seconds. A full run of
-its mix takes about three minutes. It runs last, because a failed RTL assertion
+simulation on a second one, ``stress_mixed`` took 141 seconds,
+``stress_streams`` 84 seconds and ``stress_hot_lines`` about three minutes, and
+all three pass. ``stress_hot_lines`` runs last, because a failed RTL assertion
 ends the simulation.
 
 Cover points
