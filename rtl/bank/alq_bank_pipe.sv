@@ -659,7 +659,7 @@ module alq_bank_pipe
       .Ports   (Ports),
       .Trackers(Trackers),
       .BankId  (BankId)
-  ) u_decide_head (
+  ) u_decide (
       .op_i              (p3_op_q),
       .set_i             (p3_set),
       .set_conflict_i    (p3_set_conflict_q),
