@@ -707,8 +707,9 @@ Event counters
 
 The ``counters`` group compares every event counter of the register chapter
 with a count that the testbench keeps at the ports: the req transfers of each
-coherent port, the snoop messages and ``RspWriteBackGo`` responses grouped by
-the bank of their line, and the AR, R, W and B transfers of each memory master.
+coherent port, the snoop messages, grants and ``RspWriteBackGo`` responses
+grouped by the bank of their line, and the AR, R, W and B transfers of each
+memory master.
 The counters are read over APB once the block is idle. They are cleared by
 writes between phases, so that each phase is compared from zero.
 
@@ -720,7 +721,7 @@ writes between phases, so that each phase is compared from zero.
      - Expected value
      - Check
    * - ``PORT_REQUESTS(p)``
-     - req transfers sent on port p
+     - req transfers with a defined opcode sent on port p
      - exact
    * - ``MEM_READ_BEATS(m)``, ``MEM_WRITE_BEATS(m)``
      - R and W transfers at master m
@@ -732,28 +733,34 @@ writes between phases, so that each phase is compared from zero.
      - memory reads of lines of bank b, plus victim refills and full I/O
        writes that miss, when no request can be replayed
      - exact, otherwise a lower bound
-   * - ``BANK_LOOKUPS(b)``, ``BANK_HITS(b)``
-     - hits plus misses equal lookups, and every ReadShared, ReadUnique,
-       Upgrade, Atomic and I/O line request of bank b is looked up at least
-       once
-     - relation and lower bound
+   * - ``BANK_LOOKUPS(b)``
+     - requests of lines of bank b with a defined opcode, less the atomics
+       refused as unsupported, plus the I/O line requests of bank b, plus
+       ``PF_ISSUED`` summed over the banks
+     - exact
+   * - ``BANK_HITS(b)``
+     - lookups less misses, and for an Evict and a WriteBack of a line held
+       in the bank, one each
+     - exact
    * - ``BANK_SNOOPS(b)``
-     - snoop messages of lines of bank b, when every snoop has one target
-       and none is a back-invalidation
-     - exact, otherwise at most the messages
+     - snoops of lines of bank b, taking as one snoop the messages that carry
+       the same tracker entry, line and opcode and come before the next grant
+       that the entry sends
+     - exact
    * - ``BANK_BACK_INVALIDATES(b)``
-     - SnpInv messages to a line that no core has a request open for, with
-       one holder per victim line
-     - exact, otherwise at most the SnpInv messages
+     - those snoops of bank b that are SnpInv and whose next grant from the
+       same entry answers a request for another line
+     - exact
    * - ``BANK_VICTIM_HITS(b)``
      - a miss of a dirty victim still held in the victim buffer by a stalled
        W channel, answered without a read of its line
      - exact
    * - ``BANK_REPLAY_*(b)``
-     - zero while requests reach the bank one at a time, at least one where
-       the test forces the cause (a way held by a slow miss, a drain-only
-       victim entry, dirty evictions with W held until one finds no victim
-       entry, 64 misses held by memory)
+     - zero while requests reach the bank one at a time and during line
+       operations without core traffic, at least one where the test forces
+       the cause (a way held by a slow miss, a drain-only victim entry, dirty
+       evictions with W held until one finds no victim entry, 64 misses held
+       by memory, loads sent around a clean of their line)
      - exact zero, or a bound
    * - ``CNT_ECC_CORRECTED``, ``CNT_ECC_UNCORRECTED``
      - one injected error, read once
@@ -779,20 +786,9 @@ read is taken from the port, so that a count that grows by more than the
 cycles between two reads shows two events counted in one cycle. The wrap at
 2^32 is not tested.
 
-The specification leaves these counts open, so the tests check only their
-bounds:
-
-* which passes through a lookup pipe are lookups (replays, wakes and
-  re-entries of a transaction), so ``BANK_LOOKUPS`` and ``BANK_HITS`` have
-  no exact value once requests meet,
-* whether ``BANK_SNOOPS`` counts snoop messages or snoop records, and whether
-  it includes back-invalidations,
-* whether ``BANK_BACK_INVALIDATES`` counts victim lines or SnpInv messages,
-* whether ``PF_USED`` counts a request whose prefetch was dropped,
-* whether ``PORT_REQUESTS`` counts a request with an undefined opcode,
-* how often a request is replayed, which depends on pipe timing,
-* whether the line operations of a maintenance operation and their snoops
-  count as lookups, snoops or back-invalidations.
+How often a request is replayed depends on pipe timing and has no exact
+value that the ports show, so the tests check only its bounds. ``PF_USED``
+counts a demand request only when the prefetch of its own line was placed.
 
 .. list-table:: Event counter tests
    :header-rows: 1
@@ -822,8 +818,7 @@ bounds:
        Other banks count nothing.
    * - ``counters_lookups_of_writebacks_and_evicts``
      - An Evict and a WriteBack per bank, one at a time, each counted as one
-       lookup. This is an expected failure, because ``BANK_LOOKUPS`` does not
-       grow for either.
+       lookup that hits.
    * - ``counters_random_traffic``
      - Eight ports on 48 lines confined to two ways, with backpressure, and
        the rate bound read twice during the traffic.
@@ -834,23 +829,30 @@ bounds:
      - DMA writes and reads that hit E and M lines, miss, and miss with a
        full write, one at a time.
    * - ``counters_snoop_targets``
-     - A ReadUnique over three sharers and a back-invalidation of a line
-       held by two sharers. Each count must match one of the readings that
-       the specification leaves open. One snoop and one back-invalidation
-       were counted for each.
+     - A ReadUnique over three sharers, counted as one snoop, and a
+       back-invalidation of a line held by two sharers, counted as one snoop
+       and one back-invalidation.
    * - ``counters_maintenance``
      - A clean of an M line, an invalidate of an E line, a
        clean-and-invalidate of a dirty line whose memory write fails, and a
-       flush. The memory counts and ``CNT_MEM_WRITE_ERR`` must be exact, and
-       the bank counts must keep their bounds. The register chapter defines
-       no counter of its own for the maintenance operations.
+       flush. Every count is exact. The banks count no lookup and no replay,
+       and bank 2 counts the three snoops of the operations.
+   * - ``counters_replay_behind_line_operation``
+     - A load of a dirty line with no holder, sent from 8 cycles before to 15
+       cycles after a clean of the line, for 24 lines of one bank. Every load
+       hits, so ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay
+       and at most one a load, and every other replay count stays zero.
    * - ``counters_errors``
      - Injected single-bit and double-bit errors, three failed line reads,
-       two failed writes and five protocol errors.
+       two failed writes and five protocol errors. The request with an
+       undefined opcode is not counted in ``PORT_REQUESTS(7)``, and the three
+       refused atomics are not lookups.
 
-Every counter test passes except the expected failure named above. In the
-sequential test each bank counts 9 lookups for its 11 requests, the two
-missing being its Evict and its WriteBack.
+Every counter test passes. The L1 models of ``counters_random_traffic``
+evict at random even after their programs end, so the test stops these
+evictions before it reads the counters and fails if a request is sent while
+it reads them. An Evict sent during the reads would be in the testbench's
+count of its port but not in the ``PORT_REQUESTS`` value read.
 
 Maintenance and use case 5
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1282,9 +1284,10 @@ two ports, four sets, two ways, four trackers and two victim entries.
 its time. It fails when a run fails, errors, times out or ends undecided.
 
 Every property is written twice in a checker module of ``rtl/bank/check``:
-once as a concurrent assertion, which every bank and top-level test checks in
-Verilator, and once as an immediate assertion under ``FORMAL``, the form that
-Yosys reads. The two forms test the same signal, which the module computes
+once as a concurrent assertion, which the bank tests of ``dv/tests/bank``
+check in Verilator, and once as an immediate assertion under ``FORMAL``, the
+form that Yosys reads. The top-level tests and the tests of
+``dv/tests/bank_unit`` do not bind these checkers. The two forms test the same signal, which the module computes
 once. The assumptions about the units' surroundings are in harness modules in
 ``dv/formal``, bound into the unit under proof, and are never compiled into a
 simulation.
@@ -1354,6 +1357,24 @@ simulation.
    * - ``request_txn_not_reused``
      - An L1 never reuses the txn of an open request (a testbench check, run
        only in simulation)
+   * - ``exclusive_grant_to_sole_holder``
+     - A GrantE, GrantM or GrantM without data of a line leaves the bank only
+       while no other port holds the line
+   * - ``shared_grant_beside_no_owner``
+     - A GrantS of a line leaves the bank only while no other port holds the
+       line in E or M
+   * - ``one_snoop_per_holder_and_line``
+     - A port is sent no second snoop of a line before it has answered the
+       first
+
+The three ownership properties follow one line, the watched line, at the
+bank's ports. A port holds it from the grant that leaves the bank until the
+port sends an Evict or a WriteBack of the line or answers a snoop of it, and
+an answer to SnpDown with ``keep_shared`` set leaves the port a sharer. A
+grant with an error status gives no copy. In a proof the watched line is any
+line, fixed for the run. In simulation it moves to the line of the next read
+taken whenever no port holds the watched line, no request of it is open and
+no snoop of it is unanswered.
 
 .. list-table:: Proof runs, measured on a shared machine under heavy load
    :header-rows: 1
@@ -1393,16 +1414,21 @@ simulation.
    * - ``alq_bank:bmc``
      - ``alq_bank``, every property of the three checkers
      - smtbmc yices
-     - passed 10 cycles from reset before the maintenance operations and
-       the operand shrink were merged, and now fails
-       ``answer_once_to_open_request`` at step 9 (kept as ``expect fail``
-       until the trace is analysed)
-     - 99 to 233 s
+     - pass, 11 cycles from reset
+     - 206 to 415 s, 120 to 130 s of processor time
    * - ``alq_bank:cover``, by hand
-     - ``alq_bank``, a memory read and an rsp message leave the bank
+     - ``alq_bank``, a memory read, a fill, a grant on dat and a snoop, each
+       held once seen, with both ports reading one line once and the L1s,
+       the egress and memory answering at once
+     - smtbmc bitwuzla
+     - all reached at cycle 32, the only cycle checked (``skip 32``); yices
+       was undecided after 30 minutes
+     - 13 min to decide, longer to write the trace
+   * - ``alq_bank:bmc`` at depth 30, by hand
+     - ``alq_bank``, every property of the three checkers
      - smtbmc yices
-     - reached at cycle 9
-     - 324 s
+     - no failure in 16 cycles from reset, then stopped during cycle 16
+     - 26 min, stopped at 40 min
    * - ``alq_tracker:prove``, by hand
      - ``alq_tracker``, every property but the two bounds
      - abc pdr
@@ -1450,11 +1476,22 @@ same properties check in the bank run and in simulation.
 
 The bank harness drives ``alq_bank`` from its ports. Each port has at most one
 request open, to sixteen lines of the bank (four tags in each of the four
-sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. Queue heads
-and srsp flits stay until taken. An L1 acknowledges its last grant, answers
-its last snoop with ``SrspSnpAck`` and holds one snoop at a time. Memory
-returns the two beats of each open read in order and without error. The I/O
-port, the prefetcher and error injection are idle, and every way mask is open.
+sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. The harness
+keeps the MESI state of the sixteen lines in each L1, which sends a read only
+for a line in I, an Upgrade only from S and an Evict only from S or E, and
+drops the line as it sends the Evict. The L1s keep the L1 obligations of the
+interface specification. A grant installs its state when its last beat
+arrives, and an L1 acknowledges its last grant. It holds one snoop at a time
+and answers it from the state of the snooped line, as the snoop table of the
+interface specification gives, with two ``SrspSnpData`` flits back to back
+when the table returns data. An L1 never writes an E line, so E stays E until
+it is snooped or evicted. Queue heads and srsp flits stay until taken. Memory
+returns the two beats of each open read in order and without error, and
+completes no write. The I/O port, the prefetcher, the maintenance sequencer
+and error injection are idle, and every way mask is open. The maintenance
+inputs must be held idle, because free inputs there present line operations
+with request opcodes that the sequencer never issues, such as a WriteBack
+from the maintenance source, whose answer goes to no port.
 
 Not proved
 ~~~~~~~~~~
@@ -1467,12 +1504,20 @@ PDR did not finish in 15 minutes. The bounds on re-entry and memory reads are
 counted in grants to other entries. That a transaction frees its entry within
 a bound is not stated, because it depends on the L1s, memory and both pipes.
 
-The bank run at 10 cycles reaches the first decisions of the first requests:
-its cover run shows a memory read and an rsp message leaving the bank at cycle
-9. No snoop, resume or grant on dat is reached, so the grant and directory
-rules rest on the unbounded proof of ``alq_bank_decide`` and on simulation.
-WriteBacks, atomics, I/O requests, prefetches, memory errors and reset under
-traffic are not driven in any proof.
+The bank run is bounded at 11 cycles from reset, and each further cycle costs
+minutes of solver time. At depth 10 it took 101 s of processor time with
+yices, 107 s with bitwuzla and 135 s with boolector, and abc bmc3 could not
+take the model because constant x bits remain after its memories are mapped,
+so the run uses yices. It covers the first decisions, memory reads and
+answers. With the stimulus of the cover run, which reaches a snoop at cycle
+32, a Verilator run of the bank decides the first fill at cycle 17 and sends
+the first grant on dat at cycle 22 and the first snoop at cycle 32, so the
+bounded run checks no grant or snoop. Exclusive ownership at the ports and the answers to
+grants therefore rest on the bank tests, which bind the same checkers, and
+the grant and directory rules at P3 on the unbounded proof of
+``alq_bank_decide``. WriteBacks, atomics, I/O requests, prefetches,
+maintenance operations, memory errors, memory write completions, stores to E
+lines and reset under traffic are not driven in any proof.
 
 The mutant equivalence proofs of rows 12 (eqy) and 31 (SymbiYosys) of the
 mutant table run with ``make formal-mutants``, outside ``make formal``.
