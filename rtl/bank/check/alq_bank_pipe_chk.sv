@@ -2,7 +2,8 @@ module alq_bank_pipe_chk
   import alq_pkg::*;
   import alq_bank_pkg::*;
 #(
-    parameter int unsigned Ways = NumWays
+    parameter int unsigned Ways = NumWays,
+    parameter int unsigned Trackers = NumTrackers
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +18,7 @@ module alq_bank_pipe_chk
     input logic pipe_arb_replay_valid_o,
     input logic pipe_trk_take_o,
     input logic trk_pipe_valid_i,
+    input logic [Trackers-1:0] p3_tail_match_q,
     input logic drain_start,
     input logic [DrainCountW-1:0] drain_count,
     input logic [SubbankW-1:0] p3_subbank,
@@ -73,6 +75,10 @@ module alq_bank_pipe_chk
   completion_first :
   assert property (@(posedge clk_i) disable iff (idle) pipe_trk_take_o |-> trk_pipe_valid_i);
 
+  // the tail's release is picked by this match, so a line has one tail at most
+  one_tail_per_line :
+  assert property (@(posedge clk_i) disable iff (idle) p3_valid_q |-> $onehot0(p3_tail_match_q));
+
   // a drain waits for no more credits than its sub-bank has commands queued after this cycle
   logic [3:0] queued_after;
 
@@ -86,7 +92,8 @@ module alq_bank_pipe_chk
 endmodule
 
 bind alq_bank_pipe alq_bank_pipe_chk #(
-    .Ways(Ways)
+    .Ways    (Ways),
+    .Trackers(Trackers)
 ) u_alq_bank_pipe_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
@@ -101,6 +108,7 @@ bind alq_bank_pipe alq_bank_pipe_chk #(
     .pipe_arb_replay_valid_o(pipe_arb_replay_valid_o),
     .pipe_trk_take_o        (pipe_trk_take_o),
     .trk_pipe_valid_i       (trk_pipe_valid_i),
+    .p3_tail_match_q        (p3_tail_match_q),
     .drain_start            (pipe_trk_cmd_o.valid && pipe_trk_cmd_o.release_line),
     .drain_count            (pipe_trk_cmd_o.drain_count),
     .p3_subbank             (p3_subbank),
