@@ -4,7 +4,8 @@ module alq_tracker_order_chk
 #(
     parameter  int unsigned Trackers = NumTrackers,
     localparam int unsigned IndexW   = (Trackers > 1) ? $clog2(Trackers) : 1,
-    localparam int unsigned CountW   = $clog2(Trackers + 1)
+    localparam int unsigned CountW   = $clog2(Trackers + 1),
+    localparam int unsigned PipeW    = (NumPipes > 1) ? $clog2(NumPipes) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,6 +51,7 @@ module alq_tracker_order_chk
 
   // allocations, wakes and moves by entry
   logic [Trackers-1:0] alloc;
+  logic [Trackers-1:0][PipeW-1:0] alloc_pipe;
   logic [Trackers-1:0] moved;
   logic [Trackers-1:0] chained;
   logic [Trackers-1:0] wake_due;
@@ -58,12 +60,14 @@ module alq_tracker_order_chk
 
   always_comb begin
     alloc = '0;
+    alloc_pipe = '0;
     moved = '0;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
         if (pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc
             && pipe_trk_cmd_i[pipe].entry == EntryW'(entry)) begin
           alloc[entry] = 1'b1;
+          alloc_pipe[entry] = PipeW'(pipe);
         end
       end
       moved = moved | bypass_hit[pipe];
@@ -78,25 +82,65 @@ module alq_tracker_order_chk
         && release_line[prev_index[entry]];
   end
 
-  // arrival order: older_q[first][second] while first came before second; an i/o write moved
-  // ahead of a wake becomes the oldest entry of its line
-  logic [Trackers-1:0][Trackers-1:0] older_q;
+  // line pairs
+  logic [Trackers-1:0][Trackers-1:0] same_line;
+
+  for (genvar first = 0; first < Trackers; first++) begin : g_first
+    for (genvar second = 0; second < Trackers; second++) begin : g_second
+      assign same_line[first][second] = line_q[first] == line_q[second];
+    end
+  end
+
+  // Arrival order as a rank per entry, the number of older valid entries of its line. A line's
+  // ranks form an integer order, so the order is checked on pairs alone. An i/o write moved
+  // ahead of a wake becomes the oldest entry of its line.
+  logic [Trackers-1:0] staying;
+  logic [NumPipes-1:0][CountW-1:0] alloc_rank;
+  logic [Trackers-1:0][CountW-1:0] rank_q;
+  logic [Trackers-1:0][Trackers-1:0] older;
+  logic [Trackers-1:0][CountW-1:0] rank_next;
+
+  assign staying = valid & ~freed;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      alloc_rank[pipe] = '0;
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (staying[entry] && line_q[entry] == pipe_trk_cmd_i[pipe].line) begin
+          alloc_rank[pipe] = alloc_rank[pipe] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar first = 0; first < Trackers; first++) begin : g_older
+    for (genvar second = 0; second < Trackers; second++) begin : g_pair
+      assign older[first][second] = rank_q[first] < rank_q[second];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      rank_next[entry] = '0;
+      for (int unsigned other = 0; other < Trackers; other++) begin
+        if (other != entry && staying[other] && same_line[other][entry]
+            && (moved[other] || (!moved[entry] && older[other][entry]))) begin
+          rank_next[entry] = rank_next[entry] + 1'b1;
+        end
+      end
+      if (alloc[entry]) begin
+        rank_next[entry] = alloc_rank[alloc_pipe[entry]];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_q <= '0;
+      rank_q <= '0;
     end else begin
-      for (int unsigned first = 0; first < Trackers; first++) begin
-        for (int unsigned second = 0; second < Trackers; second++) begin
-          if (alloc[second]) begin
-            older_q[first][second] <= valid[first] && !alloc[first];
-          end else if (alloc[first]) begin
-            older_q[first][second] <= 1'b0;
-          end else if (moved[first] && line_q[first] == line_q[second]) begin
-            older_q[first][second] <= first != second;
-          end else if (moved[second] && line_q[first] == line_q[second]) begin
-            older_q[first][second] <= 1'b0;
-          end
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (alloc[entry] || staying[entry]) begin
+          rank_q[entry] <= rank_next[entry];
         end
       end
     end
@@ -164,7 +208,7 @@ module alq_tracker_order_chk
   always_comb begin
     successors = '0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (chained[entry] && prev_in_range[entry] && line_q[prev_index[entry]] == line_q[entry]) begin
+      if (chained[entry] && prev_in_range[entry] && same_line[prev_index[entry]][entry]) begin
         successors[prev_index[entry]] = successors[prev_index[entry]] + 1'b1;
       end
     end
@@ -191,16 +235,10 @@ module alq_tracker_order_chk
   always_comb begin
     order_not_strict = 1'b0;
     for (int unsigned first = 0; first < Trackers; first++) begin
-      for (int unsigned second = 0; second < Trackers; second++) begin
-        if (older_q[first][second] && (first == second || older_q[second][first])) begin
+      for (int unsigned second = first + 1; second < Trackers; second++) begin
+        if (valid[first] && valid[second] && same_line[first][second]
+            && rank_q[first] == rank_q[second]) begin
           order_not_strict = 1'b1;
-        end
-        for (int unsigned third = 0; third < Trackers; third++) begin
-          if (valid[first] && valid[second] && valid[third] && older_q[first][second]
-              && older_q[second][third] && !older_q[first][third]
-              && line_q[first] == line_q[second] && line_q[second] == line_q[third]) begin
-            order_not_strict = 1'b1;
-          end
         end
       end
     end
@@ -235,19 +273,18 @@ module alq_tracker_order_chk
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
       if (chained[entry]) begin
         if (!prev_in_range[entry] || !active_q[prev_index[entry]]
-            || line_q[prev_index[entry]] != line_q[entry]) begin
+            || !same_line[prev_index[entry]][entry]) begin
           chain_broken = 1'b1;
-        end else if (!older_q[prev_index[entry]][entry]) begin
+        end else if (!older[prev_index[entry]][entry]) begin
           chain_reordered = 1'b1;
         end
       end
       for (int unsigned other = 0; other < Trackers; other++) begin
-        if (other != entry && active_q[entry] && active_q[other]
-            && line_q[entry] == line_q[other]) begin
+        if (other != entry && active_q[entry] && active_q[other] && same_line[other][entry]) begin
           if (head_q[entry] && head_q[other]) begin
             two_heads = 1'b1;
           end
-          if (head_q[entry] && older_q[other][entry]) begin
+          if (head_q[entry] && older[other][entry]) begin
             head_not_oldest = 1'b1;
           end
         end
