@@ -1285,9 +1285,17 @@ Every property is written twice in a checker module of ``rtl/bank/check``:
 once as a concurrent assertion, which every bank and top-level test checks in
 Verilator, and once as an immediate assertion under ``FORMAL``, the form that
 Yosys reads. The two forms test the same signal, which the module computes
-once. The assumptions about the units' surroundings are in harness modules in
-``dv/formal``, bound into the unit under proof, and are never compiled into a
-simulation.
+once. ``alq_tracker_order_chk`` and ``alq_bank_dir_chk`` are listed in
+``rtl/bank.f`` with the other bank checkers, so they are bound into every
+bank, bank unit and top-level build. ``alq_bank_answer_chk`` is read by the
+bank proof only, and ``request_txn_not_reused`` does not run either, because
+in simulation ``exclusive_grant_to_sole_holder`` fails in the bank I/O test
+``io_random_traffic`` with seed 15 at 4,619 ns, a case not yet analysed. The
+bank checkers cost about 70% of the CPU time of the full-size
+``random_traffic`` bank test and about 18% of the ``use_case1`` top-level
+group. The assumptions about the units'
+surroundings are in harness modules in ``dv/formal``, bound into the unit
+under proof, and are never compiled into a simulation.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -1314,7 +1322,10 @@ simulation.
        were allocated. An I/O write moved ahead of a wake that found no way
        counts as the oldest entry of its line from then on.
    * - ``arrival_order_is_strict``
-     - The checker's record of allocation order is a strict order
+     - Two valid entries of one line never share a rank in the checker's
+       record of allocation order. The record keeps, for each entry, the
+       number of older valid entries of its line, so the order is checked
+       on pairs of entries.
    * - ``woken_after_release``
      - A waiting entry is at the head and asks to re-enter its pipe in the
        cycle after its predecessor releases the line
@@ -1373,23 +1384,25 @@ simulation.
      - ``alq_tracker``, every tracker property
      - abc bmc3
      - pass, 10 cycles from reset
-     - 65 s
+     - 151 s
    * - ``alq_tracker:cover``
      - ``alq_tracker``, a wake, an I/O write moved ahead of a wake, and a
        reused entry
      - smtbmc yices
-     - reached at cycles 4, 8 and 3
-     - 12 s
+     - reached at steps 5, 9 and 5 of the trace, reset in step 0
+     - 33 s
    * - ``alq_tracker:accept_race``
-     - ``alq_tracker``, the race below left in
+     - ``alq_tracker``, the acceptance race below, with
+       ``chained_entry_follows_active_same_line`` and ``woken_after_release``
      - smtbmc yices
-     - fails as expected at cycle 5
-     - 11 s
+     - pass, 10 cycles from reset
+     - 69 s
    * - ``alq_tracker:read_hold``
-     - ``alq_tracker``, memory read backpressure left in
+     - ``alq_tracker``, the read hold below, with
+       ``memory_read_within_bound``
      - smtbmc yices
-     - fails as expected at cycle 7
-     - 23 s
+     - pass, 14 cycles from reset
+     - 48 s
    * - ``alq_bank:bmc``
      - ``alq_bank``, every property of the three checkers
      - smtbmc yices
@@ -1409,20 +1422,26 @@ simulation.
      - undecided after 15 minutes
      -
 
-The two expected failures are design faults, each kept as a run that must
-fail until it is fixed (``expect fail`` in its ``.sby`` task), with only the
-property that its trace breaks left in:
+The two race runs were written for design faults that the proofs found, and
+both faults are fixed. Each run keeps only the properties that its race would
+break, so it reaches deeper than the main run, and the main run now leaves both
+races in. The bank tests ``io_write_accept_meets_chain`` and
+``memory_reads_held`` make each case occur in simulation at both sizes.
 
 * ``accept_race``: an I/O write that found no way holds its line until memory
-  accepts its write. A request of that line that reaches P3 in the cycle of
-  the acceptance sees the write as the live tail, because ``trk_release_o``
-  names only acknowledged entries, and chains onto it. The write then
-  releases the line and the request is never woken, which hangs the line.
-* ``read_hold``: the memory read arbiter moves on only when a read is accepted
-  in the cycle it is first offered. A read that memory held and then took
-  leaves the arbiter where it was, so the same entry can win again, and a
-  pending read has no bound in reads of other entries while memory holds off
-  reads.
+  accepts its write. A request of that line that reached P3 in the cycle of
+  the acceptance saw the write as the live tail and chained onto it, and the
+  write then released the line without waking it, which hung the line. The
+  write now releases its line in the cycle after the acceptance and is not
+  shown as the tail in that cycle, so the request chained onto it is woken.
+  The run lets a write allocate with its memory write already pending, which
+  reaches the acceptance in fewer cycles than a write that goes through its
+  pass without a way.
+* ``read_hold``: the memory read arbiter moved on only when a read was
+  accepted in the cycle it was first offered, so after a read that memory held
+  and then took, the same entry could win again. A held read now stays the
+  arbiter's only request until it is accepted, and the arbiter moves past it
+  as past any other accepted read.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1432,13 +1451,15 @@ bank. Reset is asserted in the first cycle only. A pipe takes an entry only
 when offered and returns it at P3 four cycles later with exactly one command
 whose phase matches the kind of the pass. A request allocates the entry
 offered to its pipe, behind the line's live tail as the pipes see it at P3
-(acknowledged entries excluded), or as the head when there is none, and only
-lines of the pipe's half of the sets are used. The I/O port keeps one write per
+(acknowledged entries and an I/O write that memory accepted in the cycle
+before excluded), or as the head when there is none, and only lines of the
+pipe's half of the sets are used. The I/O port keeps one write per
 line. Snoop completions, slot events, acknowledgments, commits and accepted
 memory writes name entries in the phase that waits for them, never an entry
 inside a pipe. L1s acknowledge only grants, as the L1 obligations of the
-interface specification require. Outside its own run, the acceptance race is
-excluded and memory takes every read in the cycle it is offered.
+interface specification require. Memory may hold off a read for any number of
+cycles. Only the acceptance race run lets an I/O write allocate with its memory
+write already pending.
 
 The decision harness drives ``alq_bank_decide`` with any operation, state row
 and resource state that the pipe can present: the ways of the row keep the
@@ -1459,13 +1480,14 @@ port, the prefetcher and error injection are idle, and every way mask is open.
 Not proved
 ~~~~~~~~~~
 
-The tracker properties are bounded at 10 cycles from reset. The harness
-carries invariants that tie its model of the pipes and the I/O port to the
-tracker's state, checked as assertions in every run, but k-induction at depth
-5 still fails on states of the I/O write registers that no run reaches, and
-PDR did not finish in 15 minutes. The bounds on re-entry and memory reads are
-counted in grants to other entries. That a transaction frees its entry within
-a bound is not stated, because it depends on the L1s, memory and both pipes.
+The tracker properties are bounded at 10 cycles from reset, and those of the
+two race runs at 10 and 14 cycles. The harness carries invariants that tie its
+model of the pipes and the I/O port to the tracker's state, checked as
+assertions in every run, but k-induction at depth 5 still fails on states of
+the I/O write registers that no run reaches, and PDR did not finish in 15
+minutes. The bounds on re-entry and memory reads are counted in grants to
+other entries. That a transaction frees its entry within a bound is not
+stated, because it depends on the L1s, memory and both pipes.
 
 The bank run at 10 cycles reaches the first decisions of the first requests:
 its cover run shows a memory read and an rsp message leaving the bank at cycle

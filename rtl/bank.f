@@ -28,3 +28,5 @@ rtl/bank/check/alq_data_pipe_chk.sv
 rtl/bank/check/alq_data_path_chk.sv
 rtl/bank/check/alq_atomic_chk.sv
 rtl/bank/check/alq_atomic_path_chk.sv
+rtl/bank/check/alq_tracker_order_chk.sv
+rtl/bank/check/alq_bank_dir_chk.sv
