@@ -1290,10 +1290,9 @@ once. ``alq_tracker_order_chk`` and ``alq_bank_dir_chk`` are listed in
 bank, bank unit and top-level build. ``alq_bank_answer_chk`` is read by the
 bank proof only, and ``request_txn_not_reused`` does not run either, because
 in simulation ``exclusive_grant_to_sole_holder`` fails in the bank I/O test
-``io_random_traffic`` with seed 15 at 4,619 ns, a case not yet analysed. The
-bank checkers cost about 70% of the CPU time of the full-size
-``random_traffic`` bank test and about 18% of the ``use_case1`` top-level
-group. The assumptions about the units'
+``io_random_traffic`` with seed 15 at 4,619 ns, a case not yet analysed. Bound together, the three checkers of the proofs
+cost about 70% more CPU time in the full-size ``random_traffic`` bank test
+and about 18% more in the ``use_case1`` top-level group. The assumptions about the units'
 surroundings are in harness modules in ``dv/formal``, bound into the unit
 under proof, and are never compiled into a simulation.
 
