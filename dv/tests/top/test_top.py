@@ -104,11 +104,10 @@ CASES = {
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
-    "flush_time_full_cache": "the flush of a full dirty cache does not complete within 400,000 cycles, against a "
-    "bound of 40,960 from one line a cycle to memory",
-    "use_case2_streaming": "memory reads reach 0.839 lines per cycle against a target of 0.85",
+    "use_case2_streaming": "memory reads reach 0.834 lines per cycle against a target of 0.85",
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
-    "reach 0.836 lines per cycle against a target of 0.85",
+    "reach 0.837 lines per cycle against a target of 0.85, and the throttle drops every prefetch chosen in the "
+    "window, because demand misses keep nearly all 48 trackers of each bank busy",
 }
 
 # I/O-coherent port and use case 4
@@ -194,11 +193,6 @@ CASES["stress"] = [
     "stress_streams",
     "stress_hot_lines",
 ]
-EXPECTED_FAILURES["stress_hot_lines"] = (
-    "the memory interface assertion write_after_write fails in bank 3's write slot 0 at cycle 5,786 of the case, "
-    "during a flush under traffic, two cycles after the B response of a line whose flush write was outstanding "
-    "while the line was granted again and written back; the cause has not been analysed"
-)
 
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
