@@ -1284,19 +1284,20 @@ two ports, four sets, two ways, four trackers and two victim entries.
 its time. It fails when a run fails, errors, times out or ends undecided.
 
 Every property is written twice in a checker module of ``rtl/bank/check``:
-once as a concurrent assertion, which every bank and top-level test checks in
-Verilator, and once as an immediate assertion under ``FORMAL``, the form that
-Yosys reads. The two forms test the same signal, which the module computes
-once. ``alq_tracker_order_chk`` and ``alq_bank_dir_chk`` are listed in
-``rtl/bank.f`` with the other bank checkers, so they are bound into every
-bank, bank unit and top-level build. ``alq_bank_answer_chk`` is read by the
-bank proof only, and ``request_txn_not_reused`` does not run either, because
-in simulation ``exclusive_grant_to_sole_holder`` fails in the bank I/O test
-``io_random_traffic`` with seed 15 at 4,619 ns, a case not yet analysed. Bound together, the three checkers of the proofs
-cost about 70% more CPU time in the full-size ``random_traffic`` bank test
-and about 18% more in the ``use_case1`` top-level group. The assumptions about the units'
-surroundings are in harness modules in ``dv/formal``, bound into the unit
-under proof, and are never compiled into a simulation.
+once as a concurrent assertion, checked in Verilator, and once as an
+immediate assertion under ``FORMAL``, the form that Yosys reads. The two forms
+test the same signal, which the module computes once. ``alq_tracker_order_chk``
+and ``alq_bank_dir_chk`` are listed in ``rtl/bank.f`` with the other bank
+checkers, so they are bound into every bank, bank unit and top-level build.
+``alq_bank_answer_chk`` is bound only in the bank tests of ``dv/tests/bank``,
+through ``dv/tests/bank/proof_checkers.f``. Its
+``exclusive_grant_to_sole_holder`` failed in the bank I/O test
+``io_random_traffic`` with seed 15 at 4,619 ns, a case not yet analysed. Bound
+together, the three checkers of the proofs cost about 70% more CPU time in the
+full-size ``random_traffic`` bank test and about 18% more in the ``use_case1``
+top-level group. The assumptions about the units' surroundings are in harness
+modules in ``dv/formal``, bound into the unit under proof, and are never
+compiled into a simulation.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -1366,6 +1367,24 @@ under proof, and are never compiled into a simulation.
    * - ``request_txn_not_reused``
      - An L1 never reuses the txn of an open request (a testbench check, run
        only in simulation)
+   * - ``exclusive_grant_to_sole_holder``
+     - A GrantE, GrantM or GrantM without data of a line leaves the bank only
+       while no other port holds the line
+   * - ``shared_grant_beside_no_owner``
+     - A GrantS of a line leaves the bank only while no other port holds the
+       line in E or M
+   * - ``one_snoop_per_holder_and_line``
+     - A port is sent no second snoop of a line before it has answered the
+       first
+
+The three ownership properties follow one line, the watched line, at the
+bank's ports. A port holds it from the grant that leaves the bank until the
+port sends an Evict or a WriteBack of the line or answers a snoop of it, and
+an answer to SnpDown with ``keep_shared`` set leaves the port a sharer. A
+grant with an error status gives no copy. In a proof the watched line is any
+line, fixed for the run. In simulation it moves to the line of the next read
+taken whenever no port holds the watched line, no request of it is open and
+no snoop of it is unanswered.
 
 .. list-table:: Proof runs, measured on a shared machine under heavy load
    :header-rows: 1
@@ -1407,16 +1426,21 @@ under proof, and are never compiled into a simulation.
    * - ``alq_bank:bmc``
      - ``alq_bank``, every property of the three checkers
      - smtbmc yices
-     - passed 10 cycles from reset before the maintenance operations and
-       the operand shrink were merged, and now fails
-       ``answer_once_to_open_request`` at step 9 (kept as ``expect fail``
-       until the trace is analysed)
-     - 99 to 233 s
+     - pass, 11 cycles from reset
+     - 206 to 415 s, 120 to 130 s of processor time
    * - ``alq_bank:cover``, by hand
-     - ``alq_bank``, a memory read and an rsp message leave the bank
+     - ``alq_bank``, a memory read, a fill, a grant on dat and a snoop, each
+       held once seen, with both ports reading one line once and the L1s,
+       the egress and memory answering at once
+     - smtbmc bitwuzla
+     - all reached at cycle 32, the only cycle checked (``skip 32``); yices
+       was undecided after 30 minutes
+     - 13 min to decide, longer to write the trace
+   * - ``alq_bank:bmc`` at depth 30, by hand
+     - ``alq_bank``, every property of the three checkers
      - smtbmc yices
-     - reached at cycle 9
-     - 324 s
+     - no failure in 16 cycles from reset, then stopped during cycle 16
+     - 26 min, stopped at 40 min
    * - ``alq_tracker:prove``, by hand
      - ``alq_tracker``, every property but the two bounds
      - abc pdr
@@ -1472,11 +1496,22 @@ same properties check in the bank run and in simulation.
 
 The bank harness drives ``alq_bank`` from its ports. Each port has at most one
 request open, to sixteen lines of the bank (four tags in each of the four
-sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. Queue heads
-and srsp flits stay until taken. An L1 acknowledges its last grant, answers
-its last snoop with ``SrspSnpAck`` and holds one snoop at a time. Memory
-returns the two beats of each open read in order and without error. The I/O
-port, the prefetcher and error injection are idle, and every way mask is open.
+sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. The harness
+keeps the MESI state of the sixteen lines in each L1, which sends a read only
+for a line in I, an Upgrade only from S and an Evict only from S or E, and
+drops the line as it sends the Evict. The L1s keep the L1 obligations of the
+interface specification. A grant installs its state when its last beat
+arrives, and an L1 acknowledges its last grant. It holds one snoop at a time
+and answers it from the state of the snooped line, as the snoop table of the
+interface specification gives, with two ``SrspSnpData`` flits back to back
+when the table returns data. An L1 never writes an E line, so E stays E until
+it is snooped or evicted. Queue heads and srsp flits stay until taken. Memory
+returns the two beats of each open read in order and without error, and
+completes no write. The I/O port, the prefetcher, the maintenance sequencer
+and error injection are idle, and every way mask is open. The maintenance
+inputs must be held idle, because free inputs there present line operations
+with request opcodes that the sequencer never issues, such as a WriteBack
+from the maintenance source, whose answer goes to no port.
 
 Not proved
 ~~~~~~~~~~
@@ -1490,12 +1525,20 @@ minutes. The bounds on re-entry and memory reads are counted in grants to
 other entries. That a transaction frees its entry within a bound is not
 stated, because it depends on the L1s, memory and both pipes.
 
-The bank run at 10 cycles reaches the first decisions of the first requests:
-its cover run shows a memory read and an rsp message leaving the bank at cycle
-9. No snoop, resume or grant on dat is reached, so the grant and directory
-rules rest on the unbounded proof of ``alq_bank_decide`` and on simulation.
-WriteBacks, atomics, I/O requests, prefetches, memory errors and reset under
-traffic are not driven in any proof.
+The bank run is bounded at 11 cycles from reset, and each further cycle costs
+minutes of solver time. At depth 10 it took 101 s of processor time with
+yices, 107 s with bitwuzla and 135 s with boolector, and abc bmc3 could not
+take the model because constant x bits remain after its memories are mapped,
+so the run uses yices. It covers the first decisions, memory reads and
+answers. With the stimulus of the cover run, which reaches a snoop at cycle
+32, a Verilator run of the bank decides the first fill at cycle 17 and sends
+the first grant on dat at cycle 22 and the first snoop at cycle 32, so the
+bounded run checks no grant or snoop. Exclusive ownership at the ports and the answers to
+grants therefore rest on the bank tests, which bind the same checkers, and
+the grant and directory rules at P3 on the unbounded proof of
+``alq_bank_decide``. WriteBacks, atomics, I/O requests, prefetches,
+maintenance operations, memory errors, memory write completions, stores to E
+lines and reset under traffic are not driven in any proof.
 
 The mutant equivalence proofs of rows 12 (eqy) and 31 (SymbiYosys) of the
 mutant table run with ``make formal-mutants``, outside ``make formal``.
