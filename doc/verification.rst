@@ -1291,8 +1291,8 @@ and ``alq_bank_dir_chk`` are listed in ``rtl/bank.f`` with the other bank
 checkers, so they are bound into every bank, bank unit and top-level build.
 ``alq_bank_answer_chk`` is bound only in the bank tests of ``dv/tests/bank``,
 through ``dv/tests/bank/proof_checkers.f``. Its
-``exclusive_grant_to_sole_holder`` failed in the bank I/O test
-``io_random_traffic`` with seed 15 at 4,619 ns, a case not yet analysed. Bound
+``exclusive_grant_to_sole_holder`` fails in the bank I/O test
+``io_random_traffic`` with seed 15 at 21,103 ns, a case not yet analysed. Bound
 together, the three checkers of the proofs cost about 70% more CPU time in the
 full-size ``random_traffic`` bank test and about 18% more in the ``use_case1``
 top-level group. The assumptions about the units' surroundings are in harness
