@@ -1,1 +1,0 @@
-rtl/bank/check/alq_bank_answer_chk.sv

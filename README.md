@@ -208,8 +208,11 @@ without a tracker entry was dropped at P3 instead of replayed.
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them, and both pass. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. |
-| The lookup pipe alone misses 480 MHz by 112 ps | The path runs from the tracker's release and tail vectors through the pick between the two P3 decisions into the tracker command (`make synth`, `alq_bank_pipe`). ABC maps without the input delays and moves the pick deep into the decision logic, so the two decision instances would have to be kept as separate hierarchy to hold the structure. In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. |
+| The lookup pipe alone misses 480 MHz by 112 ps | The path runs from the tracker's release and tail vectors through the pick between the two P3 decisions into the tracker command (`make synth`, `alq_bank_pipe`). ABC maps without the input delays and moves the pick deep into the decision logic, so the two decision instances would have to be kept as separate hierarchy to hold the structure. In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. Both runs came before the drain count of a P3 release took the sub-bank credit returned in the same cycle and before a prefetch was dropped for want of a tracker, so neither late input is in the figure. |
 | The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window (17,238). The eight or nine placed in the first cycles meet lines that the L1s have already requested. The design before the maintenance operations behaves the same. Its test passed the prefetch check only while `PF_USED` counted every confirmation of a stream with a prefetch chosen ahead, placed or not. With the threshold at 48, nearly every prefetch is dropped at P3 for want of a tracker, and the rate is unchanged. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
+| The whole-bank answer checker runs in the proof only | Bound into the bank tests, `alq_bank_answer_chk` fires `exclusive_grant_to_sole_holder` in `io_random_traffic` (seed 15) and in `atomic_random` at both sizes. Whether the bank or the checker's record of holders is at fault has not been analysed, so the checker is not in any simulation build. |
+| A miss on a line whose victim entry has sent its memory write waits for that write and then reads memory | With a 400-cycle write latency, a load sent four cycles after the AW of a clean-and-invalidate's victim write waited for the B and then read memory. The data was right, but the interface specification's table of maintenance meetings says the miss refills from the victim entry. An ordinary eviction behaves the same, which bears on the hits on victims in flight. |
+| The memory interface checker's `read_after_write` compares a read with every open write of its line | `write_after_write` now compares only with older writes. A read issued while a younger write of its line is open would fire `read_after_write` although memory order is kept. No run has shown it. |
 | The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. |
 | The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 11 cycles from reset, and each further cycle costs minutes. The first fill is decided at cycle 17, the first grant leaves at cycle 22 and the first snoop at cycle 32 with the stimulus of `alq_bank:cover` (by hand, 13 minutes with bitwuzla), so exclusive ownership at the ports and the answers to grants and snoops are checked in the bank tests only. A run of `alq_bank:bmc` at depth 30 by hand found no failure in 16 cycles from reset, which took 26 minutes, and was stopped during the next cycle after 40 minutes. |
 | `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
