@@ -128,7 +128,7 @@ requirements.
 | Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,473 cycles | `make test` (`flush_time_full_cache`) |
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -465 ps (missed), 296,619, 40,737, 95 | `make synth` (bank as it stood before the atomic unit, the I/O handling and the arbiter changes) |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -759 ps (missed), 402,341, 57,508, 101 | `make synth` (`alq_bank:alq_bank:`; bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations, the operand shrink and the tracker pipelining) |
 | Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more, except the lookup pipe at -112 ps (missed) | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
