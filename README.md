@@ -139,7 +139,7 @@ requirements.
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims: answers, directory rules and exclusive ownership at the ports | proved | no failure in 11 cycles from reset, which covers the first decisions and memory reads but not the first fill (cycle 17), grant (cycle 22) or snoop (cycle 32) | `make formal` (`alq_bank`) |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,497 of 3,501) and 99.7% of branch arms (3,437 of 3,448), every bin hit but the two listed gaps | `make coverage` (153 runs) |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,435 of 3,439) and 99.7% of branch arms (3,379 of 3,389), every bin hit but the two listed gaps | `make coverage` (168 runs) |
 
 ### Synthesis of the units
 
@@ -217,4 +217,4 @@ without a tracker entry was dropped at P3 instead of replayed.
 | The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 11 cycles from reset, and each further cycle costs minutes. The first fill is decided at cycle 17, the first grant leaves at cycle 22 and the first snoop at cycle 32 with the stimulus of `alq_bank:cover` (by hand, 13 minutes with bitwuzla), so exclusive ownership at the ports and the answers to grants and snoops are checked in the bank tests only. A run of `alq_bank:bmc` at depth 30 by hand found no failure in 16 cycles from reset, which took 26 minutes, and was stopped during the next cycle after 40 minutes. |
 | `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes about half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=4`, beside a second CI run for most of the time, the parts took: lint 170 s, elaboration 658 s, proofs 399 s, mutants 1,488 s with one job, and the suite with coverage 1,879 s, most of it behind the top build. Coverage costs about a third more processor time than `make test`. |
+| CI takes about half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=7`, beside a whole-bank synthesis, `.ci/run` on a fresh clone took 26 minutes, and the parts took: lint 131 s, elaboration 501 s, proofs 529 s, mutants 927 s, and the suite with coverage 1,547 s, most of it behind the top build. Coverage costs about a third more processor time than `make test`. |
