@@ -196,7 +196,7 @@ without a tracker entry was dropped at P3 instead of replayed.
 |---|---|
 | Use case 2 reaches 0.834 memory lines per cycle against 0.85, and 0.837 with the prefetcher on | The 48 trackers of each bank are nearly all busy for the round trip of a miss (47.4 on average), so the trackers bound the stream. The streams are twice the capacity, so that they outlast the window that follows the filling of the cache. With streams of 1.5 times the capacity, a cache that filled late put their end inside the window, which read 0.816 with prefetch off after the maintenance operations were merged. Earlier figures were 0.831, 0.840 and 0.839 with prefetch off, and 0.836 (threshold 36) and 0.786 (threshold 48, distance 16) with prefetch on. Both tests are expected failures. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
-| The full-size bank misses 480 MHz by 759 ps after synthesis | The whole bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations and the operand shrink, gave 402,341 cells, 57,508 flip-flops, 101 macros and a worst slack of -759 ps (`make synth`, `alq_bank:alq_bank:`, 1 h 34 min). Its worst paths all run from the tracker's entry phase into its wait and way-valid state. Before the atomic, I/O and arbiter changes the bank had -465 ps, with the worst paths from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Registers now cut these paths into the tracker, and the snoop engine reads its lines from the tracker; the tracker alone went from -73 ps to +214 ps. The whole bank has not been synthesized since, so its figure stands until it is. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
+| The full-size bank misses 480 MHz by 759 ps after synthesis | The whole bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations and the operand shrink, gave 402,341 cells, 57,508 flip-flops, 101 macros and a worst slack of -759 ps (`make synth`, `alq_bank:alq_bank:`, 1 h 34 min). Its worst paths all run from the tracker's entry phase into its wait and way-valid state. Before the atomic, I/O and arbiter changes the bank had -465 ps, with the worst paths from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Registers now cut these paths into the tracker, and the snoop engine reads its lines from the tracker; the tracker alone went from -73 ps to +214 ps. A whole-bank run of the version with these registers (and with the maintenance operations and the operand shrink) was still in Yosys after four hours beside the test runs and gave no figure, so the -759 ps stands. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank). The snoop engine now reads each entry's line address from the tracker instead of keeping a copy, which saved about 9,900 cells a bank. |
 | `alq_tracker.sv` is past the 600-line split guide | It holds the entry phases of every request kind. |
 | The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
