@@ -1289,12 +1289,11 @@ immediate assertion under ``FORMAL``, the form that Yosys reads. The two forms
 test the same signal, which the module computes once. ``alq_tracker_order_chk``
 and ``alq_bank_dir_chk`` are listed in ``rtl/bank.f`` with the other bank
 checkers, so they are bound into every bank, bank unit and top-level build.
-``alq_bank_answer_chk`` is read by the whole-bank proof only. Bound into the
-bank tests, its ``exclusive_grant_to_sole_holder`` fails in ``io_random_traffic``
-(seed 15, at 21,103 ns) and in ``atomic_random`` at the small and full sizes
-(at 15,749 ns at the small size). Whether the bank or the checker's record of
-holders is at fault has not been analysed, so the checker stays out of
-simulation until it is. Bound
+``alq_bank_answer_chk`` is bound only in the bank tests of ``dv/tests/bank``,
+through ``dv/tests/bank/proof_checkers.f``. Its record of a port's copy
+follows the port's own order: an Evict or WriteBack that crosses a snoop of
+the line leaves the port without a copy, whatever the snoop answer says,
+because the bank has already dropped that port from the line's holders. Bound
 together in a trial, the three checkers of the proofs cost about 70% more CPU time in the
 full-size ``random_traffic`` bank test and about 18% more in the ``use_case1``
 top-level group. The assumptions about the units' surroundings are in harness

@@ -6,7 +6,7 @@ import pytest
 from sim_util import REPO_ROOT, run_sim
 
 # the checkers of the whole-bank and tracker proofs are bound in every bank test
-BANK_LISTS = ["rtl/bank.f"]
+BANK_LISTS = ["rtl/bank.f", "dv/tests/bank/proof_checkers.f"]
 
 SIZES = {
     "small": {"Ports": 2, "Sets": 4, "Ways": 2, "Trackers": 4, "Victims": 2, "BankId": "2'd1"},

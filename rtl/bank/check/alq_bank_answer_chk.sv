@@ -120,6 +120,7 @@ module alq_bank_answer_chk
   logic [Ports-1:0] snoop_open_q;
   logic [Ports-1:0] snoop_opened;
   logic [Ports-1:0] snoop_closed;
+  logic [Ports-1:0] released_in_snoop_q;
   msg_id_t [Ports-1:0] snoop_id_q;
   snp_op_e [Ports-1:0] snoop_op_q;
   logic [Ports-1:0] released;
@@ -237,12 +238,13 @@ module alq_bank_answer_chk
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       hold_next[port] = hold_q[port];
+      // a holder whose Evict or WriteBack crossed the snoop keeps nothing, whatever it answers
+      if (snoop_closed[port]) begin
+        hold_next[port] = (snoop_op_q[port] == SnpDown && ing_bank_srsp_i[port].keep_shared
+            && !released_in_snoop_q[port]) ? HoldShared : HoldNone;
+      end
       if (released[port]) begin
         hold_next[port] = HoldNone;
-      end
-      if (snoop_closed[port]) begin
-        hold_next[port] = (snoop_op_q[port] == SnpDown && ing_bank_srsp_i[port].keep_shared) ?
-            HoldShared : HoldNone;
       end
       if (shared_granted[port]) begin
         hold_next[port] = HoldShared;
@@ -278,10 +280,13 @@ module alq_bank_answer_chk
       hold_q <= '{default: HoldNone};
       watch_open_q <= '0;
       snoop_open_q <= '0;
+      released_in_snoop_q <= '0;
     end else begin
       hold_q <= hold_next;
       watch_open_q <= (watch_open_q & ~answered) | watch_opened;
       snoop_open_q <= (snoop_open_q & ~snoop_closed) | snoop_opened;
+      released_in_snoop_q <= (~snoop_opened & (released_in_snoop_q | (released & snoop_open_q)))
+          | (snoop_opened & released);
     end
   end
 

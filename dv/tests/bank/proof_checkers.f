@@ -1,0 +1,1 @@
+rtl/bank/check/alq_bank_answer_chk.sv

@@ -210,7 +210,7 @@ without a tracker entry was dropped at P3 instead of replayed.
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them, and both pass. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. |
 | The lookup pipe alone misses 480 MHz by 112 ps | The path runs from the tracker's release and tail vectors through the pick between the two P3 decisions into the tracker command (`make synth`, `alq_bank_pipe`). ABC maps without the input delays and moves the pick deep into the decision logic, so the two decision instances would have to be kept as separate hierarchy to hold the structure. In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. Both runs came before the drain count of a P3 release took the sub-bank credit returned in the same cycle and before a prefetch was dropped for want of a tracker, so neither late input is in the figure. |
 | The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window (17,238). The eight or nine placed in the first cycles meet lines that the L1s have already requested. The design before the maintenance operations behaves the same. Its test passed the prefetch check only while `PF_USED` counted every confirmation of a stream with a prefetch chosen ahead, placed or not. With the threshold at 48, nearly every prefetch is dropped at P3 for want of a tracker, and the rate is unchanged. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
-| The whole-bank answer checker runs in the proof only | Bound into the bank tests, `alq_bank_answer_chk` fires `exclusive_grant_to_sole_holder` in `io_random_traffic` (seed 15) and in `atomic_random` at both sizes. Whether the bank or the checker's record of holders is at fault has not been analysed, so the checker is not in any simulation build. |
+| The whole-bank answer checker runs only in the bank tests | `alq_bank_answer_chk` is bound in `dv/tests/bank`, not in the bank unit or top-level builds. Its first bound runs failed in `io_random_traffic` and `atomic_random` because its record kept a port as a sharer after the port's Evict or WriteBack crossed a SnpDown; the record now drops such a port, as the bank does. |
 | A miss on a line whose victim entry has sent its memory write waits for that write and then reads memory | With a 400-cycle write latency, a load sent four cycles after the AW of a clean-and-invalidate's victim write waited for the B and then read memory. The data was right, but the interface specification's table of maintenance meetings says the miss refills from the victim entry. An ordinary eviction behaves the same, which bears on the hits on victims in flight. |
 | The memory interface checker's `read_after_write` compares a read with every open write of its line | `write_after_write` now compares only with older writes. A read issued while a younger write of its line is open would fire `read_after_write` although memory order is kept. No run has shown it. |
 | The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. |
