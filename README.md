@@ -217,4 +217,4 @@ without a tracker entry was dropped at P3 instead of replayed.
 | The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 11 cycles from reset, and each further cycle costs minutes. The first fill is decided at cycle 17, the first grant leaves at cycle 22 and the first snoop at cycle 32 with the stimulus of `alq_bank:cover` (by hand, 13 minutes with bitwuzla), so exclusive ownership at the ports and the answers to grants and snoops are checked in the bank tests only. A run of `alq_bank:bmc` at depth 30 by hand found no failure in 16 cycles from reset, which took 26 minutes, and was stopped during the next cycle after 40 minutes. |
 | `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes about half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=7`, beside a whole-bank synthesis, `.ci/run` on a fresh clone took 26 minutes, and the parts took: lint 131 s, elaboration 501 s, proofs 529 s, mutants 927 s, and the suite with coverage 1,547 s, most of it behind the top build. Coverage costs about a third more processor time than `make test`. |
+| CI takes about twenty minutes | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=8` and nothing else running, `.ci/run` on a fresh clone took 18 minutes, and the parts took: lint 109 s, elaboration 433 s, proofs 473 s, mutants 707 s, and the suite with coverage 1,065 s, most of it behind the top build. Coverage costs about a third more processor time than `make test`. |
