@@ -153,7 +153,7 @@ module alq_bank_pipe
     logic back_invalidate;
     logic victim_hit;
     logic protocol_error;
-  } decision_t;
+  } p3_decision_t;
 
   // the helpers take whole line addresses and use a field of each
   /* verilator lint_off UNUSEDSIGNAL */
@@ -266,9 +266,9 @@ module alq_bank_pipe
   logic p3_credit_ok;
   logic [DrainCountW-1:0] p3_queue_used;
 
-  decision_t decision;
-  decision_t decision_head;
-  decision_t decision_chain;
+  p3_decision_t decision;
+  p3_decision_t decision_head;
+  p3_decision_t decision_chain;
   logic [PlruW-1:0] plru_next;
   logic [Ways-1:0] plru_victim_unused;
   logic [WayBits-1:0] plru_way_unused;
