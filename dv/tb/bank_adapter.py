@@ -850,6 +850,18 @@ class MaintLanes:
         self.requests_passed = [0] * PIPES
         self.taken_over_requests = [0] * PIPES
 
+    def _note_busy(self, taken, in_flight):
+        # a step ends once the busy flag, takes and operations in flight have all been quiet
+        busy = self.adapter._read("bank_maint_busy_o")
+        self.busy_seen += busy
+        if self.drain_now:
+            self.drained = True
+            self.idle_cycles = 0
+        elif busy or taken or in_flight:
+            self.idle_cycles = 0
+        else:
+            self.idle_cycles += 1
+
     def clear(self):
         for queue in self.queues:
             queue.clear()
@@ -919,12 +931,4 @@ class MaintLanes:
                 if retried:
                     self.retries += 1
                     self.queues[pipe].append(vars(op))
-        busy = adapter._read("bank_maint_busy_o")
-        self.busy_seen += busy
-        if self.drain_now:
-            self.drained = True
-            self.idle_cycles = 0
-        elif busy or taken or any(self.in_flight):
-            self.idle_cycles = 0
-        else:
-            self.idle_cycles += 1
+        self._note_busy(taken, any(self.in_flight))

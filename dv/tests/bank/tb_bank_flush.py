@@ -93,15 +93,7 @@ class WalkLanes(MaintLanes):
                 self.backoff[pipe] = self.BACKOFF
             elif self.backoff[pipe]:
                 self.backoff[pipe] -= 1
-        busy = adapter._read("bank_maint_busy_o")
-        self.busy_seen += busy
-        if self.drain_now:
-            self.drained = True
-            self.idle_cycles = 0
-        elif busy or taken or any(self.count):
-            self.idle_cycles = 0
-        else:
-            self.idle_cycles += 1
+        self._note_busy(taken, any(self.count))
 
 
 def child(handle, *names):
