@@ -275,13 +275,13 @@ module alq_snoop_engine
     done_back_invalidate = 1'b0;
     done_victim_valid = 1'b0;
     done_victim = '0;
+    // and-or encoder of the one-hot pick: a priority mux of constants here is taken by
+    // synthesis for a state machine, and its extraction stalls the whole-bank run
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (done_pick[entry]) begin
-        done_index = done_index | IndexW'(entry);
-        done_back_invalidate = done_back_invalidate | back_invalidate_q[entry];
-        done_victim_valid = done_victim_valid | victim_valid_q[entry];
-        done_victim = done_victim | victim_q[entry];
-      end
+      done_index = done_index | (IndexW'(entry) & {IndexW{done_pick[entry]}});
+      done_back_invalidate = done_back_invalidate | (back_invalidate_q[entry] & done_pick[entry]);
+      done_victim_valid = done_victim_valid | (victim_valid_q[entry] & done_pick[entry]);
+      done_victim = done_victim | (victim_q[entry] & {4{done_pick[entry]}});
     end
   end
 
