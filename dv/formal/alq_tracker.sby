@@ -10,7 +10,7 @@ prove: mode prove
 bmc: mode bmc
 bmc: depth 10
 cover: mode cover
-cover: depth 12
+cover: depth 10
 accept_race: mode bmc
 accept_race: depth 10
 read_hold: mode bmc

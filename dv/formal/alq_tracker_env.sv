@@ -468,7 +468,8 @@ module alq_tracker_env
     end
   end
 
-  // the runs reach a wake, an i/o write moved ahead of a wake, and an entry used twice
+  // the runs reach a chained request, its wake, an i/o write moved ahead of a wake, and an entry
+  // used twice
   logic [Trackers-1:0] waiting_q;
   logic [Trackers-1:0] used_q;
   logic [Trackers-1:0] reused;
@@ -489,11 +490,20 @@ module alq_tracker_env
     end
   end
 
+  logic [NumPipes-1:0] chained;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      chained[pipe] = cmd_alloc[pipe] && pipe_trk_cmd_i[pipe].chain;
+    end
+  end
+
   always_comb begin
     if (started_q && rst_ni) begin
-      cover ((waiting_q & head_q & reenter_q) != '0);
-      cover (trk_pipe_bypass_tail_valid_o != '0);
-      cover (reused != '0);
+      request_chained : cover (chained != '0);
+      chained_entry_woken : cover ((waiting_q & head_q & reenter_q) != '0);
+      io_write_ahead_of_wake : cover (trk_pipe_bypass_tail_valid_o != '0);
+      entry_reused : cover (reused != '0);
     end
   end
 
