@@ -1407,11 +1407,12 @@ no snoop of it is unanswered.
      - pass, 10 cycles from reset
      - 151 s
    * - ``alq_tracker:cover``
-     - ``alq_tracker``, a wake, an I/O write moved ahead of a wake, and a
-       reused entry
+     - ``alq_tracker``, a request chained behind the live tail of its line,
+       the wake of a chained entry, an I/O write moved ahead of a wake, and a
+       reused entry, within the 10 cycles of the bounded run
      - smtbmc yices
-     - reached at steps 5, 9 and 5 of the trace, reset in step 0
-     - 33 s
+     - reached at steps 3, 5, 9 and 5 of the trace, reset in step 0
+     - 25 s
    * - ``alq_tracker:accept_race``
      - ``alq_tracker``, the acceptance race below, with
        ``chained_entry_follows_active_same_line`` and ``woken_after_release``
