@@ -3,9 +3,7 @@ module alq_bank_env
   import alq_bank_pkg::*;
 #(
     parameter int unsigned Ports = NumPorts,
-    parameter int unsigned Trackers = NumTrackers,
-    parameter logic [BankW-1:0] BankId = '0,
-    localparam int unsigned Txns = 1 << TxnW
+    parameter int unsigned Trackers = NumTrackers
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,18 +23,13 @@ module alq_bank_env
     input logic [Ports-1:0] bank_egr_snp_valid_o,
     input snp_msg_t bank_egr_snp_o,
     input logic [Ports-1:0] egr_bank_snp_ready_i,
-    input logic io_bank_commit_valid_i,
     input logic bank_mem_rd_valid_o,
     input mem_rd_req_t bank_mem_rd_o,
     input logic mem_bank_rd_ready_i,
+    input logic mem_bank_wr_ready_i,
+    input logic mem_bank_wdat_ready_i,
     input logic mem_bank_rdat_valid_i,
     input mem_rd_dat_t mem_bank_rdat_i,
-    input logic mem_bank_wr_done_valid_i,
-    input way_mask_t [Ports-1:0] ctrl_bank_port_mask_i,
-    input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
-    input ecc_inject_t ctrl_bank_inject_i,
-    input logic [NumPipes-1:0] maint_bank_valid_i,
-    input logic maint_bank_drain_i,
     input logic [NumPipes-1:0] pipe_data_cmd_valid,
     input darr_cmd_t [NumPipes-1:0] pipe_data_cmd
 );
@@ -304,33 +297,13 @@ module alq_bank_env
   always_comb begin
     assume (rst_ni == started_q);
 
-    // all ways open to every source, no error injection
-    assume (ctrl_bank_port_mask_i == '1 && ctrl_bank_io_mask_i == '1);
-    assume (ctrl_bank_inject_i == '0);
-
-    // the i/o port and the prefetcher stay idle
-    assume (ing_bank_req_valid_i[Ports] == '0 && ing_bank_req_valid_i[Ports+1] == '0);
-    assume (!io_bank_commit_valid_i);
-
-    // the maintenance sequencer stays idle, because free line operations would carry
-    // request opcodes that it never issues
-    assume (maint_bank_valid_i == '0 && !maint_bank_drain_i);
-
     for (int unsigned port = 0; port < Ports; port++) begin
+      // one request open per port, in one pipe, with a coherent opcode
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
         if (ing_bank_req_valid_i[port][pipe]) begin
-          // a coherent request of this port, to one of sixteen lines of this bank in its pipe
           assume (!open_q[port] && ing_bank_req_valid_i[port][1-pipe] == 1'b0);
-          assume (ing_bank_req_i[port][pipe].src == SrcW'(port));
           assume (ing_bank_req_i[port][pipe].opcode inside {OpReadShared, OpReadUnique,
                                                             OpUpgrade, OpEvict});
-          assume (ing_bank_req_i[port][pipe].line[LineW-1:6] == '0);
-          assume (ing_bank_req_i[port][pipe].line[2] == 1'(pipe));
-          assume (bank_of(ing_bank_req_i[port][pipe].line) == BankId);
-          assume (ing_bank_req_i[port][pipe].offset == '0);
-          assume (ing_bank_req_i[port][pipe].amo_op == AmoSwap);
-          assume (ing_bank_req_i[port][pipe].mask_index == '0);
-          assume (!ing_bank_req_i[port][pipe].io_full);
         end
       end
 
@@ -348,7 +321,6 @@ module alq_bank_env
       // srsp flits: an acknowledgment of the last grant or the answer to the last snoop, held
       // until taken, with the two flits of a data answer back to back
       if (ing_bank_srsp_valid_i[port]) begin
-        assume (ing_bank_srsp_i[port].poison == '0);
         if (second_flit_due_q[port]) begin
           assume (ing_bank_srsp_i[port].opcode == SrspSnpData && ing_bank_srsp_i[port].beat);
           assume (ing_bank_srsp_i[port].id == first_flit_q[port].id);
@@ -374,22 +346,39 @@ module alq_bank_env
         assume (ing_bank_srsp_i[port].keep_shared
                 == (snoop_op_q[port] == SnpDown && snooped_state[port] != L1Invalid));
       end
-      assume (!egr_bank_snp_ready_i[port] || !snoop_due_q[port]);
+
+      // the L1 takes a snoop while it has none open, and offers an acknowledgment or a snoop
+      // answer in the cycle after it falls due
+      assume (egr_bank_snp_ready_i[port] == !snoop_due_q[port]);
+      assume (ing_bank_srsp_valid_i[port]
+              == (grant_due_q[port] || snoop_due_q[port] || second_flit_due_q[port]));
     end
 
-    // memory returns only open reads, two beats each, without error
+    // the egress takes every message
+    assume (egr_bank_rsp_ready_i == '1 && egr_bank_dat_ready_i == '1);
+
+    // memory takes every read and write, and returns a beat of an open read in every cycle in
+    // which one is open, the two beats of each read in order
+    assume (mem_bank_rd_ready_i && mem_bank_wr_ready_i && mem_bank_wdat_ready_i);
+    assume (mem_bank_rdat_valid_i == (read_open_q != '0));
     if (mem_bank_rdat_valid_i) begin
       assume (32'(mem_bank_rdat_i.entry) < Trackers);
       assume (read_open_q[mem_bank_rdat_i.entry[$clog2(Trackers)-1:0]]);
       assume (mem_bank_rdat_i.beat == second_beat_q[mem_bank_rdat_i.entry[$clog2(Trackers)-1:0]]);
-      assume (!mem_bank_rdat_i.error && mem_bank_rdat_i.poison == '0);
     end
-    assume (!mem_bank_wr_done_valid_i);
   end
 
+`ifdef ALQ_BANK_PROMPT_PORTS
+  // prompt runs only: a port without an open request presents one in every cycle after reset
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      assume ((ing_bank_req_valid_i[port] != '0) == (rst_ni && !open_q[port]));
+    end
+  end
+`endif
+
 `ifdef ALQ_BANK_COVER_PATH
-  // cover runs only: both ports read one line once, as early as they can, and the L1s, the
-  // egress and memory answer at once, so that the run is nearly a simulation
+  // cover runs only: both ports read line 0 once, as early as they can
   logic [Ports-1:0] sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,31 +390,21 @@ module alq_bank_env
   end
 
   always_comb begin
-    assume (mem_bank_rd_ready_i && egr_bank_rsp_ready_i == '1 && egr_bank_dat_ready_i == '1);
-    assume (mem_bank_rdat_valid_i == (read_open_q != '0) && mem_bank_rdat_i.data == '0);
     for (int unsigned port = 0; port < Ports; port++) begin
-      assume (egr_bank_snp_ready_i[port] == !snoop_due_q[port]);
       assume (!ing_bank_req_valid_i[port][1]);
       assume (ing_bank_req_valid_i[port][0] == (rst_ni && !sent_q[port]));
       if (ing_bank_req_valid_i[port][0]) begin
         assume (ing_bank_req_i[port][0].line[5:0] == '0);
         assume (ing_bank_req_i[port][0].opcode == OpReadShared);
+        assume (ing_bank_req_i[port][0].txn == '0);
       end
-      assume (ing_bank_srsp_valid_i[port]
-              == (grant_due_q[port] || snoop_due_q[port] || second_flit_due_q[port]));
-      assume (ing_bank_srsp_i[port].data == '0 && ing_bank_req_i[port][0].txn == '0);
     end
   end
 `endif
 
-  // the run reaches a memory read, a fill, a grant on dat, a snoop and an rsp message; each but
-  // the last is held once seen, so that one step of a cover run can show them together
+  // the run reaches a memory read, a fill, a grant on dat, a snoop, its answer and an rsp message
   logic fill_sent;
   logic grant_sent;
-  logic read_seen_q;
-  logic fill_seen_q;
-  logic grant_seen_q;
-  logic snoop_seen_q;
 
   always_comb begin
     fill_sent  = 1'b0;
@@ -433,45 +412,29 @@ module alq_bank_env
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       fill_sent |= pipe_data_cmd_valid[pipe] && pipe_data_cmd[pipe].opcode == DaWriteSlot
           && pipe_data_cmd[pipe].grant_valid;
-      grant_sent |= bank_egr_dat_valid_o[pipe] && !bank_egr_dat_o[pipe].to_io;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_seen_q  <= 1'b0;
-      fill_seen_q  <= 1'b0;
-      grant_seen_q <= 1'b0;
-      snoop_seen_q <= 1'b0;
-    end else begin
-      read_seen_q  <= read_seen_q || bank_mem_rd_valid_o;
-      fill_seen_q  <= fill_seen_q || fill_sent;
-      grant_seen_q <= grant_seen_q || grant_sent;
-      snoop_seen_q <= snoop_seen_q || bank_egr_snp_valid_o != '0;
+      grant_sent |= bank_egr_dat_valid_o[pipe] && egr_bank_dat_ready_i[pipe]
+          && !bank_egr_dat_o[pipe].to_io;
     end
   end
 
   always_comb begin
     if (started_q && rst_ni) begin
-      cover (read_seen_q || bank_mem_rd_valid_o);
-      cover (fill_seen_q || fill_sent);
-      cover (grant_seen_q || grant_sent);
-      cover (snoop_seen_q || bank_egr_snp_valid_o != '0);
+      memory_read_sent : cover (bank_mem_rd_valid_o && mem_bank_rd_ready_i);
+      fill_decided : cover (fill_sent);
+      grant_left : cover (grant_sent);
+      snoop_left : cover ((bank_egr_snp_valid_o & egr_bank_snp_ready_i) != '0);
+      snoop_answer_taken : cover (snoop_answered != '0);
 `ifndef ALQ_BANK_COVER_PATH
-      cover (bank_egr_rsp_valid_o != '0);
+      rsp_message_left : cover ((bank_egr_rsp_valid_o & egr_bank_rsp_ready_i) != '0);
 `endif
     end
   end
-
-  logic unused;
-  assign unused = ^{egr_bank_rsp_ready_i, Txns};
 
 endmodule
 
 bind alq_bank alq_bank_env #(
     .Ports   (Ports),
-    .Trackers(Trackers),
-    .BankId  (BankId)
+    .Trackers(Trackers)
 ) u_alq_bank_env (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
@@ -490,18 +453,13 @@ bind alq_bank alq_bank_env #(
     .bank_egr_snp_valid_o    (bank_egr_snp_valid_o),
     .bank_egr_snp_o          (bank_egr_snp_o),
     .egr_bank_snp_ready_i    (egr_bank_snp_ready_i),
-    .io_bank_commit_valid_i  (io_bank_commit_valid_i),
     .bank_mem_rd_valid_o     (bank_mem_rd_valid_o),
     .bank_mem_rd_o           (bank_mem_rd_o),
     .mem_bank_rd_ready_i     (mem_bank_rd_ready_i),
+    .mem_bank_wr_ready_i     (mem_bank_wr_ready_i),
+    .mem_bank_wdat_ready_i   (mem_bank_wdat_ready_i),
     .mem_bank_rdat_valid_i   (mem_bank_rdat_valid_i),
     .mem_bank_rdat_i         (mem_bank_rdat_i),
-    .mem_bank_wr_done_valid_i(mem_bank_wr_done_valid_i),
-    .ctrl_bank_port_mask_i   (ctrl_bank_port_mask_i),
-    .ctrl_bank_io_mask_i     (ctrl_bank_io_mask_i),
-    .ctrl_bank_inject_i      (ctrl_bank_inject_i),
-    .maint_bank_valid_i      (maint_bank_valid_i),
-    .maint_bank_drain_i      (maint_bank_drain_i),
     .pipe_data_cmd_valid     (pipe_data_cmd_valid),
     .pipe_data_cmd           (pipe_data_cmd)
 );
