@@ -1426,23 +1426,24 @@ no snoop of it is unanswered.
      - pass, 14 cycles from reset
      - 48 s
    * - ``alq_bank:bmc``
-     - ``alq_bank``, every property of the three checkers
-     - smtbmc yices
-     - pass, 11 cycles from reset
-     - 206 to 415 s, 120 to 130 s of processor time
+     - ``alq_bank``, every property of the three checkers, free request
+       timing
+     - abc bmc3
+     - pass, 14 cycles from reset
+     - 528 s, 293 s of processor time, of which Yosys took about 250 s
+   * - ``alq_bank:prompt``, by hand
+     - ``alq_bank``, every property of the three checkers, each port
+       presenting a request whenever it has none open
+     - abc bmc3
+     - no failure in 24 cycles from reset, then a failure of
+       ``exclusive_grant_to_sole_holder`` at cycle 24, not yet analysed
+     - 10 min
    * - ``alq_bank:cover``, by hand
-     - ``alq_bank``, a memory read, a fill, a grant on dat and a snoop, each
-       held once seen, with both ports reading one line once and the L1s,
-       the egress and memory answering at once
-     - smtbmc bitwuzla
-     - all reached at cycle 32, the only cycle checked (``skip 32``); yices
-       was undecided after 30 minutes
-     - 13 min to decide, longer to write the trace
-   * - ``alq_bank:bmc`` at depth 30, by hand
-     - ``alq_bank``, every property of the three checkers
+     - ``alq_bank``, a memory read, a fill, a grant on dat, a snoop and its
+       answer, with both ports reading line 0 once
      - smtbmc yices
-     - no failure in 16 cycles from reset, then stopped during cycle 16
-     - 26 min, stopped at 40 min
+     - reached at cycles 9, 17, 22, 32 and 33, reset in cycle 0
+     - 32 min, 14 min of processor time
    * - ``alq_tracker:prove``, by hand
      - ``alq_tracker``, every property but the two bounds
      - abc pdr
@@ -1496,24 +1497,50 @@ makes only the passes it can make. The directory rules hold for the arrays
 because they are cleared at reset and every row write keeps them, which the
 same properties check in the bank run and in simulation.
 
-The bank harness drives ``alq_bank`` from its ports. Each port has at most one
-request open, to sixteen lines of the bank (four tags in each of the four
-sets), with the opcodes ReadShared, ReadUnique, Upgrade and Evict. The harness
+The bank harness drives ``alq_bank`` through a proof top,
+``alq_bank_formal_top``, which ties every input that the proofs hold idle or
+fixed. Each port has at most one request open, to sixteen lines of bank 0
+(four tags in each of the four sets, line-address bits 5:2), with the opcodes
+ReadShared, ReadUnique, Upgrade and Evict, one of two txns and one of two ages,
+so that two requests in one pipe can be taken in either order. The harness
 keeps the MESI state of the sixteen lines in each L1, which sends a read only
 for a line in I, an Upgrade only from S and an Evict only from S or E, and
 drops the line as it sends the Evict. The L1s keep the L1 obligations of the
 interface specification. A grant installs its state when its last beat
-arrives, and an L1 acknowledges its last grant. It holds one snoop at a time
-and answers it from the state of the snooped line, as the snoop table of the
-interface specification gives, with two ``SrspSnpData`` flits back to back
-when the table returns data. An L1 never writes an E line, so E stays E until
-it is snooped or evicted. Queue heads and srsp flits stay until taken. Memory
-returns the two beats of each open read in order and without error, and
-completes no write. The I/O port, the prefetcher, the maintenance sequencer
-and error injection are idle, and every way mask is open. The maintenance
-inputs must be held idle, because free inputs there present line operations
-with request opcodes that the sequencer never issues, such as a WriteBack
-from the maintenance source, whose answer goes to no port.
+arrives. An L1 holds one snoop at a time and answers it from the state of the
+snooped line, as the snoop table of the interface specification gives, with
+two ``SrspSnpData`` flits back to back when the table returns data. An L1
+never writes an E line, so E stays E until it is snooped or evicted. Queue
+heads and srsp flits stay until taken.
+
+The neighbours answer at once. An L1 takes a snoop in any cycle in which it
+has none open and offers its acknowledgment or its snoop answer in the cycle
+after it falls due, as the L1 obligations ask. The egress takes every message.
+Memory takes every read and write, returns a beat of an open read in every
+cycle in which a read is open, the two beats of each read in order and without
+error, and completes no write. The interface specification allows slower
+neighbours, up to its completion bounds, and those are left to the bank tests.
+The I/O port, the prefetcher, the maintenance sequencer and error injection
+are idle, and every way mask is open. The maintenance inputs must be held
+idle, because free inputs there present line operations with request opcodes
+that the sequencer never issues, such as a WriteBack from the maintenance
+source, whose answer goes to no port.
+
+Data payloads are zero. The proof top ties the memory read data, the srsp data
+and every poison bit to zero, and the proof script writes zero into every row
+of the data arrays, the tracker slots and the victim entries, whose all-zero
+check bits are correct. The data path then folds into constants and only its
+control remains, which cuts the solver variables of each cycle to about 40%.
+No decision of the bank reads a data value when no error is injected and no
+atomic is driven, so the properties see the same bank, but the proofs say
+nothing about data integrity or ECC.
+
+The three bank runs differ in the requests. ``alq_bank:bmc`` lets each port
+present a request in any cycle. ``alq_bank:prompt`` makes a port present its
+next request in every cycle in which it has none open, so only the line, the
+opcode, the txn and the age of each request are free. ``alq_bank:cover`` has
+both ports read line 0 once, as early as they can, and is a cover run of that
+single case.
 
 Not proved
 ~~~~~~~~~~
@@ -1527,18 +1554,31 @@ minutes. The bounds on re-entry and memory reads are counted in grants to
 other entries. That a transaction frees its entry within a bound is not
 stated, because it depends on the L1s, memory and both pipes.
 
-The bank run is bounded at 11 cycles from reset, and each further cycle costs
-minutes of solver time. At depth 10 it took 101 s of processor time with
-yices, 107 s with bitwuzla and 135 s with boolector, and abc bmc3 could not
-take the model because constant x bits remain after its memories are mapped,
-so the run uses yices. It covers the first decisions, memory reads and
-answers. With the stimulus of the cover run, which reaches a snoop at cycle
-32, a Verilator run of the bank decides the first fill at cycle 17 and sends
-the first grant on dat at cycle 22 and the first snoop at cycle 32, so the
-bounded run checks no grant or snoop. Exclusive ownership at the ports and the answers to
-grants therefore rest on the bank tests, which bind the same checkers, and
-the grant and directory rules at P3 on the unbounded proof of
-``alq_bank_decide``. WriteBacks, atomics, I/O requests, prefetches,
+The bank run ``alq_bank:bmc`` is bounded at 14 cycles from reset with free
+request timing. It uses abc bmc3 on the aiger model, which took a fraction of
+the time of smtbmc at equal depth, and the solver time of each further cycle
+roughly doubles past cycle 10. With the stimulus of the cover run (both ports
+read line 0 once, as early as they can) the bank sends its first memory read
+at cycle 9, decides the first fill at cycle 17, sends the first grant on dat
+at cycle 22 and the first snoop at cycle 32, and takes its answer at cycle 33.
+Cycles 1 to 3 are the state array's clearing walk and the bank's
+initialisation flag, and the first request is issued at cycle 4, so the
+bounded run checks the first decisions and memory reads but no fill, grant or
+snoop.
+
+In ``alq_bank:prompt`` the solver time of each cycle grows far more slowly,
+and the run was meant to carry the bound to 40 cycles. It reports a failure of
+``exclusive_grant_to_sole_holder`` at cycle 24, where port 1 is granted line 5
+exclusively while port 0 holds line 0. In its trace the answer checker counts
+the requests of both ports, to lines 0 and 5, as requests of the watched line,
+which the checker's own record cannot produce with one fixed watched line, so
+the failure points at the aiger flow's handling of the watched line rather
+than at the bank. Until it is analysed the run stays outside ``make formal``.
+Slower L1s, egress and memory are not driven, and data integrity, ECC and
+poison are outside the proofs. Exclusive ownership at the ports and the
+answers to grants and snoops therefore rest on the bank tests, which bind the
+same checkers, and the grant and directory rules at P3 also on the unbounded
+proof of ``alq_bank_decide``. WriteBacks, atomics, I/O requests, prefetches,
 maintenance operations, memory errors, memory write completions, stores to E
 lines and reset under traffic are not driven in any proof.
 
