@@ -108,6 +108,12 @@ EXPECTED_FAILURES = {
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
     "reach 0.837 lines per cycle against a target of 0.85, and the throttle drops every prefetch chosen in the "
     "window, because demand misses keep nearly all 48 trackers of each bank busy",
+    "victim_hit_after_write_eviction": "a load sent 1 to 32 cycles after the AW of a dirty victim's write, with writes "
+    "answered 400 cycles later, waits for the B and reads memory instead of refilling from the victim entry",
+    "victim_hit_after_write_back_invalidation": "a load sent 1 to 32 cycles after the AW of the write of a victim "
+    "modified in an L1 waits for the B and reads memory instead of refilling from the victim entry",
+    "victim_hit_after_write_clean_invalidate": "a load sent 1 to 32 cycles after the AW of a clean-and-invalidate's "
+    "write waits for the B and reads memory, where the maintenance table says it refills from the victim entry",
 }
 
 # I/O-coherent port and use case 4
@@ -129,6 +135,17 @@ CASES["dma"] = [
     "io_read_poison_and_errors",
     "io_throughput",
     "io_reset_under_traffic",
+]
+
+# hits on victims whose memory write has been sent
+GROUPS["victims"] = {
+    "modules": ["tb_top_victims"],
+    "seed": 25,
+}
+CASES["victims"] = [
+    "victim_hit_after_write_eviction",
+    "victim_hit_after_write_back_invalidation",
+    "victim_hit_after_write_clean_invalidate",
 ]
 
 # event counters against the testbench's own count
