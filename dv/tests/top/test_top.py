@@ -114,6 +114,8 @@ EXPECTED_FAILURES = {
     "modified in an L1 waits for the B and reads memory instead of refilling from the victim entry",
     "victim_hit_after_write_clean_invalidate": "a load sent 1 to 32 cycles after the AW of a clean-and-invalidate's "
     "write waits for the B and reads memory, where the maintenance table says it refills from the victim entry",
+    "atomic_forwards_counted": "BANK_ATOMIC_FORWARDS (0x0438 + 0x40 per bank) is not built, and its read is "
+    "answered with PSLVERR, where 64 back-to-back fetch-and-adds on one word must count 63",
 }
 
 # I/O-coherent port and use case 4
@@ -146,6 +148,15 @@ CASES["victims"] = [
     "victim_hit_after_write_eviction",
     "victim_hit_after_write_back_invalidation",
     "victim_hit_after_write_clean_invalidate",
+]
+
+# forwarded atomics against the testbench's own count
+GROUPS["atomics"] = {
+    "modules": ["tb_top_atomics"],
+    "seed": 27,
+}
+CASES["atomics"] = [
+    "atomic_forwards_counted",
 ]
 
 # event counters against the testbench's own count
