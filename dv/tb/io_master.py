@@ -157,6 +157,8 @@ class DmaMaster:
         self.writes_open = {}
         self.reads_open = {}
         self.completed = []
+        # (id, last) of every R beat, kept only when a test sets it to a list
+        self.r_log = None
         # The channel sinks run from construction, and before the first reset the block's
         # B and R valid flops hold their random initial values, so beats are taken only once
         # the first reset has ended.
@@ -372,9 +374,11 @@ class DmaMaster:
                 self._error(f"R beat with id {ident} and no read outstanding on that id")
                 continue
             item = queue[0]
+            last = int(beat.rlast)
+            if self.r_log is not None:
+                self.r_log.append((ident, last))
             item.rdata.append(int(beat.rdata))
             item.resp.append(AxiResp(int(beat.rresp)))
-            last = int(beat.rlast)
             if last != (len(item.rdata) == item.length):
                 self._error(f"read id {ident} addr {item.addr:#x}: RLAST {last} on beat {len(item.rdata) - 1} of {item.length}")
             if len(item.rdata) < item.length and not last:

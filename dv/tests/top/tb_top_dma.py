@@ -485,3 +485,28 @@ async def io_reset_under_traffic(dut):
     await settle(env)
     dut._log.info(f"{open_bursts} I/O bursts open at the reset")
 
+
+# last, because a failed RTL assertion ends the simulation and with it every later case
+@cocotb.test()
+async def io_throughput_read_miss(dut):
+    # full-line reads of lines that no core or earlier burst has touched, so every line misses in the L2
+    env = await start_dma_env(dut, 80)
+    dma = env.dma
+    lines_each = 256
+    burst_beats = 16
+    figures = {}
+    for name, ids, base in (("one ID", (0,), 0x58_0000), ("eight IDs", tuple(range(8)), 0x5C_0000)):
+        reads = sum(model.read_bursts for model in env.axi)
+        env.io_beats["r"].clear()
+        items = []
+        for index, offset in enumerate(range(0, lines_each * LINE_BYTES, burst_beats * DATA_BYTES)):
+            items.append(dma.start_read(base + offset, burst_beats, ids[index % len(ids)]))
+        await dma.wait_all(items)
+        missed = sum(model.read_bursts for model in env.axi) - reads
+        assert missed == lines_each, f"{name}: {missed} memory reads for {lines_each} lines that were never cached"
+        figures[name] = rate(env.io_beats["r"])
+        await settle(env)
+    met = True
+    for name, reads in figures.items():
+        met &= env.report(f"I/O read beats per cycle, full lines missing in the L2, {name}", reads, 1.0)
+    assert met, f"I/O read misses move fewer than one beat a cycle: {figures}"

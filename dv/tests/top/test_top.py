@@ -114,6 +114,14 @@ EXPECTED_FAILURES = {
     "modified in an L1 waits for the B and reads memory instead of refilling from the victim entry",
     "victim_hit_after_write_clean_invalidate": "a load sent 1 to 32 cycles after the AW of a clean-and-invalidate's "
     "write waits for the B and reads memory, where the maintenance table says it refills from the victim entry",
+    "io_fast_id_passes_miss": "an I/O read and write of one ID that hit in the L2 are answered only after the read "
+    "and partial write of another ID sent 8 cycles earlier, which miss with a 400-cycle memory read",
+    "io_fast_id_passes_modified_line": "an I/O read and write of one ID that hit in the L2 are not answered while "
+    "the snoop responses for another ID's read and write of lines modified in an L1 are held",
+    "io_random_ids_independent": "over 360 random bursts of five IDs on hit and missing lines, no B or R is "
+    "answered ahead of an older burst of another ID, because the slave completes bursts in arrival order",
+    "io_throughput_read_miss": "full-line I/O reads of lines missing in the L2 move 0.648 R beats a cycle from one "
+    "ID and from eight, against 1.0, because the 32 read lines cover 128 cycles and a miss takes about 175",
     "atomic_forwards_counted": "BANK_ATOMIC_FORWARDS (0x0438 + 0x40 per bank) is not built, and its read is "
     "answered with PSLVERR, where 64 back-to-back fetch-and-adds on one word must count 63",
 }
@@ -137,6 +145,18 @@ CASES["dma"] = [
     "io_read_poison_and_errors",
     "io_throughput",
     "io_reset_under_traffic",
+    "io_throughput_read_miss",
+]
+
+# I/O slave order between IDs
+GROUPS["io_order"] = {
+    "modules": ["tb_top_io_order"],
+    "seed": 23,
+}
+CASES["io_order"] = [
+    "io_fast_id_passes_miss",
+    "io_fast_id_passes_modified_line",
+    "io_random_ids_independent",
 ]
 
 # hits on victims whose memory write has been sent
