@@ -1,8 +1,11 @@
+from collections import Counter
+
 import cocotb
 
 from tb.axi_memory import MemoryConfig
 from tb.l1_model import Fence, L1Config, Load, Store
-from tb.protocol import LINE_BYTES, NUM_PORTS, line_of
+from tb.protocol import LINE_BYTES, NUM_PORTS, bank_of, line_of
+from tb.top_env import TopEnv
 from tb.traffic import ValueSource, shared_traffic
 from top_common import finish, reads_issued, start_env
 
@@ -23,6 +26,7 @@ KIND_MAINT = 6
 FLUSH = 0x23
 CLEAN_BY_ADDR = 0x01
 CAPACITY_LINES = (2 << 20) // LINE_BYTES
+SETS = 512
 FILL_BASE = 0x8000_0000
 TRAFFIC_BASE = 0x1000_0000
 TRAFFIC_LINES = 512
@@ -206,17 +210,50 @@ async def fill(env, store):
     await env.wait_idle()
 
 
+def stale_lines(env, lines):
+    """Lines whose value in the model differs from memory, which a flush must write."""
+    return [line for line in lines if env.memory.line_words(line) != env.reference.line_value(line)]
+
+
 @cocotb.test()
 async def flush_time_full_cache(dut):
-    env = await start_env(dut, l1_config=FILL_L1, memory_config=MemoryConfig(read_latency=150, read_jitter=0),
-                          seed=45)
+    env = TopEnv(dut, FILL_L1, MemoryConfig(read_latency=150, read_jitter=0), seed=45)
+    writes = []
+    reads = Counter()
+
+    def access(kind, line, cycle):
+        if kind == "write":
+            writes.append((line, cycle))
+        else:
+            reads[line] += 1
+
+    env.watch_memory(access)
+    await env.start()
+    await env.wait_started()
+    first = line_of(FILL_BASE)
+    lines = range(first, first + CAPACITY_LINES)
+
     await fill(env, store=True)
-    written = sum(model.write_bursts for model in env.axi)
+    evicted = [line for line, _ in writes]
+    refetched = [line for line in lines if reads[line] > 1]
+    dirty = stale_lines(env, lines)
+    sets = Counter((bank_of(line), (line >> 2) & (SETS - 1)) for line in evicted)
+    dut._log.info(f"dirty fill: {len(dirty)} lines dirty at the flush command, {len(evicted)} lines written during the "
+                  f"fill in {len(sets)} bank sets, {len(refetched)} lines read twice, first written "
+                  f"{[f'{line:#x}@{cycle}' for line, cycle in writes[:8]]}, most in one set {sets.most_common(3)}")
+
+    del writes[:]
     dirty_cycles = await timed_command(env, FLUSH, 400_000)
-    lines_written = sum(model.write_bursts for model in env.axi) - written
     await env.wait_idle()
+    flushed = Counter(line for line, _ in writes)
     check_memory_image(env)
-    assert lines_written >= CAPACITY_LINES * 9 // 10, f"the flush wrote {lines_written} lines of a dirty cache"
+    assert len(dirty) >= CAPACITY_LINES * 9 // 10, f"only {len(dirty)} lines were dirty after the fill"
+    twice = [line for line, count in flushed.items() if count > 1]
+    missed = sorted(set(dirty) - set(flushed))
+    extra = sorted(set(flushed) - set(dirty))
+    assert not (twice or missed or extra), (
+        f"the flush wrote {sum(flushed.values())} lines for {len(dirty)} dirty in the model: {len(missed)} dirty lines "
+        f"not written, {len(extra)} clean lines written, {len(twice)} written twice")
 
     await fill(env, store=False)
     written = sum(model.write_bursts for model in env.axi)
@@ -225,6 +262,9 @@ async def flush_time_full_cache(dut):
     await env.wait_idle()
     check_memory_image(env)
 
+    text = f"figure: flush of a full cache, lines written = {len(flushed)}, dirty in the model = {len(dirty)} [make test]"
+    dut._log.info(text)
+    print(text, flush=True)
     for name, cycles, bound in (("every line dirty", dirty_cycles, DIRTY_FLUSH_BOUND),
                                 ("every line clean", clean_cycles, CLEAN_FLUSH_BOUND)):
         text = f"figure: flush of a full cache, {name} = {cycles} cycles (bound {bound}) [make test]"
@@ -233,3 +273,38 @@ async def flush_time_full_cache(dut):
     assert dirty_cycles <= DIRTY_FLUSH_BOUND, f"dirty flush took {dirty_cycles} cycles, bound {DIRTY_FLUSH_BOUND}"
     assert clean_cycles <= CLEAN_FLUSH_BOUND, f"clean flush took {clean_cycles} cycles, bound {CLEAN_FLUSH_BOUND}"
     await finish(env, limit=40_000)
+
+
+# last, because a failed RTL assertion ends the simulation and with it every later case
+def quarter_program(port, first_sets):
+    # the lines of sets 0 to first_sets - 1 in the port's share, which fill those sets of every bank
+    values = ValueSource(port)
+    share = CAPACITY_LINES // NUM_PORTS
+    base = line_of(FILL_BASE) + port * share
+    for line in range(base, base + share):
+        if (line >> 2) & (SETS - 1) < first_sets:
+            yield Store(line * LINE_BYTES, values.next())
+    yield Fence()
+
+
+@cocotb.test()
+async def fill_evicts_nothing(dut):
+    # every set receives exactly sixteen new lines, each port streaming its own share, so no miss may evict
+    env = TopEnv(dut, FILL_L1, MemoryConfig(read_latency=150, read_jitter=0), seed=46)
+    writes = []
+    env.watch_memory(lambda kind, line, cycle: writes.append((line, cycle)) if kind == "write" else None)
+    await env.start()
+    await env.wait_started()
+    sets = 128
+    for port, l1 in enumerate(env.l1s):
+        l1.run(quarter_program(port, sets))
+    assert await env.wait_for(lambda: all(l1.program is None for l1 in env.l1s), 400_000), "fill not finished"
+    await env.wait_idle()
+    reads = sum(env.line_reads.values())
+    text = f"figure: fill of {sets} sets of every bank with 16 lines each = {reads} lines read, {len(writes)} written [make test]"
+    dut._log.info(text)
+    print(text, flush=True)
+    assert reads == sets * 4 * 16, f"{reads} memory reads for {sets * 4 * 16} new lines"
+    shown = ", ".join(f"{line:#x} (bank {bank_of(line)} set {(line >> 2) & (SETS - 1)}) at {cycle}" for line, cycle in writes[:4])
+    assert not writes, f"{len(writes)} lines evicted from sets that never held more than sixteen lines, first {shown}"
+    await finish(env)

@@ -94,6 +94,7 @@ CASES = {
         "maint_done_interrupt",
         "flush_write_error_completes",
         "flush_time_full_cache",
+        "fill_evicts_nothing",
     ],
     "bringup": [
         "ports_open_and_hit_latency",
@@ -122,6 +123,8 @@ EXPECTED_FAILURES = {
     "answered ahead of an older burst of another ID, because the slave completes bursts in arrival order",
     "io_throughput_read_miss": "full-line I/O reads of lines missing in the L2 move 0.648 R beats a cycle from one "
     "ID and from eight, against 1.0, because the 32 read lines cover 128 cycles and a miss takes about 175",
+    "fill_evicts_nothing": "stores from eight ports to 16 new lines in each of 128 sets of every bank evict 7 "
+    "lines to memory, although a miss must take an invalid way first and no set holds more than 16 lines",
     "atomic_forwards_counted": "BANK_ATOMIC_FORWARDS (0x0438 + 0x40 per bank) is not built, and its read is "
     "answered with PSLVERR, where 64 back-to-back fetch-and-adds on one word must count 63",
 }
