@@ -8,7 +8,7 @@ import cocotb
 from tb.axi_memory import MemoryConfig
 from tb.io_master import DATA_BYTES, INCR, PAGE_BYTES, beat_lanes, lane_mask
 from tb.l1_model import Atomic, Fence, L1Config, Load, LoadReserved, Store, StoreConditional
-from tb.protocol import LINE_BYTES, NUM_BANKS, NUM_PORTS, AmoOp, Status, addr_of, bank_of, line_of
+from tb.protocol import LINE_BYTES, NUM_BANKS, NUM_PORTS, AmoOp, ReqOp, Status, addr_of, bank_of, line_of
 from tb.reference import CheckFailure
 from tb.top_env import CLOCK_PS, TopEnv
 from tb.traffic import ValueSource
@@ -108,6 +108,7 @@ class Mix:
     unsupported_atomics: int = 4
     credit_pause: float = 0.0
     limit: int = 400_000
+    victim_meetings: int = 0
 
 
 @dataclass
@@ -474,6 +475,39 @@ def meetings(operations, requests, dma, layout):
     return found
 
 
+class VictimWrites:
+    """Requests sent for a line while a memory write of that line is between its AW and its B."""
+
+    def __init__(self, env, control):
+        self.env = env
+        self.control = control
+        self.meetings = Counter()
+        self.waiting = set()
+        self.refetched = 0
+        forward = env.packed.on_req
+
+        def sent(port, message, cycle):
+            forward(port, message, cycle)
+            opcode = ReqOp(message.opcode)
+            if opcode in (ReqOp.WRITE_BACK, ReqOp.EVICT):
+                return
+            line = message.line
+            if any(line in model.writes_open for model in env.axi):
+                operation = self.control.operations[-1] if self.control.operations else None
+                during = operation is not None and operation.end is None
+                self.meetings[(opcode.name, "during an operation" if during else "under traffic")] += 1
+                self.waiting.add(line)
+
+        env.packed.on_req = sent
+
+    def access(self, kind, line, cycle):
+        # a line met while its write was open and then read from memory did not refill from its victim entry
+        if line in self.waiting:
+            if kind == "read":
+                self.refetched += 1
+            self.waiting.discard(line)
+
+
 # the case
 
 
@@ -491,6 +525,8 @@ async def stress(dut, mix):
     requests = Requests(env)
     control = Control(env, layout, mix, rng)
     dma = DmaTraffic(env, layout, mix, random.Random(mix.seed + 1))
+    victims = VictimWrites(env, control)
+    env.watch_memory(victims.access)
     if mix.credit_pause:
         pause = random.Random(mix.seed + 2)
 
@@ -581,13 +617,20 @@ async def stress(dut, mix):
     assert control.rewrites > 0 and control.zero_masks > 0 and control.refused > 0
     assert read_errors > 0 and write_errors > 0, f"{read_errors} read and {write_errors} write errors met an access"
     assert pf_issued > 0, "the prefetcher issued nothing"
+    met_victims = sum(victims.meetings.values())
+    if mix.victim_meetings:
+        assert met_victims >= mix.victim_meetings, f"{met_victims} requests met a line with its write open"
+        for opcode in (ReqOp.READ_SHARED.name, ReqOp.READ_UNIQUE.name):
+            for when in ("under traffic", "during an operation"):
+                assert victims.meetings[(opcode, when)], f"no {opcode} met a line with its write open {when}"
 
     figure(dut, f"stress seed {mix.seed} = {traffic_cycles} cycles of traffic, {env.reference.checks} checked reads, "
            f"ops {dict(tally.issued)}, {successes} SC successes, I/O {dict(dma.kinds)}, "
            f"{dma.modified_meetings} I/O writes to modified lines, maintenance {dict(shapes)}, meetings {dict(met)}, "
            f"{control.rewrites} mask rewrites, {control.zero_masks} refused masks, {control.refused} refused commands, "
            f"errors {read_errors} read, {write_errors} write, {control.ecc_injections} ECC injections "
-           f"({counted['corrected']} corrected), {pf_issued} prefetches")
+           f"({counted['corrected']} corrected), {pf_issued} prefetches, {met_victims} requests to lines with a "
+           f"write open {dict(victims.meetings)}, {victims.refetched} of those lines read again from memory")
     await finish(env)
 
 
@@ -639,6 +682,22 @@ MIXES = {
         flush_at=(5_000, 14_000),
         mask_gap=(200, 800),
     ),
+    # memory answers every write 400 cycles after its data, so requests and operations find victims in flight
+    "stress_slow_writes": Mix(
+        seed=304,
+        operations=2_500,
+        weights={"hot": 35, "atomic": 8, "cold": 30, "quiet": 6, "faulty": 3, "idle": 18},
+        memory=MemoryConfig(read_latency=60, read_jitter=60, write_latency=400, write_jitter=0, ar_ready=0.9, aw_ready=0.9, w_ready=0.9),
+        l1=L1Config(sets=4, ways=2, credit_delay=3, evict_rate=0.01),
+        dma_bursts=500,
+        dma_window=8,
+        dma_writes=0.6,
+        dma_partial=0.5,
+        maintenance_gap=(20, 200),
+        flush_at=(3_000, 16_000),
+        mask_gap=(100, 400),
+        victim_meetings=50,
+    ),
 }
 
 
@@ -652,7 +711,12 @@ async def stress_streams(dut):
     await stress(dut, MIXES["stress_streams"])
 
 
-# last, because a failed RTL assertion ends the simulation and with it every later case
 @cocotb.test(timeout_time=CYCLE_LIMIT * CLOCK_PS, timeout_unit="ps")
 async def stress_hot_lines(dut):
     await stress(dut, MIXES["stress_hot_lines"])
+
+
+# last, because a failed RTL assertion ends the simulation and with it every later case
+@cocotb.test(timeout_time=CYCLE_LIMIT * CLOCK_PS, timeout_unit="ps")
+async def stress_slow_writes(dut):
+    await stress(dut, MIXES["stress_slow_writes"])

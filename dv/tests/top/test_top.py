@@ -236,6 +236,7 @@ CASES["stress"] = [
     "stress_mixed",
     "stress_streams",
     "stress_hot_lines",
+    "stress_slow_writes",
 ]
 
 if PROFILE:
