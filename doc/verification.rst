@@ -538,18 +538,19 @@ Top-level tests
 I/O slave and use case 4
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A DMA master drives the I/O slave in the tests of the ``dma`` group. It is
-switched on by ``TopEnv.enable_dma`` and is absent from every other group. It
-uses the AXI channel drivers of cocotbext-axi, one per channel, and lays out
-its bursts by the AXI4 addressing rules: ``INCR``, ``WRAP`` and ``FIXED``,
-every ``AxSIZE``, aligned and unaligned starts, and any strobe pattern,
-all-zero beats included. The packaged ``AxiMaster`` is not used, because it
-cannot send sparse strobes, splits a ``WRAP`` burst at a 4 KB boundary and
-moves the lanes of a narrow ``FIXED`` burst. Each B and R beat is matched to
-the oldest open burst of its ID, and ``RLAST``, every response code and the
-completion of every burst within the watchdog bound are checked. A test can
-give every channel random backpressure, as valid gaps on AW, W and AR and as
-ready gaps on B and R, and hold one channel for 10 to 120 cycles at a time.
+A DMA master drives the I/O slave in the tests of the ``dma`` and ``io_order``
+groups and in the ``stress`` group. It is switched on by ``TopEnv.enable_dma``
+and is absent from every other group. It uses the AXI channel drivers of
+cocotbext-axi, one per channel, and lays out its bursts by the AXI4 addressing
+rules: ``INCR``, ``WRAP`` and ``FIXED``, every ``AxSIZE``, aligned and
+unaligned starts, and any strobe pattern, all-zero beats included. The
+packaged ``AxiMaster`` is not used, because it cannot send sparse strobes,
+splits a ``WRAP`` burst at a 4 KB boundary and moves the lanes of a narrow
+``FIXED`` burst. Each B and R beat is matched to the oldest open burst of its
+ID, and ``RLAST``, every response code and the completion of every burst
+within the watchdog bound are checked. A test can give every channel random
+backpressure, as valid gaps on AW, W and AR and as ready gaps on B and R, and
+hold one channel for 10 to 120 cycles at a time.
 
 The reference model orders a DMA write at its commit, which the testbench
 cannot see directly. A write burst is split into line requests in beat order,
@@ -676,6 +677,30 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        presented in the first cycle after reset. Neither may be accepted
        before initialisation ends, no response may arrive for a burst
        discarded by the reset, and the data must read back.
+   * - ``io_throughput_read_miss``
+     - 256 line-aligned lines that were never cached, read in 16-beat bursts
+       from one ID and then from eight, with a memory read latency of 150 to
+       166 cycles. Every line must be read from memory once, and the R rate
+       is measured over the middle 80% of the beats.
+   * - ``io_fast_id_passes_miss``
+     - One ID reads a line and writes part of another, both missing in the
+       L2 with a 400-cycle memory read. Eight cycles later a second ID reads
+       a line and writes part of another, both hitting. Both responses of the
+       second ID must come before either response of the first.
+   * - ``io_fast_id_passes_modified_line``
+     - As above, with the first ID's read and write aimed at two lines
+       modified in one L1 whose snoop responses are held. The second ID must
+       complete while they are held, and both snoops must have reached the
+       L1.
+   * - ``io_random_ids_independent``
+     - 360 random ``INCR`` and ``WRAP`` bursts of 16-byte beats on five IDs,
+       full and partial lines, some strobes sparse, over lines that hit and
+       lines that miss with a read latency of 150 to 250 cycles, while the
+       cores load and store some of the same lines. Every combination of
+       burst type, direction and whole or partial line must occur, and at
+       least one B and one R must come ahead of an older burst of another
+       ID. The number of R beats that arrive while a burst of another ID is
+       part way through is reported.
 
 .. list-table:: I/O slave figures
    :header-rows: 1
@@ -692,15 +717,24 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
      - 1.0, the specification's I/O slave throughput
      - 1.000 and 1.000
      - ``make test`` (``io_throughput``)
+   * - Read beats per cycle, full lines missing in the L2, one ID and
+       eight IDs
+     - 1.0, the specification's I/O slave throughput
+     - 0.648 and 0.648 (missed)
+     - ``make test`` (``io_throughput_read_miss``)
 
-Every test above passes, and no assertion of the checker fails in any
-top-level group. The checker was also run with a ``WLAST`` on the wrong beat
-and with an ``AWVALID`` withdrawn before ``AWREADY`` from the DMA master, and,
-driven alone, with a B before the last W beat, a B for an ID with no burst, a
-second B for one burst, an early ``RLAST``, an R payload changed while
-stalled, an R beat with no read outstanding and an AR transfer before
-initialisation ended. It stopped the simulation each time, and passed the same
-sequence without the faults. These fault runs are not part of ``make test``.
+Every test above passes except ``io_throughput_read_miss``,
+``io_fast_id_passes_miss``, ``io_fast_id_passes_modified_line`` and
+``io_random_ids_independent``, which are expected failures, because the slave
+completes bursts in arrival order across IDs and its 32 read lines do not
+cover a miss. No assertion of the checker fails in any top-level group. The
+checker was also run with a ``WLAST`` on the wrong beat and with an
+``AWVALID`` withdrawn before ``AWREADY`` from the DMA master, and, driven
+alone, with a B before the last W beat, a B for an ID with no burst, a second
+B for one burst, an early ``RLAST``, an R payload changed while stalled, an R
+beat with no read outstanding and an AR transfer before initialisation ended.
+It stopped the simulation each time, and passed the same sequence without the
+faults. These fault runs are not part of ``make test``.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -754,6 +788,12 @@ writes between phases, so that each phase is compared from zero.
    * - ``BANK_VICTIM_HITS(b)``
      - a miss of a dirty victim still held in the victim buffer by a stalled
        W channel, answered without a read of its line
+     - exact
+   * - ``BANK_ATOMIC_FORWARDS(b)``
+     - atomics of bank b whose previous atomic in the same atomic unit was
+       on the same line and beat, counted from the order in which one port
+       or several send atomics to one word, and zero where no atomic follows
+       another on its row
      - exact
    * - ``BANK_REPLAY_*(b)``
      - zero while requests reach the bank one at a time and during line
@@ -848,11 +888,22 @@ counts a demand request only when the prefetch of its own line was placed.
        undefined opcode is not counted in ``PORT_REQUESTS(7)``, and the three
        refused atomics are not lookups.
 
-Every counter test passes. The L1 models of ``counters_random_traffic``
-evict at random even after their programs end, so the test stops these
-evictions before it reads the counters and fails if a request is sent while
-it reads them. An Evict sent during the reads would be in the testbench's
-count of its port but not in the ``PORT_REQUESTS`` value read.
+The forwarded atomics are checked in a group of their own, ``atomics``.
+Its test ``atomic_forwards_counted`` reads every bank's count after reset,
+after eight atomics from one port that alternate between the two halves of
+one line and wait for each result, and after sixteen atomics to sixteen lines
+of one bank sent back to back, and expects zero each time. Then eight ports
+each send eight fetch-and-adds to one word without waiting, and the line's
+bank must count 63 and every other bank zero. The test is an expected failure
+until the counter is built, because a read of its offset is answered with
+``PSLVERR``.
+
+Every counter test of the ``counters`` group passes. The L1 models of
+``counters_random_traffic`` evict at random even after their programs end, so
+the test stops these evictions before it reads the counters and fails if a
+request is sent while it reads them. An Evict sent during the reads would be
+in the testbench's count of its port but not in the ``PORT_REQUESTS`` value
+read.
 
 Maintenance and use case 5
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -987,10 +1038,78 @@ specification allows.
      - 961 allocations and 986 evictions checked, 20 mask rewrites
    * - I/O class partition test
      - 160 line writes, 73 evictions of the class, 3 mask rewrites
+   * - Flush of a full cache, lines dirty in the model and lines written
+     - 32,710 and 32,710, with 58 lines evicted during the fill
+   * - Flush of a full cache, every line dirty, and every line clean, from
+       the command write to ``irq_o``
+     - 32,769 cycles and 4,473 cycles
 
 The specification gives no delay from a refused command to its bit in
 ``IRQ_STATUS``, so the test allows eight cycles. Every test of the two groups
 passes. The two groups take about two to three minutes on two pytest workers.
+
+The ``maint`` group times whole-cache flushes of a cache that its eight ports
+have filled. Each port stores once to every line of its own 4,096-line share
+of 2 MiB of consecutive lines, so every set of every bank receives exactly 16
+lines. Every AW transfer is recorded per line.
+
+.. list-table:: Full-cache tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``flush_time_full_cache``
+     - A flush after the fill with stores, then one after a fill with loads.
+       The lines written by the first flush must be exactly the lines whose
+       value in the reference model differs from memory at the command, each
+       written once, and memory must then equal the model. The second flush
+       must write nothing. Both are timed from the command write to
+       ``irq_o``.
+   * - ``fill_evicts_nothing``
+     - The same fill with stores, restricted to sets 0 to 127 of every bank.
+       Every line must be read from memory once and none written, because a
+       miss takes an invalid way first.
+
+The fill of ``flush_time_full_cache`` writes some lines to memory before the
+flush, although no set receives more than 16 lines. In the last run 58 lines,
+each in a different set, were written during the fill and never read again,
+so the flush found 32,710 dirty lines and wrote exactly those. This is the
+fault that ``fill_evicts_nothing`` shows at a quarter of the size, where 7 of
+the 8,192 lines were written during the fill. It is an expected failure.
+The ``maint`` group takes about 20 minutes on one worker, most of it in the
+two fills of ``flush_time_full_cache``.
+
+Victims in flight
+~~~~~~~~~~~~~~~~~
+
+The ``victims`` group sends a load of a line shortly after the AW of the
+line's victim write, while memory holds the B for 400 cycles after the write
+data. A miss must then refill from the victim entry, so memory must see no
+read of the line, and the load must return the model's value. Every AR and
+AW transfer of the memory masters is recorded per line, and each trial
+checks that the write was still open when the load was sent. The load is
+sent 1, 2, 4, 8, 16 and 32 cycles after the AW, each time on a new line, and
+each test reports how many of the six loads refilled from the victim entry.
+All three tests are expected failures. In every trial the load waited for the
+B and then read the line from memory, with the right value.
+
+.. list-table:: Victims in flight tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``victim_hit_after_write_eviction``
+     - A line dirty in the L2 with no holder, evicted by a miss of another
+       port, both ports confined to one way.
+   * - ``victim_hit_after_write_back_invalidation``
+     - A line modified in an L1, evicted in the same way, so that the victim
+       data comes from the back-invalidation.
+   * - ``victim_hit_after_write_clean_invalidate``
+     - A line dirty in the L2 with no holder, moved to a victim entry by a
+       clean-and-invalidate by address, as the specification's table of
+       maintenance meetings describes.
 
 Mixed random traffic
 ~~~~~~~~~~~~~~~~~~~~
@@ -1047,11 +1166,23 @@ an L1, a refused command and mask, and prefetches issued.
      - 3,000 operations a port, 60% of them on the cold streams, memory
        latency of 150 to 166 cycles, and 800 DMA bursts of which most are
        full lines.
+   * - ``stress_slow_writes``
+     - 2,500 operations a port, memory writes answered 400 cycles after
+       their data, and a maintenance operation every 20 to 200 cycles, so
+       that requests find victims between their AW and their B in many
+       shapes. At least 50 requests must be sent to a line with its write
+       open, ReadShared and ReadUnique each both under traffic and during an
+       operation. The count by opcode, and how many of those lines were then
+       read from memory, are reported.
 
-The three cases run in one simulation. On one pytest worker, beside another
+The four cases run in one simulation. On one pytest worker, beside another
 simulation on a second one, ``stress_mixed`` took 141 seconds,
-``stress_streams`` 84 seconds and ``stress_hot_lines`` about three minutes, and
-all three pass. ``stress_hot_lines`` runs last, because a failed RTL assertion
+``stress_streams`` 84 seconds and ``stress_hot_lines`` about three minutes.
+``stress_slow_writes`` took 741 seconds on a machine loaded with other builds,
+where the other three took 360, 195 and 499 seconds. All four pass. In
+``stress_slow_writes`` 568 requests were sent to a line with its write open,
+511 of them during an operation, and 282 of those lines were then read from
+memory again. ``stress_slow_writes`` runs last, because a failed RTL assertion
 ends the simulation.
 
 Cover points
