@@ -5,7 +5,7 @@ from cocotbext.axi import AxiResp
 
 from tb.axi_memory import MemoryConfig
 from tb.io_master import DATA_BYTES, INCR, WRAP, beat_lanes, legal
-from tb.l1_model import L1Config, Load, Store
+from tb.l1_model import L1Config, Store
 from tb.protocol import LINE_BYTES, NUM_PORTS, line_of
 from tb.top_env import TopEnv
 from tb.traffic import ValueSource
