@@ -94,6 +94,7 @@ CASES = {
         "maint_done_interrupt",
         "flush_write_error_completes",
         "flush_time_full_cache",
+        "fill_evicts_nothing",
     ],
     "bringup": [
         "ports_open_and_hit_latency",
@@ -108,6 +109,24 @@ EXPECTED_FAILURES = {
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
     "reach 0.837 lines per cycle against a target of 0.85, and the throttle drops every prefetch chosen in the "
     "window, because demand misses keep nearly all 48 trackers of each bank busy",
+    "victim_hit_after_write_eviction": "a load sent 1 to 32 cycles after the AW of a dirty victim's write, with writes "
+    "answered 400 cycles later, waits for the B and reads memory instead of refilling from the victim entry",
+    "victim_hit_after_write_back_invalidation": "a load sent 1 to 32 cycles after the AW of the write of a victim "
+    "modified in an L1 waits for the B and reads memory instead of refilling from the victim entry",
+    "victim_hit_after_write_clean_invalidate": "a load sent 1 to 32 cycles after the AW of a clean-and-invalidate's "
+    "write waits for the B and reads memory, where the maintenance table says it refills from the victim entry",
+    "io_fast_id_passes_miss": "an I/O read and write of one ID that hit in the L2 are answered only after the read "
+    "and partial write of another ID sent 8 cycles earlier, which miss with a 400-cycle memory read",
+    "io_fast_id_passes_modified_line": "an I/O read and write of one ID that hit in the L2 are not answered while "
+    "the snoop responses for another ID's read and write of lines modified in an L1 are held",
+    "io_random_ids_independent": "over 360 random bursts of five IDs on hit and missing lines, no B or R is "
+    "answered ahead of an older burst of another ID, because the slave completes bursts in arrival order",
+    "io_throughput_read_miss": "full-line I/O reads of lines missing in the L2 move 0.648 R beats a cycle from one "
+    "ID and from eight, against 1.0, because the 32 read lines cover 128 cycles and a miss takes about 175",
+    "fill_evicts_nothing": "stores from eight ports to 16 new lines in each of 128 sets of every bank evict 7 "
+    "lines to memory, although a miss must take an invalid way first and no set holds more than 16 lines",
+    "atomic_forwards_counted": "BANK_ATOMIC_FORWARDS (0x0438 + 0x40 per bank) is not built, and its read is "
+    "answered with PSLVERR, where 64 back-to-back fetch-and-adds on one word must count 63",
 }
 
 # I/O-coherent port and use case 4
@@ -129,6 +148,38 @@ CASES["dma"] = [
     "io_read_poison_and_errors",
     "io_throughput",
     "io_reset_under_traffic",
+    "io_throughput_read_miss",
+]
+
+# I/O slave order between IDs
+GROUPS["io_order"] = {
+    "modules": ["tb_top_io_order"],
+    "seed": 23,
+}
+CASES["io_order"] = [
+    "io_fast_id_passes_miss",
+    "io_fast_id_passes_modified_line",
+    "io_random_ids_independent",
+]
+
+# hits on victims whose memory write has been sent
+GROUPS["victims"] = {
+    "modules": ["tb_top_victims"],
+    "seed": 25,
+}
+CASES["victims"] = [
+    "victim_hit_after_write_eviction",
+    "victim_hit_after_write_back_invalidation",
+    "victim_hit_after_write_clean_invalidate",
+]
+
+# forwarded atomics against the testbench's own count
+GROUPS["atomics"] = {
+    "modules": ["tb_top_atomics"],
+    "seed": 27,
+}
+CASES["atomics"] = [
+    "atomic_forwards_counted",
 ]
 
 # event counters against the testbench's own count
@@ -185,6 +236,7 @@ CASES["stress"] = [
     "stress_mixed",
     "stress_streams",
     "stress_hot_lines",
+    "stress_slow_writes",
 ]
 
 if PROFILE:
