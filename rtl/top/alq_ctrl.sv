@@ -305,6 +305,7 @@ module alq_ctrl
   logic maint_addr_hi_write;
   logic maint_set_way_write;
   logic maint_start;
+  logic maint_armed_q;
   logic maint_refused_q;
   maint_kind_e maint_kind_q;
   maint_target_e maint_target_q;
@@ -320,7 +321,19 @@ module alq_ctrl
   assign maint_addr_lo_write = apb_write && word_q == AddrMaintAddrLo;
   assign maint_addr_hi_write = apb_write && word_q == AddrMaintAddrHi;
   assign maint_set_way_write = apb_write && word_q == AddrMaintSetWay;
-  assign maint_start = maint_cmd_write && !maint_ctrl_busy_i && s_apb_pwdata_i[1:0] != '0;
+  // A starting command write is decoded in the setup phase, whose address and data hold through
+  // the access phase, so that the start to the maintenance engine is only qualified by penable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_armed_q <= 1'b0;
+    end else if (apb_setup) begin
+      maint_armed_q <= apb_word == AddrMaintCmd && s_apb_paddr_i[1:0] == '0 && s_apb_pwrite_i
+          && s_apb_pstrb_i[0] && s_apb_pwdata_i[1:0] != '0;
+    end
+  end
+
+  assign maint_start = maint_armed_q && s_apb_psel_i && s_apb_penable_i && ready_q
+      && !maint_ctrl_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
