@@ -1366,9 +1366,155 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes each unit at full size with the OpenROAD flow on
-ASAP7 and times it at the slow corner (WC) before placement, with a quarter
-of the 2,083 ps cycle taken by the neighbouring unit on every port. The
-figures below are from that target. Cells exclude the macros.
+ASAP7 and times it at the slow corner (WC) before placement, under the
+budgets between units below. Cells exclude the macros.
+
+Budgets between units
+~~~~~~~~~~~~~~~~~~~~~
+
+Each signal between two units gets one share of the 2,083 ps cycle for the
+sending unit, from the clock edge to its output pin, and 150 ps for the wire
+between the units. The receiving unit gets the rest, from its input pin to
+the capturing flop. A unit run therefore sets an output's maximum delay to
+the cycle minus the sender's share and an input's maximum delay to the
+sender's share plus the wire, and the clock uncertainty of 20 ps comes on
+top. When both unit runs meet the clock, the path between them does too.
+A path from an input to an output of one unit in the same cycle (a valid in
+and a pop out, say) must fit between the two shares less the wire.
+
+The shares are kept in one table beside the constraints, keyed by the signal
+name without its ``_i`` or ``_o`` suffix, which is the same on both sides.
+The table names a class for each signal, and a signal with no row stops the
+run of any unit of the top. Inputs of the block come from a flop outside it.
+Glue logic in ``alq_top`` (the lane filter toward the egresses, the OR of
+their ready outputs and the error report merge) is counted in the sender's
+share and must stay within a few gates.
+
+.. list-table:: Budget classes
+   :header-rows: 1
+
+   * - Class
+     - Sender (ps)
+     - Receiver (ps)
+     - Used for
+   * - block input
+     - 300
+     - 1,633
+     - inputs of the block, and the I/O port's dat credit to its egress
+   * - registered
+     - 500
+     - 1,433
+     - a flop, or a queue head read through a registered pointer
+   * - decoded
+     - 800
+     - 1,133
+     - a few gates on the sender's own state and registered inputs
+   * - state
+     - 900
+     - 1,033
+     - logic on the sender's own state
+   * - handshake
+     - 1,350
+     - 583
+     - a ready, pop or take computed from this cycle's inputs
+
+Every signal between units not listed below is in the registered class. The
+signals in the other classes are these.
+
+.. list-table:: Interfaces whose outputs are not registered
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Sender (ps)
+     - Receiver (ps)
+   * - ``bank_ing_req_pop``, ``bank_io_req_pop``, ``bank_pf_req_pop``
+     - bank arbiter
+     - ingress, I/O port, prefetcher
+     - 1,350
+     - 583
+   * - ``bank_ing_srsp_ready``
+     - bank
+     - ingress
+     - 1,350
+     - 583
+   * - ``egr_bank_rsp_ready``, ``egr_bank_dat_ready``, ``egr_bank_snp_ready``
+     - egress
+     - bank
+     - 1,350
+     - 583
+   * - ``bank_io_commit_ready``
+     - bank
+     - I/O port
+     - 1,350
+     - 583
+   * - ``bank_maint_take``
+     - bank
+     - maintenance engine
+     - 1,350
+     - 583
+   * - ``ctrl_ing_err_ready``
+     - error report merge in ``alq_top``
+     - ingress
+     - 1,350
+     - 583
+   * - ``mem_bank_rd_ready``, ``mem_bank_wr_ready``, ``mem_bank_wdat_ready``
+     - memory interface
+     - bank
+     - 900
+     - 1,033
+   * - ``bank_ctrl_err_valid``, ``bank_ctrl_err``
+     - bank, through the error report merge
+     - control
+     - 900
+     - 1,033
+   * - ``bank_maint_busy``
+     - bank
+     - maintenance engine
+     - 900
+     - 1,033
+   * - ``ctrl_maint_start``, ``ctrl_maint_cmd``
+     - control
+     - maintenance engine
+     - 900
+     - 1,033
+   * - ``maint_ctrl_done``
+     - maintenance engine
+     - control
+     - 900
+     - 1,033
+   * - ``maint_bank_drain``
+     - maintenance engine
+     - bank
+     - 900
+     - 1,033
+   * - ``maint_bank_valid``, ``maint_bank_op``
+     - maintenance engine
+     - bank
+     - 800
+     - 1,133
+
+The queue heads offered to the bank arbiter by the ingress, the I/O port and
+the prefetcher are registered, so the arbiter has 700 ps from a head at its
+input to its pop. The maintenance take has 400 ps from the engine's valid.
+
+For hold, no output may change earlier than 100 ps after the clock edge and
+every input is assumed to change no earlier. This stands for the clock
+insertion delay of the sending unit and its clock-to-output time, and
+routed units are checked against it at both corners. Outputs carry a load
+of 2 fF and inputs are driven by a ``BUFx2`` cell.
+
+Bank parts synthesized alone (arbiter, lookup pipe, data path, victim
+buffer, atomic unit) have no rows for their ports. They keep a quarter of
+the cycle outside each port, and only the whole-bank run checks the paths
+between them.
+
+Unit figures
+~~~~~~~~~~~~
+
+The figures below were measured with a quarter of the cycle outside every
+port, before the budgets above, unless the row says otherwise.
 
 .. list-table:: ``make synth``, full size, slow corner
    :header-rows: 1

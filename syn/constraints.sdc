@@ -1,19 +1,60 @@
 set clock_period 2083
-set port_max_delay [expr {$clock_period * 0.25}]
-
-# The minimum port delay stands for the neighbouring unit's clock insertion
-# delay and clock to output time. A smaller value makes every input path a
-# hold violation once the clock tree is built.
-set port_min_delay [expr {$clock_period * 0.10}]
+source [file join [file dirname $::env(SDC_FILE)] budgets.tcl]
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 20 [get_clocks clk]
 
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $port_max_delay -clock clk $data_inputs
-set_input_delay -min $port_min_delay -clock clk $data_inputs
-set_output_delay -max $port_max_delay -clock clk [all_outputs]
-set_output_delay -min $port_min_delay -clock clk [all_outputs]
+# group the port bits by interface
+set stems {}
+foreach direction {input output} ports [list [all_inputs -no_clocks] [all_outputs]] {
+  foreach port $ports {
+    regsub {(\[[0-9]+\])+$} [get_full_name $port] {} base
+    regsub {_[io]$} $base {} stem
+    dict lappend stems [list $direction $stem] $port
+  }
+}
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 2 [all_outputs]
+foreach key [dict keys $stems] {
+  lassign $key direction stem
+  set ports [dict get $stems $key]
+  set share ""
+  if {$direction == "input"} {
+    foreach pattern $budget_block_inputs {
+      if {[string match $pattern $stem]} {
+        set share [dict get $budget_classes block_input]
+        break
+      }
+    }
+  }
+  if {$share == ""} {
+    foreach {pattern class} $budget_table {
+      if {[string match $pattern $stem]} {
+        set share [dict get $budget_classes $class]
+        break
+      }
+    }
+  }
+
+  # Ports inside the bank have no row. A bank part synthesized alone keeps a
+  # quarter of the cycle outside on each side, and the whole bank checks the
+  # paths between its parts.
+  if {$share == "" && [lsearch -exact $budget_units $::env(DESIGN_NAME)] >= 0} {
+    error "no timing budget for port $stem of $::env(DESIGN_NAME)"
+  } elseif {$share == ""} {
+    set max_delay [expr {$clock_period * 0.25}]
+  } elseif {$direction == "input"} {
+    set max_delay [expr {$share + $budget_wire}]
+  } else {
+    set max_delay [expr {$clock_period - $share}]
+  }
+
+  if {$direction == "input"} {
+    set_input_delay -max $max_delay -clock clk $ports
+    set_input_delay -min $budget_hold -clock clk $ports
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $ports
+  } else {
+    set_output_delay -max $max_delay -clock clk $ports
+    set_output_delay -min [expr {-$budget_hold}] -clock clk $ports
+    set_load 2 $ports
+  }
+}
