@@ -37,9 +37,11 @@ module alq_fifo #(
   // fall-through hands the pushed word straight out of an empty fifo
   assign bypass = FALL_THROUGH && empty && push_valid_i;
 
+  // Without fall-through the head is read from the slots alone, so that no timing path runs
+  // from the push side to the pop side.
   assign push_ready_o = !full;
   assign pop_valid_o = !empty || bypass;
-  assign pop_data_o = empty ? push_data_i : slot_q[read_ptr_q];
+  assign pop_data_o = (FALL_THROUGH && empty) ? push_data_i : slot_q[read_ptr_q];
 
   assign push = push_valid_i && push_ready_o && !(bypass && pop_ready_i);
   assign pop = pop_valid_o && pop_ready_i && !bypass;
