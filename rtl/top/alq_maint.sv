@@ -201,7 +201,9 @@ module alq_maint
   // wait for the victim writes they have open. The operation completes when those are
   // answered. The banks must stay idle a few cycles each time, which covers the cycle
   // between a decision and the busy flag of the entry or the wait it started.
-  assign quiet = busy_q && !ctrl_maint_start_i && lane_idle == '1 && bank_busy_q == '0;
+  // A start comes only while the engine is idle, so quiet needs no term for it, which keeps the
+  // start off the drain and done outputs.
+  assign quiet = busy_q && lane_idle == '1 && bank_busy_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
