@@ -1710,6 +1710,44 @@ ingress offers the age of the entry behind each queue head, because the row
 of the next head must be known in the cycle it shows to keep the order
 exact.
 
+Layout
+~~~~~~
+
+``make pnr`` places and routes each build of ``PNR_BUILDS`` with the stock
+OpenROAD flow on ASAP7 at 480 MHz, from the same configuration and
+constraints as ``make synth``: the control unit whole, the memory interface
+at 16 trackers and 32 reads and 32 writes outstanding, and the bank at 64
+sets, 4 ways, 8 trackers and 4 victims. After routing, the parasitics are
+extracted and every build is timed for setup and hold at the slow (WC) and
+the fast (BC) corner. Hold is repaired with a margin of 20 ps.
+
+A build passes when all of the following hold. A check that does not run,
+a missing report section or a line of the summary that does not parse fails
+the build.
+
+* Every net is routed and the detailed router reports no DRC violation.
+* No setup or hold slack is negative at either corner.
+* The routed netlist, started from X in Icarus with the ASAP7 cell models,
+  leaves reset with every control output known.
+* One case of the unit's own testbench passes on the routed netlist in
+  Icarus with the ASAP7 cell models and the macro models.
+
+.. list-table:: Testbench case run on each routed netlist
+   :header-rows: 1
+
+   * - Build
+     - Testbench
+     - Case
+   * - control unit
+     - control unit testbench
+     - ``way_masks``
+   * - memory interface, reduced
+     - memory interface testbench
+     - ``random_traffic``
+   * - bank, reduced
+     - bank smoke testbench
+     - ``read_miss_then_hits``
+
 Protocol models
 ---------------
 

@@ -34,3 +34,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Hold is repaired with a margin because the estimate before routing differs from the
+# extracted parasitics that the final check uses.
+export HOLD_SLACK_MARGIN = 20

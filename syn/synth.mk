@@ -21,14 +21,17 @@ SYNTH_BUILDS ?= \
 	alq_atomic:alq_atomic: \
 	alq_bank:alq_bank:
 
+# routed builds, name:top:parameters:test, the test being the testbench folder under dv/tests,
+# its cocotb module and the case run on the routed netlist
 PNR_BUILDS ?= \
-	alq_ctrl:alq_ctrl: \
-	alq_mem_if_t16:alq_mem_if:Trackers=16,ReadsOutstanding=32,WritesOutstanding=32 \
-	alq_bank_s64_w4_t8:alq_bank:Sets=64,Ways=4,Trackers=8,Victims=4
+	alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks \
+	alq_mem_if_t16:alq_mem_if:Trackers=16,ReadsOutstanding=32,WritesOutstanding=32:mem_if/tb_alq_mem_if/random_traffic \
+	alq_bank_s64_w4_t8:alq_bank:Sets=64,Ways=4,Trackers=8,Victims=4:bank_unit/tb_bank_smoke/read_miss_then_hits
 
 SYN_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(SYN_HOME)/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
-SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 SYN_MACRO_MODELS = $(abspath $(SYN_HOME)/../dv)/tests/common/asap7_macro_models.sv
 
 .PHONY: synth pnr
@@ -43,20 +46,21 @@ synth pnr:
 	stage=$(if $(filter synth,$@),synth,final); \
 	rm -f $(SYN_WORK)/$@_summary.txt; \
 	for entry in $(if $(filter synth,$@),$(SYNTH_BUILDS),$(PNR_BUILDS)); do \
-	  IFS=: read -r name top params <<< "$$entry"; \
+	  IFS=: read -r name top params test <<< "$$entry"; \
 	  flow_args=(SYN_UNIT=$$top SYN_VARIANT=$$name "SYN_PARAMS=$${params//[=,]/ }"); \
 	  log=$(SYN_WORK)/$$name.$@.log; \
 	  results=$(SYN_WORK)/results/asap7/alq/$$name; \
-	  summary=$(SYN_WORK)/reports/asap7/alq/$$name/alq_$$stage.txt; \
-	  rm -f $$summary; \
-	  mkdir -p $$(dirname $$summary); \
+	  reports=$(SYN_WORK)/reports/asap7/alq/$$name; \
+	  summary=$$reports/alq_$$stage.txt; \
+	  rm -f $$summary $$reports/alq_$${stage}_paths.rpt; \
+	  mkdir -p $$reports; \
 	  echo "$@ $$name ($$top $$params), log $$log"; \
 	  start=$$(date +%s); \
 	  if ! $(SYN_ORFS) "$${flow_args[@]}" $(if $(filter synth,$@),synth,finish) > $$log 2>&1; then \
-	    echo "fail flow" >> $$summary; status=1; \
-	  elif ! $(SYN_ORFS) "$${flow_args[@]}" SYN_STAGE=$$stage RUN_SCRIPT=$(SYN_HOME)/timing.tcl \
-	      RUN_LOG_NAME_STEM=alq_timing run >> $$log 2>&1; then \
-	    status=1; \
+	    echo "fail flow" >> $$summary; \
+	  else \
+	    $(SYN_ORFS) "$${flow_args[@]}" SYN_STAGE=$$stage RUN_SCRIPT=$(SYN_HOME)/timing.tcl \
+	      RUN_LOG_NAME_STEM=alq_timing run >> $$log 2>&1 || echo "fail timing" >> $$summary; \
 	  fi; \
 	  if [ $@ = pnr ] && [ -f $$results/6_final.v ]; then \
 	    $(PYTHON) $(SYN_HOME)/netlist_tb.py $$results/6_final.v $$top > $$results/alq_netlist_tb.v && \
@@ -64,9 +68,18 @@ synth pnr:
 	      $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
 	    vvp -n $$results/alq_netlist_tb.vvp > $$results/alq_netlist_tb.out 2>&1 && \
 	    grep -q "^control outputs with x: 0$$" $$results/alq_netlist_tb.out && \
-	    echo "reset_from_x pass" >> $$summary || { echo "fail reset from x" >> $$summary; status=1; }; \
+	    echo "reset_from_x pass" >> $$summary || echo "fail reset from x" >> $$summary; \
+	    IFS=/ read -r test_dir test_module test_case <<< "$$test"; \
+	    $(PYTHON) $(SYN_HOME)/netlist_test.py --top $$top --test-dir $(SYN_HOME)/../dv/tests/$$test_dir \
+	      --module $$test_module --testcase $$test_case --build-dir $$results/netlist_test \
+	      $$results/6_final.v $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
+	    echo "netlist_test pass" >> $$summary || echo "fail netlist test $$test_case" >> $$summary; \
 	  fi; \
 	  { echo "$$name $$(date -u -d @$$(( $$(date +%s) - start )) +%H:%M:%S)"; \
 	    sed 's/^/  /' $$summary 2>/dev/null || echo "  fail no result"; } | tee -a $(SYN_WORK)/$@_summary.txt; \
+	  if ! $(PYTHON) $(SYN_HOME)/check_reports.py $$stage $$reports > $$reports/alq_check.txt 2>&1; then \
+	    status=1; \
+	    sed 's/^/  check: /' $$reports/alq_check.txt | tee -a $(SYN_WORK)/$@_summary.txt; \
+	  fi; \
 	done; \
 	exit $$status
