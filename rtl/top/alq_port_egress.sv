@@ -53,9 +53,10 @@ module alq_port_egress
   endfunction
 
   // dat buffer, two writes and one read a cycle
-  dat_msg_t                               dat_slot_q           [DatDepth];
+  dat_msg_t [    DatDepth-1:0]            dat_slot_q;
   logic     [     DatPtrW-1:0]            dat_write_ptr_q;
   logic     [     DatPtrW-1:0]            dat_read_ptr_q;
+  logic     [    DatDepth-1:0]            dat_read_sel_q;
   logic     [   DatCountW-1:0]            dat_count_q;
   logic     [   DatCountW-1:0]            dat_space;
   logic                                   dat_send;
@@ -142,8 +143,26 @@ module alq_port_egress
       .count_o           (dat_credits)
   );
 
+  // The head is read through a one-hot copy of the read pointer, because a binary select of the
+  // buffer slots takes too long to fan out over the whole message.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_read_sel_q <= DatDepth'(1);
+    end else if (dat_send) begin
+      dat_read_sel_q <= DatDepth'(1) << dat_advance(dat_read_ptr_q, 2'd1);
+    end
+  end
+
+  always_comb begin
+    egr_l1_dat_o = '0;
+    for (int slot = 0; slot < DatDepth; slot++) begin
+      if (dat_read_sel_q[slot]) begin
+        egr_l1_dat_o = egr_l1_dat_o | dat_slot_q[slot];
+      end
+    end
+  end
+
   assign egr_l1_dat_valid_o = dat_send;
-  assign egr_l1_dat_o = dat_slot_q[dat_read_ptr_q];
 
   // rsp merge
   logic                        rsp_valid_q;
