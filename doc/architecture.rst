@@ -1513,8 +1513,65 @@ between them.
 Unit figures
 ~~~~~~~~~~~~
 
+Each row of the first table is one ``make synth SYNTH_BUILDS="ENTRY"
+SYN_CORES=1`` run of the unit's own build entry under the budgets above.
+The prefetcher and the I/O port have not been run under them yet.
+
+.. list-table:: ``make synth`` under the budgets between units, full size, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst setup slack (ps)
+   * - control
+     - 20,413
+     - 3,343
+     - 0
+     - +145
+   * - memory interface
+     - 49,217
+     - 7,002
+     - 1
+     - +108
+   * - port ingress
+     - 50,511
+     - 6,240
+     - 0
+     - −375 (missed)
+   * - port egress
+     - 25,861
+     - 3,548
+     - 0
+     - +78
+   * - port egress, binary read pointer
+     - 26,277
+     - 3,536
+     - 0
+     - −54 (missed)
+   * - maintenance engine, start input in the quiet condition
+     - 14,635
+     - 2,757
+     - 0
+     - −414 (missed)
+
+The control unit first missed by 91 ps on its path from the APB inputs
+through the write decode to the maintenance start, and a starting command
+is now decoded in the setup phase. The memory interface first missed by
+336 ps on paths from the bank's write data to the AXI W channel through
+the empty W FIFO, which handed its input to its output even without
+fall-through, and no FIFO does so now. The ingress misses on its queue
+heads, which are read through the index FIFO's read pointer and a select of
+the sixteen entries, and are then matched against the operand queue for an
+atomic (855 ps against 500 ps). Meeting the registered class needs a head
+register per queue. The egress missed on its dat output, a select of the
+twelve buffer slots by the binary read pointer, which is now a one-hot copy
+of it. The maintenance engine missed on paths from the start input to the
+drain and done outputs, which are now taken off the start.
+
 The figures below were measured with a quarter of the cycle outside every
-port, before the budgets above, unless the row says otherwise.
+port, before the budgets above.
 
 .. list-table:: ``make synth``, full size, slow corner
    :header-rows: 1
