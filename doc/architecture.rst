@@ -1515,7 +1515,7 @@ Unit figures
 
 Each row of the first table is one ``make synth SYNTH_BUILDS="ENTRY"
 SYN_CORES=1`` run of the unit's own build entry under the budgets above.
-The prefetcher and the I/O port have not been run under them yet.
+The I/O port has not been run under them yet.
 
 .. list-table:: ``make synth`` under the budgets between units, full size, slow corner
    :header-rows: 1
@@ -1550,6 +1550,11 @@ The prefetcher and the I/O port have not been run under them yet.
      - 3,536
      - 0
      - −54 (missed)
+   * - prefetcher
+     - 25,374
+     - 3,589
+     - 0
+     - −10 (missed)
    * - maintenance engine, start input in the quiet condition
      - 14,635
      - 2,757
@@ -1568,7 +1573,10 @@ atomic (855 ps against 500 ps). Meeting the registered class needs a head
 register per queue. The egress missed on its dat output, a select of the
 twelve buffer slots by the binary read pointer, which is now a one-hot copy
 of it. The maintenance engine missed on paths from the start input to the
-drain and done outputs, which are now taken off the start.
+drain and done outputs, which are now taken off the start. The prefetcher
+misses by 10 ps on the path from a bank's pop, which arrives 583 ps before
+the edge, through the refill choice of its offer to the stream's record of
+placed prefetches.
 
 The figures below were measured with a quarter of the cycle outside every
 port, before the budgets above.
