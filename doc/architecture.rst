@@ -1555,6 +1555,11 @@ The I/O port has not been run under them yet.
      - 3,589
      - 0
      - −10 (missed)
+   * - maintenance engine
+     - 14,635
+     - 2,757
+     - 0
+     - +24
    * - maintenance engine, start input in the quiet condition
      - 14,635
      - 2,757
