@@ -482,27 +482,28 @@ module alq_prefetch
   for (genvar stream = 0; stream < Streams; stream++) begin : g_placed
     logic                 consumed;
     logic                 restarted;
-    logic                 placed;
+    logic                 placeable;
     logic [DistanceW-1:0] position;
     logic [   AheadW-1:0] kept;
+    logic [   AheadW-1:0] kept_placed;
 
     assign consumed = t2_write[stream] && t2_hit && t2_confirm_q;
     assign restarted = t2_write[stream] && !(t2_hit && t2_confirm_q);
-    assign placed = i1_load && i1_grant_q[stream] && !restarted &&
-        !(consumed && i1_position_q == '0);
+    assign placeable = i1_grant_q[stream] && !restarted && !(consumed && i1_position_q == '0);
     assign position = i1_position_q - DistanceW'(consumed);
     assign kept = consumed ? (placed_q[stream] >> 1) : placed_q[stream];
+    assign kept_placed = placeable ? (kept | (AheadW'(1) << position)) : kept;
 
+    // Both next values are ready before the load, which depends on a bank's late pop, so the
+    // load only picks between them.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         placed_q[stream] <= '0;
-      end else if (t2_write[stream] || placed) begin
+      end else if (t2_write[stream] || (i1_load && placeable)) begin
         if (restarted) begin
           placed_q[stream] <= '0;
-        end else if (placed) begin
-          placed_q[stream] <= kept | (AheadW'(1) << position);
         end else begin
-          placed_q[stream] <= kept;
+          placed_q[stream] <= i1_load ? kept_placed : kept;
         end
       end
     end
