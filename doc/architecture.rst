@@ -1551,6 +1551,11 @@ The I/O port has not been run under them yet.
      - 0
      - −54 (missed)
    * - prefetcher
+     - 25,568
+     - 3,589
+     - 0
+     - +5
+   * - prefetcher, load inside the placed record
      - 25,374
      - 3,589
      - 0
@@ -1579,9 +1584,10 @@ register per queue. The egress missed on its dat output, a select of the
 twelve buffer slots by the binary read pointer, which is now a one-hot copy
 of it. The maintenance engine missed on paths from the start input to the
 drain and done outputs, which are now taken off the start. The prefetcher
-misses by 10 ps on the path from a bank's pop, which arrives 583 ps before
-the edge, through the refill choice of its offer to the stream's record of
-placed prefetches.
+missed by 10 ps on the path from a bank's pop, which arrives 583 ps before
+the edge, through the refill choice of its offer to each stream's record of
+placed prefetches, whose next value is now computed before the load and
+only selected by it.
 
 The figures below were measured with a quarter of the cycle outside every
 port, before the budgets above.
