@@ -1515,7 +1515,6 @@ Unit figures
 
 Each row of the first table is one ``make synth SYNTH_BUILDS="ENTRY"
 SYN_CORES=1`` run of the unit's own build entry under the budgets above.
-The I/O port has not been run under them yet.
 
 .. list-table:: ``make synth`` under the budgets between units, full size, slow corner
    :header-rows: 1
@@ -1540,6 +1539,11 @@ The I/O port has not been run under them yet.
      - 6,240
      - 0
      - −375 (missed)
+   * - I/O port
+     - 54,798
+     - 9,518
+     - 10
+     - −549 (missed)
    * - port egress
      - 25,861
      - 3,548
@@ -1580,7 +1584,9 @@ fall-through, and no FIFO does so now. The ingress misses on its queue
 heads, which are read through the index FIFO's read pointer and a select of
 the sixteen entries, and are then matched against the operand queue for an
 atomic (855 ps against 500 ps). Meeting the registered class needs a head
-register per queue. The egress missed on its dat output, a select of the
+register per queue. The I/O port misses on its request to the banks, whose payload is
+selected from the write queue through the send pointer and the choice
+between a write and a read (1,029 ps against 500 ps). The egress missed on its dat output, a select of the
 twelve buffer slots by the binary read pointer, which is now a one-hot copy
 of it. The maintenance engine missed on paths from the start input to the
 drain and done outputs, which are now taken off the start. The prefetcher
