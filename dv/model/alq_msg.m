@@ -12,6 +12,8 @@ const
   IO_READS: true;
   IO_ERRORS: true;
   ATOMICS: true;
+  VICTIM_IN_FLIGHT: false;
+  IO_IDS: 1;
 
   -- verification aids only: setting one to false removes a fix, and the run must then fail
   FIX_WRITEBACK_HOLDER: true;
@@ -97,13 +99,17 @@ type
     match: boolean;
     wait: boolean;
     dirty: boolean;
+    open: boolean;
   end;
 
   IoWrite: record
     state: IoState;
     partial: boolean;
+    id: 0..IO_IDS-1;
     age: 0..1;
     failed: boolean;
+    flag: boolean;
+    guarded: boolean;
   end;
 
 var
@@ -118,6 +124,11 @@ var
   memory: array[Line] of Data;
   ioWrite: array[Line] of IoWrite;
   ioRead: record state: IoState; line: Line; end;
+
+  -- flag check: the line's value is a committed I/O write that followed a write of its ID
+  -- to the other line, and a core has read that value
+  flagValue: array[Line] of boolean;
+  seenFlag: array[Port] of array[Line] of boolean;
 
 -- channels
 
@@ -310,6 +321,18 @@ begin
   end;
 end;
 
+function Matches(l: Line): 0..WRITES;
+var n: 0..WRITES;
+begin
+  n := 0;
+  for i := 0 to WRITES - 1 do
+    if i < writes.count then
+      if writes.entry[i].line = l & writes.entry[i].match then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
 function OlderWrite(i: 0..WRITES - 1): boolean;
 begin
   return exists j: 0..WRITES - 1 do j < i & writes.entry[j].line = writes.entry[i].line end;
@@ -326,6 +349,7 @@ begin
   writes.entry[n].match := match;
   writes.entry[n].wait := wait;
   writes.entry[n].dirty := dirty;
+  writes.entry[n].open := false;
   writes.count := n + 1;
 end;
 
@@ -361,6 +385,7 @@ begin
     end;
   end;
   memory[l] := false;
+  flagValue[l] := false;
 end;
 
 -- way of the single-line bank
@@ -477,6 +502,23 @@ begin
   return bank[l].who;
 end;
 
+-- flag check
+
+function DataPending(m: Line): boolean;
+begin
+  return ioWrite[m].state != IoIdle & ioWrite[m].guarded;
+end;
+
+procedure ReadValue(p: Port; l: Line);
+begin
+  for m: Line do
+    if m != l then
+      assert !(seenFlag[p][m] & DataPending(l)) "core reads data older than a flag it has seen";
+    end;
+  end;
+  if flagValue[l] then seenFlag[p][l] := true; end;
+end;
+
 procedure Finish(l: Line);
 var p: Port;
 begin
@@ -512,6 +554,7 @@ begin
     p := bank[l].who.port;
     assert bank[l].data "atomic reads stale data";
     assert !AnyHolder(l) "atomic executes while an L1 holds the line";
+    ReadValue(p, l);
     Supersede(l);
     bank[l].data := true;
     bank[l].dirty := true;
@@ -713,8 +756,13 @@ begin
     memory[l] := true;
     ioWrite[l].state := IoIdle;
     undefine ioWrite[l].partial;
+    undefine ioWrite[l].id;
     undefine ioWrite[l].age;
     undefine ioWrite[l].failed;
+    undefine ioWrite[l].flag;
+    undefine ioWrite[l].guarded;
+    flagValue[l] := false;
+    for p: Port do seenFlag[p][l] := false; end;
   end;
   writes.count := 0;
   undefine writes.entry;
@@ -819,6 +867,7 @@ ruleset p: Port do
       error "grant on dat with no request";
     end;
     assert dat[p].msg[0].data "grant carries stale data";
+    ReadValue(p, l);
     cache[p][l].data := dat[p].msg[0].data;
     PopDat(p);
     PushSrsp(p, SrspCompAck, l, false, false, false);
@@ -1051,7 +1100,7 @@ ruleset l: Line do
     bank[l].phase := Ready;
   end;
 
-  -- the ready has reached the I/O port, which commits the writes of its ID in order
+  -- the ready has reached the I/O port, which commits the writes of one ID in AW order
   rule "I/O write commits"
     bank[l].kind = TxIoWrite & bank[l].phase = Ready & ioWrite[l].age = 0
     & (bank[l].present | ioWrite[l].failed | writes.count < WRITES)
@@ -1073,14 +1122,20 @@ ruleset l: Line do
       else
         AddWrite(l, true, false, false, false, true);
       end;
+      flagValue[l] := ioWrite[l].flag;
+    end;
+    for m: Line do
+      if ioWrite[m].state != IoIdle & m != l then
+        if ioWrite[m].id = ioWrite[l].id then ioWrite[m].age := 0; end;
+      end;
     end;
     ioWrite[l].state := IoIdle;
     undefine ioWrite[l].partial;
+    undefine ioWrite[l].id;
     undefine ioWrite[l].age;
     undefine ioWrite[l].failed;
-    for m: Line do
-      if ioWrite[m].state != IoIdle then ioWrite[m].age := 0; end;
-    end;
+    undefine ioWrite[l].flag;
+    undefine ioWrite[l].guarded;
     Complete(l);
   end;
 
@@ -1165,18 +1220,43 @@ end;
 ruleset i: 0..WRITES - 1 do
 
   rule "memory takes write"
-    i < writes.count & !writes.entry[i].wait & (!FIX_WRITE_HAZARD | !OlderWrite(i))
+    !VICTIM_IN_FLIGHT & i < writes.count & !writes.entry[i].wait & (!FIX_WRITE_HAZARD | !OlderWrite(i))
   ==>
   begin
     memory[writes.entry[i].line] := writes.entry[i].data;
     RemoveWrite(i);
   end;
 
+  -- a victim entry keeps matching while its write is open
+  rule "memory write sent"
+    VICTIM_IN_FLIGHT & i < writes.count & !writes.entry[i].wait & !writes.entry[i].open
+    & (!FIX_WRITE_HAZARD | !OlderWrite(i))
+  ==>
+  begin
+    writes.entry[i].open := true;
+  end;
+
+  rule "memory answers write"
+    VICTIM_IN_FLIGHT & i < writes.count & writes.entry[i].open
+  ==>
+  begin
+    memory[writes.entry[i].line] := writes.entry[i].data;
+    RemoveWrite(i);
+  end;
+
+  -- the victim buffer is nearly full
+  rule "pressure release"
+    VICTIM_IN_FLIGHT & i < writes.count & writes.entry[i].open & writes.entry[i].match
+  ==>
+  begin
+    writes.entry[i].match := false;
+  end;
+
 end;
 
--- I/O port on one write ID and one read ID, each request taken by its bank as it is sent
+-- I/O port with IO_IDS write IDs and one read ID, each request taken by its bank as it is sent
 
-ruleset l: Line; partial: boolean do
+ruleset l: Line; partial: boolean; id: 0..IO_IDS - 1 do
 
   rule "dma write"
     ioWrite[l].state = IoIdle & MayRequestIo()
@@ -1184,11 +1264,28 @@ ruleset l: Line; partial: boolean do
   begin
     ioWrite[l].state := IoAccepted;
     ioWrite[l].partial := partial;
+    ioWrite[l].id := id;
     ioWrite[l].failed := false;
     ioWrite[l].age := 0;
+    ioWrite[l].flag := false;
+    ioWrite[l].guarded := false;
     for m: Line do
-      if ioWrite[m].state != IoIdle & m != l then ioWrite[l].age := 1; end;
+      if ioWrite[m].state != IoIdle & m != l then
+        if ioWrite[m].id = id then ioWrite[l].age := 1; end;
+      end;
     end;
+
+    -- the flag check runs only with two IDs, so that the one-ID runs keep their state space
+    if IO_IDS > 1 & ioWrite[l].age = 1 then
+      ioWrite[l].flag := true;
+      for m: Line do
+        if ioWrite[m].state != IoIdle & m != l then
+          if ioWrite[m].id = id then ioWrite[m].guarded := true; end;
+        end;
+      end;
+      for p: Port do seenFlag[p][l] := false; end;
+    end;
+
     if bank[l].kind != TxNone then
       Chain(l, IoAgent(), TxIoWrite);
     else
@@ -1255,3 +1352,11 @@ invariant "a victim hit is the only copy"
 
 invariant "no dirty data lost"
   forall l: Line do Quiet(l) -> memory[l] end;
+
+invariant "one matchable victim entry per line"
+  forall l: Line do Matches(l) <= 1 end;
+
+invariant "a core that has seen a flag holds no older data"
+  forall p: Port do forall l: Line do forall m: Line do
+    (m != l & seenFlag[p][l] & DataPending(m)) -> !Holding(cache[p][m].state)
+  end end end;
