@@ -83,7 +83,10 @@ MODEL_THREADS ?= 2
 # model runs as MODEL or MODEL:NAME=VALUE,NAME=VALUE, which overrides constants
 # of dv/model/MODEL.m; each make model run stays under five minutes
 MODEL_RUNS ?= alq_msg:ATOMICS=false,REQUESTS=1 alq_msg:ATOMICS=false,IO_REQUESTS=0 \
-	alq_msg:IO_REQUESTS=0,REQUESTS=1 alq_msg:LINES=1 alq_pipe
+	alq_msg:IO_REQUESTS=0,REQUESTS=1 alq_msg:LINES=1 \
+	alq_msg:PORTS=1,IO_REQUESTS=0,VICTIM_IN_FLIGHT=true,VICTIMS=2 \
+	alq_msg:PORTS=1,ATOMICS=false,IO_READS=false,VICTIM_IN_FLIGHT=true \
+	alq_msg:PORTS=1,ATOMICS=false,REQUESTS=1,IO_READS=false,IO_ERRORS=false,IO_IDS=2 alq_pipe
 # three L1s on one line, three L1s with atomics and one request open, and the whole
 # message model at two and three L1s; the last two have not been run to the end
 MODEL_FULL_RUNS ?= alq_msg:PORTS=3,LINES=1 alq_msg:PORTS=3,IO_REQUESTS=0,REQUESTS=1 alq_msg alq_msg:PORTS=3

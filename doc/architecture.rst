@@ -1568,7 +1568,7 @@ Protocol models
 ---------------
 
 The coherence protocol is model-checked with rumur before its RTL is written.
-``make model`` generates, compiles and runs the message model in four
+``make model`` generates, compiles and runs the message model in seven
 configurations and the pipeline model once, each with two verifier threads
 (``MODEL_THREADS``), and fails unless every run ends with no error. Each run
 checks every invariant in every reachable state and rumur's deadlock check.
@@ -1599,19 +1599,32 @@ order. It holds one line, so a miss to the other line back-invalidates the
 first. Victim data and non-allocating I/O writes go through a queue of memory
 writes under the write-hazard rule.
 
+With ``VICTIM_IN_FLIGHT`` set, a memory write is first sent and stays open
+until memory answers with its B response, which is when memory takes the data.
+A victim entry whose write is open still matches, so a miss or an atomic on its
+line refills from the entry and reads no memory. The refill, a partial I/O
+write's merge and a full I/O write each make the entry drain-only, so it stops
+matching. A pressure release may end the matching of any open entry at any
+time, and a miss then waits for the B response and reads memory. A later write
+of the line is sent only after the B response of the open one. Without the
+constant, memory takes a write in one step, which models the earlier victim
+buffer, whose entry stopped matching at its last W beat.
+
 The L1s send ReadShared, ReadUnique, Upgrade, WriteBack, Evict and Atomic. An
 L1 may send an Atomic from I, S, E or M, keeps its copy while the Atomic is
 outstanding and answers snoops from it. The bank snoops every holder with
 SnpInv, the requester included, performs the atomic on its own copy, marks it
 dirty with no holder and answers on rsp with no acknowledgment.
 
-The I/O port has one write ID and one read ID. A write is full or partial and
-is taken by the bank when no older write of its line is in flight. It
-invalidates every holder, allocates a way only when one is free at its P3 and
-otherwise writes memory at commit, and is ready when its merge source is in
+The I/O port has ``IO_IDS`` write IDs and one read ID. A write is full or
+partial and is taken by the bank when no older write of its line is in flight.
+It invalidates every holder, allocates a way only when one is free at its P3
+and otherwise writes memory at commit, and is ready when its merge source is in
 hand (the owner's dirty data, the L2 copy, a victim entry or a memory fill).
 The memory fill may fail, and the ready then carries ``StatusBusError``. The
-port commits ready writes in the order of its ID. A commit installs the line
+port commits the ready writes of one ID in ``AW`` order and writes of different
+IDs in any order. At most one I/O write of a line is open at a time, so two
+writes to one line commit in their order trivially. A commit installs the line
 dirty, or queues a memory write behind every older write of the line, or after
 a failed fill releases the line unchanged and gives back the way it took. A
 read sends SnpDown to an owner, allocates on a miss like an L1 read and records
@@ -1643,6 +1656,13 @@ queue. Any message that a state does not expect ends the run with an error.
      - I/O writes of one ID commit in order, no L1 holds the line when an I/O
        write commits or an atomic executes, and memory writes and reads of a
        line follow the write-hazard rule
+   * - one matchable victim entry per line
+     - invariant over the memory write queue
+   * - flag before data (``IO_IDS`` of two)
+     - an I/O write issued while a write of its ID to the other line is open
+       writes a flag. A core that has read the flag must neither hold nor be
+       granted the other line while that data write is still open, which is
+       checked by an invariant and an assertion on every grant and atomic
    * - deadlock
      - rumur's deadlock check
 
@@ -1678,6 +1698,18 @@ once are covered only as far as those runs got.
      - every agent
      - 1
      - two, of any agents
+   * - ``alq_msg:PORTS=1,IO_REQUESTS=0,VICTIM_IN_FLIGHT=true,VICTIMS=2``
+     - one L1 with atomics, open memory writes, two victim entries
+     - 2
+     - two L1 requests
+   * - ``alq_msg:PORTS=1,ATOMICS=false,IO_READS=false,VICTIM_IN_FLIGHT=true``
+     - one L1 without atomics, I/O writes with fill errors, open memory writes
+     - 2
+     - two, of any agents
+   * - ``alq_msg:PORTS=1,ATOMICS=false,REQUESTS=1,IO_READS=false,IO_ERRORS=false,IO_IDS=2``
+     - one L1 without atomics, I/O writes on two IDs
+     - 2
+     - one L1 request and up to two I/O requests
    * - ``alq_msg:PORTS=3,LINES=1`` (``make model-full``)
      - every agent, three L1s
      - 1
@@ -1695,6 +1727,47 @@ once are covered only as far as those runs got.
      - 2
      - two, of any agents
 
+The three runs with ``VICTIM_IN_FLIGHT`` or ``IO_IDS`` set have one L1. At
+two L1s none of them finished within five minutes, even with one L1 request
+open and without atomics, I/O reads and fill errors, so these runs leave out
+every crossing of the new behaviour with a second L1 (snoops of another holder,
+forwarded data and upgrade races). The single L1 still writes back, evicts and
+is back-invalidated, and in the two victim runs it has requests open on both
+lines. Their results, from ``make model``, are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Checks
+     - Leaves out
+     - States
+   * - ``alq_msg:PORTS=1,IO_REQUESTS=0,VICTIM_IN_FLIGHT=true,VICTIMS=2``
+     - misses and atomics refilling from an entry whose write is open, the
+       entry made drain-only by the refill, pressure release, and a second
+       entry of the line queued behind the open write, with one matchable
+       entry per line, data and deadlock
+     - I/O agent, second L1
+     - 323,138, no error
+   * - ``alq_msg:PORTS=1,ATOMICS=false,IO_READS=false,VICTIM_IN_FLIGHT=true``
+     - full and partial I/O writes against an entry whose write is open, the
+       non-allocating I/O write queued behind it, and fill errors, with the
+       same checks
+     - atomics, I/O reads, a second victim entry, second L1
+     - 334,285, no error
+   * - ``alq_msg:PORTS=1,ATOMICS=false,REQUESTS=1,IO_READS=false,IO_ERRORS=false,IO_IDS=2``
+     - commits in per-ID order with the two IDs free to overtake each other,
+       the flag check, data and deadlock
+     - atomics, I/O reads, fill errors, a second L1 request, second L1
+     - 2,151,383, no error
+
+With ``FIX_IO_ID_ORDER`` set to false, I/O writes of one ID may commit out of
+order, and
+``alq_msg:ATOMICS=false,REQUESTS=1,IO_READS=false,IO_ERRORS=false,IO_IDS=2,FIX_IO_ID_ORDER=false``
+fails the flag check. The core holds the data line, the I/O agent writes
+the data line and then the flag line on one ID, the flag commits first, and the
+core reads the new flag while it still holds the old data.
+
 The L1s and the lines are scalarsets, so every run uses rumur's symmetry
 reduction over both. Rumur has no hash compaction. Its state packing, which is
 on by default, is the only compression used, and a run keeps every state it
@@ -1703,8 +1776,9 @@ has seen.
 The model leaves out prefetches, maintenance operations, poison, memory read
 errors other than the fill of a partial I/O write, atomic errors, the atomic
 unit's held copy, reset and credit return after reset (C5), the timing of the
-lookup pipes, way masks, more than one AXI ID per direction, and races that
-need three requests open at once. The liveness property (every request can
+lookup pipes, way masks, more than two write IDs and one read ID on the I/O
+port, two I/O writes of one line open at once, and races that need three
+requests open at once. The liveness property (every request can
 complete) was dropped, because its proof takes rumur more than 20 minutes at
 this size. With the open requests bounded, a request that can never complete
 fills the bound and shows as a deadlock.

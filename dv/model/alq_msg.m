@@ -21,6 +21,7 @@ const
   FIX_IO_BYPASS: true;
   FIX_IO_WRITE_UNMATCH: true;
   FIX_EVICT_BEFORE_RESPONSE: true;
+  FIX_IO_ID_ORDER: true;
 
 type
   Port: scalarset(PORTS);
@@ -1102,7 +1103,7 @@ ruleset l: Line do
 
   -- the ready has reached the I/O port, which commits the writes of one ID in AW order
   rule "I/O write commits"
-    bank[l].kind = TxIoWrite & bank[l].phase = Ready & ioWrite[l].age = 0
+    bank[l].kind = TxIoWrite & bank[l].phase = Ready & (ioWrite[l].age = 0 | !FIX_IO_ID_ORDER)
     & (bank[l].present | ioWrite[l].failed | writes.count < WRITES)
   ==>
   begin
