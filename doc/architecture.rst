@@ -747,11 +747,20 @@ I/O-coherent port
 
 The I/O port (``alq_io_port``) turns AXI4 bursts into line requests and
 presents them to the banks as source ``Ports`` of every bank arbiter. It has a
-write half (``alq_io_write``) and a read half (``alq_io_read``), each with a
-ring of 32 line tags that are allocated, used and freed in order. The tag is
-the ``txn`` of the line request, so read tags and write tags are separate
-spaces. Beat addresses are stepped in the 4 KB page with one 12-bit adder, and
-a new line starts at every beat whose line differs from the beat before.
+write half (``alq_io_write``) and a read half (``alq_io_read``), each with 32
+line tags. A line takes the lowest free tag, and the tag is freed when the
+line is done, so tags are freed out of order. The tag is the ``txn`` of the
+line request, so read tags and write tags are separate spaces. Beat addresses
+are stepped in the 4 KB page with one 12-bit adder, and a new line starts at
+every beat whose line differs from the beat before.
+
+Each half keeps the order within an AXI ID with a chain through its tags.
+Per ID it holds the tag of the ID's youngest line and whether that line is
+still open, and per tag the tag of the line before it of the same ID and a
+wait flag. A line that is recorded while the ID's previous line is open waits,
+and the flag is cleared when that line leaves (its commit read for a write,
+its move into the return pipeline for a read). Lines of different IDs wait
+for nothing of each other.
 
 Writes
 ~~~~~~
@@ -762,55 +771,57 @@ written into the line buffer, a 64-row by 256-bit register file with a bit
 mask, at the row of its tag and half line, so a later beat to the same bytes
 overwrites the earlier one. The byte strobes of the line being assembled are
 collected in a register. At the line's last beat the strobes go to a 32-row
-strobe buffer and a record of the line (address, I/O class, full flag, last
-line of the burst, ID, age) is kept for the tag.
+strobe buffer, a record of the line (address, I/O class, full flag, last
+line of the burst, ID, age) is kept for the tag, and the tag joins the send
+queue.
 
-Lines are sent in ring order, one at a time. The next line is shown to its
-bank only after the previous one has been popped, only when no sent and
-uncommitted write has the same line, and only when the last write popped by
-that bank has been accepted. That compare covers all 32 records and is
-registered, so a line waits at least one cycle after the previous pop. A flag
-per bank is set by the pop of a write and cleared by the bank's acceptance,
-about five cycles later when an entry is free. Every write is therefore sent
-after the previous write of its ID has been taken, two writes to one line are
-never in a bank together, and a bank never holds a write younger than one
-still waiting there for its entry.
+Lines are sent in the order of the send queue, one at a time. The next line
+is shown to its bank only after the previous one has been popped, only when
+no sent and uncommitted write has the same line, and only when the last write
+popped by that bank has been accepted. That compare covers all 32 records and
+is registered, so a line waits at least one cycle after the previous pop. A
+flag per bank is set by the pop of a write and cleared by the bank's
+acceptance, about five cycles later when an entry is free. Two writes to one
+line are therefore never in a bank together and commit in the order of their
+last beats, and a bank never holds a write younger than one still waiting
+there for its entry.
 
 Write ready from the four banks is recorded per tag, with the tracker entry
-and the fill status. Commits are also made in ring order. A commit reader
-fetches the two rows and strobes of the oldest ready line into a four-beat
-commit queue, and the queue's head is offered to its bank until accepted. The
-B response of a burst is queued when the second commit beat of its last line
-is accepted, and carries ``SLVERR`` when any of its lines had a failed fill.
-The B queue holds 16 responses, and the last commit beat of a burst waits
-while it is full.
-
-Committing every write in ring order is stronger than the per-ID order the
-specification requires, and it makes two writes to one line from different IDs
-commit in arrival order. The cost is that a slow fill for one ID's partial
-line also holds back the commits and B responses of every younger write of
-other IDs.
+and the fill status. A line may commit once it is ready and not waiting for an
+earlier line of its ID, and a round-robin choice over the tags picks one such
+line. The commit reader fetches its two rows and strobes into a four-beat
+commit queue, and the queue's head is offered to its bank until accepted.
+Because the queue keeps the order of the reads, the lines of one ID commit in
+the order of their chain. The B response of a burst is queued when the second
+commit beat of its last line is accepted, and carries ``SLVERR`` when any of
+its lines had a failed fill, collected in a flag per ID because the lines of
+bursts of different IDs commit interleaved. The B queue holds 16 responses,
+and the last commit beat of a burst waits while it is full.
 
 Reads
 ~~~~~
 
-An AR burst is put into a split queue (four bursts) and a return queue (16
-bursts). The splitter walks the burst one beat a cycle and, at each new line,
-takes the next read tag and pushes a line request into one of eight
-four-entry queues, by bank and pipe. Each queue's head is shown to its bank.
-A write shown to the same bank and pipe goes first, and a head once shown
-stays until popped.
+An AR burst is put into a four-entry split queue. The splitter walks the
+burst one beat a cycle and, at each new line, takes a free read tag, records
+where the line's beats start (ID, address, size, burst type, length and the
+beat count so far) and pushes a line request into one of eight four-entry
+queues, by bank and pipe. Each queue's head is shown to its bank. A write
+shown to the same bank and pipe goes first, and a head once shown stays until
+popped.
 
 Read data arrives from the I/O egress as two 256-bit beats per line and is
 written into the reorder buffer, a 64-row register file indexed by tag and
 beat, with the beat's error flag and word poison. Every beat has its row from
 the request on, so a credit is returned as soon as a beat arrives, and eight
-credits keep the egress streaming. The return walker steps through the head
-burst of the return queue in order, reads the row of each R beat once that
-half line has arrived, and frees the tag with the line's last beat. That beat
-also waits for the half line it does not read, so that a late beat never lands
-in the tag's next line. R beats of different IDs also leave in AR order. R beats pass through an
-eight-entry queue, and ``RREADY`` back-pressure never reaches the banks.
+credits keep the egress streaming. A line whose two halves have arrived and
+that does not wait for an earlier line of its ID can be taken, round robin,
+into a one-line next register. The return walker steps through the beats of
+its current line from the line's record, one R beat a cycle, reads the row of
+each beat, and frees the tag with the line's last beat, in the same cycle
+loading the next line from the next register. R beats of one burst therefore
+leave in order, and bursts of different IDs interleave at line boundaries.
+R beats pass through an eight-entry queue, and ``RREADY`` back-pressure never
+reaches the banks.
 
 Throughput
 ~~~~~~~~~~
@@ -1010,10 +1021,11 @@ and a completion never needs a new tracker or victim entry, because a miss
 takes its victim entry at P3. New requests wait in their queues or replay
 slots and are chosen oldest first.
 
-I/O writes commit in the order the port received them, so the oldest
-uncommitted write must always be able to complete. That write is never held
-by the port, because every older write has committed and released the bank's
-acceptance flag. In its bank it finds no younger I/O write, since the port sent
+I/O writes of one AXI ID commit in the order the port received them, and a
+write can wait for the commit of an older write of its ID or of its line, so
+the oldest uncommitted write must always be able to complete. That write is
+never held by the port, because every older write has committed and released
+the bank's acceptance flag. In its bank it finds no younger I/O write, since the port sent
 that bank nothing after it while it waited for its entry. Every other holder of
 an entry there completes without it: an older write has committed and only
 installs its line or writes memory, an I/O read needs only the port's read
@@ -1021,7 +1033,8 @@ buffer, which it owns from its request, and a core request or prefetch
 completes under the L1 obligations of the interface specification, also when
 chained behind one of these. Entries are therefore freed, and the write, retried
 in age order, takes one. From then on it waits only for snoops, a fill and its
-own commit, none of which depends on a younger write. Accepting a write at its
+own commit, none of which depends on a younger write, since writes of other
+IDs commit without regard to it. Accepting a write at its
 pop instead would let younger writes of other IDs take the free entries of the
 bank while the oldest is being retried, and core requests chained behind them
 take the rest, and then no write could ever commit.

@@ -1108,10 +1108,6 @@ accepted, so a master must not make its first W beat wait for ``AWREADY``.
      - 16
    * - read bursts accepted on AR and not yet split into line requests
      - 4
-   * - read bursts accepted on AR whose last R beat has not been read from
-       the line buffer (beats waiting in the eight-beat R queue are not
-       counted)
-     - 16
    * - read lines between their request and their last R beat
      - 32
 
@@ -1133,8 +1129,15 @@ Ordering and visibility
        sent after the commit of its last line, so B responses of one ID
        return in ``AW`` order
    * - reads of one ID
-     - R beats returned in ``AR`` order
-   * - bursts of different IDs, and reads against writes
+     - R beats returned in ``AR`` order, and no beat of another burst of the
+       same ID comes between the beats of one burst
+   * - writes of different IDs
+     - no order; B responses return in the order in which the bursts' last
+       lines commit
+   * - reads of different IDs
+     - no order; R beats of bursts of different IDs interleave, but only
+       between line runs (below)
+   * - reads against writes
      - no order; a master that needs one waits for B or the last R beat
    * - a committed write
      - visible to every later request from any core or from the I/O slave,
@@ -1149,6 +1152,15 @@ Ordering and visibility
    * - an I/O read and an I/O write to one line in flight together
      - the read returns the line either before or after the write; which is
        free
+
+A read burst is returned in line runs, one run for each line request of the
+burst, that is, the consecutive beats of the burst that fall in one 64-byte
+line. The beats of a run are sent together, so R switches from one ID to
+another only after the last beat of a run. The responses of one ID wait for
+the lines of other IDs only where those share a resource: a write waiting to
+be sent (see the rules below) holds back the sending of every later write,
+and all IDs share the 32 write lines, the 32 read lines and the B and R
+queues.
 
 A DMA engine that writes a buffer and then a flag with one ID therefore never
 lets a core see the flag before the buffer, whatever banks they fall in.

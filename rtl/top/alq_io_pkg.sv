@@ -7,7 +7,6 @@ package alq_io_pkg;
 
   // line tags, one space for writes and one for reads
   localparam int unsigned IoTags = 1 << TxnW;
-  localparam int unsigned IoPtrW = TxnW + 1;
 
   // dat beats the i/o egress may send ahead of the port's credits
   localparam int unsigned IoDatCredits = 8;

@@ -34,14 +34,14 @@ module alq_io_read
 );
 
   localparam int unsigned SplitDepth = 4;
-  localparam int unsigned ReturnDepth = 16;
   localparam int unsigned RDepth = 8;
   localparam int unsigned RCountW = $clog2(RDepth + 1);
   localparam int unsigned RfLatency = 3;
   localparam int unsigned MetaCountW = $clog2(RfLatency + 1);
   localparam int unsigned RowW = BeatW + WordsPerBeat + 1;
+  localparam int unsigned IoIds = 1 << IoIdW;
 
-  // no fill level is needed from the burst queues, nor a count from the credits
+  // no fill level is needed from the burst queue, nor a count from the credits
   /* verilator lint_off PINCONNECTEMPTY */
 
   typedef struct packed {
@@ -49,6 +49,16 @@ module alq_io_read
     beat_poison_t     poison;
     logic [BeatW-1:0] data;
   } rd_row_t;
+
+  // where a line's beats start in its burst
+  typedef struct packed {
+    logic [IoIdW-1:0]    id;
+    logic [PageW-1:0]    addr;
+    logic [AxiLenW-1:0]  count;
+    logic [AxiLenW-1:0]  len;
+    logic [AxiSizeW-1:0] size;
+    logic [1:0]          burst;
+  } rd_line_t;
 
   typedef struct packed {
     logic [IoIdW-1:0] id;
@@ -64,26 +74,14 @@ module alq_io_read
     logic               last;
   } r_beat_t;
 
-  // ring pointers: lines requested, lines returned
-  logic      [IoPtrW-1:0] alloc_ptr_q;
-  logic      [IoPtrW-1:0] head_ptr_q;
+  // burst queue
+  logic      split_space;
+  logic      split_valid;
+  // the split needs no class from the queue, which is sent with the request
+  io_burst_t split_head;
+  logic      split_pop;
 
-  // burst queues, one for the split and one for the return
-  logic                   split_space;
-  logic                   return_space;
-  logic                   ar_fire;
-  // the split needs no id and the return no class
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   split_valid;
-  io_burst_t              split_head;
-  logic                   split_pop;
-  logic                   return_valid;
-  io_burst_t              return_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                   return_pop;
-
-  assign ar_ready_o = init_done_i && split_space && return_space;
-  assign ar_fire = ar_valid_i && ar_ready_o;
+  assign ar_ready_o = init_done_i && split_space;
 
   alq_fifo #(
       .DEPTH(SplitDepth),
@@ -91,7 +89,7 @@ module alq_io_read
   ) u_split_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(ar_fire),
+      .push_valid_i(ar_valid_i && ar_ready_o),
       .push_ready_o(split_space),
       .push_data_i (ar_burst_i),
       .pop_valid_o (split_valid),
@@ -100,20 +98,38 @@ module alq_io_read
       .count_o     ()
   );
 
-  alq_fifo #(
-      .DEPTH(ReturnDepth),
-      .WIDTH($bits(io_burst_t))
-  ) u_return_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(ar_fire),
-      .push_ready_o(return_space),
-      .push_data_i (ar_burst_i),
-      .pop_valid_o (return_valid),
-      .pop_ready_i (return_pop),
-      .pop_data_o  (return_head),
-      .count_o     ()
-  );
+  // tags, taken by a line request and freed by the line's last r beat, lowest first
+  logic [IoTags-1:0] free_q;
+  logic              tag_free;
+  txn_t              free_tag;
+  logic              request;
+  logic              line_free;
+  txn_t              cur_tag_q;
+
+  assign tag_free = free_q != '0;
+
+  always_comb begin
+    free_tag = '0;
+    for (int tag = IoTags - 1; tag >= 0; tag--) begin
+      if (free_q[tag]) begin
+        free_tag = TxnW'(tag);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      for (int tag = 0; tag < IoTags; tag++) begin
+        if (request && (free_tag == TxnW'(tag))) begin
+          free_q[tag] <= 1'b0;
+        end else if (line_free && (cur_tag_q == TxnW'(tag))) begin
+          free_q[tag] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // split, one beat a cycle, a line request where a line starts
   logic               split_open_q;
@@ -121,26 +137,27 @@ module alq_io_read
   logic [  PageW-1:0] split_addr_q;
   logic [AxiLenW-1:0] split_count_q;
   logic [  PageW-1:0] split_addr;
+  logic [AxiLenW-1:0] split_count;
   logic [  PageW-1:0] split_next;
   logic               split_last;
   logic               split_line_end;
-  logic               ring_free;
   logic               split_step;
 
   assign split_addr = split_open_q ? split_addr_q : split_head.addr[PageW-1:0];
+  assign split_count = split_open_q ? split_count_q : '0;
   assign split_next = next_beat_addr(split_addr, split_head.size, split_head.len, split_head.burst);
-  assign split_last = (split_open_q ? split_count_q : '0) == split_head.len;
+  assign split_last = split_count == split_head.len;
   assign split_line_end = split_last
       || (split_addr[PageW-1:LineOffW] != split_next[PageW-1:LineOffW]);
-  assign ring_free = (alloc_ptr_q - head_ptr_q) != IoPtrW'(IoTags);
 
-  assign rd_req_valid_o = split_valid && !split_line_open_q && ring_free;
-  assign split_step = split_valid && (split_line_open_q || (ring_free && rd_req_ready_i));
+  assign rd_req_valid_o = split_valid && !split_line_open_q && tag_free;
+  assign request = rd_req_valid_o && rd_req_ready_i;
+  assign split_step = split_valid && (split_line_open_q || (tag_free && rd_req_ready_i));
   assign split_pop = split_step && split_last;
 
   assign rd_req_o = '{
           line: {split_head.addr[PaW-1:PageW], split_addr[PageW-1:LineOffW]},
-          tag: alloc_ptr_q[TxnW-1:0],
+          tag: free_tag,
           io_class: split_head.io_class,
           full: 1'b0,
           age: age_i
@@ -159,15 +176,23 @@ module alq_io_read
   always_ff @(posedge clk_i) begin
     if (split_step) begin
       split_addr_q  <= split_next;
-      split_count_q <= (split_open_q ? split_count_q : '0) + AxiLenW'(1);
+      split_count_q <= split_count + AxiLenW'(1);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_ptr_q <= '0;
-    end else if (split_step && !split_line_open_q) begin
-      alloc_ptr_q <= alloc_ptr_q + IoPtrW'(1);
+  // line records
+  rd_line_t record_q[IoTags];
+
+  always_ff @(posedge clk_i) begin
+    if (request) begin
+      record_q[free_tag] <= '{
+          id: split_head.id,
+          addr: split_addr,
+          count: split_count,
+          len: split_head.len,
+          size: split_head.size,
+          burst: split_head.burst
+      };
     end
   end
 
@@ -213,77 +238,6 @@ module alq_io_read
       .pending_o      ()
   );
 
-  // return, one beat a cycle in burst order
-  logic                      return_open_q;
-  logic     [     PageW-1:0] return_addr_q;
-  logic     [   AxiLenW-1:0] return_count_q;
-  logic     [     PageW-1:0] return_addr;
-  logic     [     PageW-1:0] return_next;
-  logic                      return_last;
-  logic                      return_line_end;
-  logic     [  QuarterW-1:0] return_quarter;
-  txn_t                      return_tag;
-  logic                      return_arrived;
-  logic                      return_step;
-  logic                      line_free;
-  logic     [   RCountW-1:0] r_count;
-  logic     [MetaCountW-1:0] r_inflight;
-  logic                      r_space;
-  rd_meta_t                  return_meta;
-  rd_meta_t                  out_meta;
-
-  assign return_addr = return_open_q ? return_addr_q : return_head.addr[PageW-1:0];
-  assign return_next = next_beat_addr(
-      return_addr, return_head.size, return_head.len, return_head.burst
-  );
-  assign return_last = (return_open_q ? return_count_q : '0) == return_head.len;
-  assign return_line_end = return_last
-      || (return_addr[PageW-1:LineOffW] != return_next[PageW-1:LineOffW]);
-  assign return_quarter = return_addr[LineOffW-1:LineOffW-QuarterW];
-  assign return_tag = head_ptr_q[TxnW-1:0];
-  // a line's last beat also waits for the half it does not read, because its
-  // tag is freed with that beat and a late beat would land in the next line
-  assign return_arrived = (head_ptr_q != alloc_ptr_q) && (return_line_end
-      ? (arrived_q[return_tag] == '1) : arrived_q[return_tag][return_quarter[1]]);
-
-  assign r_space = (r_count + RCountW'(r_inflight)) < RCountW'(RDepth);
-  assign return_step = return_valid && return_arrived && r_space;
-  assign return_pop = return_step && return_last;
-  assign line_free = return_step && return_line_end;
-  assign data_read = return_step;
-  assign data_raddr = {return_tag, return_quarter[1]};
-
-  // a beat of 16 bytes reads both words of its quarter unless it starts in the upper one
-  assign return_meta = '{
-          id: return_head.id,
-          last: return_last,
-          upper: return_quarter[0],
-          words: {return_addr[3] || (return_head.size == AxiSizeW'(4)), !return_addr[3]}
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      return_open_q <= 1'b0;
-    end else if (return_step) begin
-      return_open_q <= !return_last;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (return_step) begin
-      return_addr_q  <= return_next;
-      return_count_q <= (return_open_q ? return_count_q : '0) + AxiLenW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_ptr_q <= '0;
-    end else if (line_free) begin
-      head_ptr_q <= head_ptr_q + IoPtrW'(1);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrived_q <= '0;
@@ -293,11 +247,178 @@ module alq_io_read
           if (egr_io_dat_valid_i && (egr_io_dat_i.txn == TxnW'(tag))
               && (egr_io_dat_i.beat == 1'(beat))) begin
             arrived_q[tag][beat] <= 1'b1;
-          end else if (line_free && (return_tag == TxnW'(tag))) begin
+          end else if (line_free && (cur_tag_q == TxnW'(tag))) begin
             arrived_q[tag][beat] <= 1'b0;
           end
         end
       end
+    end
+  end
+
+  // order within an id: a line waits until the previous line of its id has
+  // been taken for return, and lines are returned in the order taken
+  txn_t [ IoIds-1:0] tail_tag_q;
+  logic [ IoIds-1:0] tail_open_q;
+  txn_t [IoTags-1:0] prev_q;
+  logic [IoTags-1:0] wait_q;
+  logic              take;
+  txn_t              take_tag;
+  logic [ IoIdW-1:0] take_id;
+  logic [ IoIdW-1:0] request_id;
+  logic              tail_taken;
+
+  assign request_id = split_head.id;
+  assign take_id = record_q[take_tag].id;
+  assign tail_taken = take && tail_open_q[request_id] && (tail_tag_q[request_id] == take_tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_open_q <= '0;
+    end else begin
+      for (int id = 0; id < IoIds; id++) begin
+        if (request && (request_id == IoIdW'(id))) begin
+          tail_open_q[id] <= 1'b1;
+        end else if (take && (take_id == IoIdW'(id)) && (tail_tag_q[id] == take_tag)) begin
+          tail_open_q[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request) begin
+      tail_tag_q[request_id] <= free_tag;
+      prev_q[free_tag]       <= tail_tag_q[request_id];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int tag = 0; tag < IoTags; tag++) begin
+        if (request && (free_tag == TxnW'(tag))) begin
+          wait_q[tag] <= tail_open_q[request_id] && !tail_taken;
+        end else if (take && (prev_q[tag] == take_tag)) begin
+          wait_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // next line, round robin over the lines that have arrived and are free to go
+  logic [IoTags-1:0] taken_q;
+  logic [IoTags-1:0] take_request;
+  logic [IoTags-1:0] take_grant;
+  logic              next_valid_q;
+  txn_t              next_tag_q;
+  logic              load;
+
+  always_comb begin
+    for (int tag = 0; tag < IoTags; tag++) begin
+      take_request[tag] = !free_q[tag] && !taken_q[tag] && !wait_q[tag] && (arrived_q[tag] == '1);
+    end
+  end
+
+  alq_arb_rr #(
+      .N(IoTags)
+  ) u_take_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(take_request),
+      .grant_o  (take_grant),
+      .accept_i (take)
+  );
+
+  always_comb begin
+    take_tag = '0;
+    for (int tag = 0; tag < IoTags; tag++) begin
+      if (take_grant[tag]) begin
+        take_tag = take_tag | TxnW'(tag);
+      end
+    end
+  end
+
+  assign take = (take_request != '0) && (!next_valid_q || load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      for (int tag = 0; tag < IoTags; tag++) begin
+        if (take && (take_tag == TxnW'(tag))) begin
+          taken_q[tag] <= 1'b1;
+        end else if (line_free && (cur_tag_q == TxnW'(tag))) begin
+          taken_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+    end else if (take || load) begin
+      next_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      next_tag_q <= take_tag;
+    end
+  end
+
+  // return of the current line, one beat a cycle; the next line is loaded as
+  // the current one ends, and lines of different ids interleave only there
+  logic                      cur_valid_q;
+  rd_line_t                  cur_q;
+  logic     [     PageW-1:0] cur_next;
+  logic                      cur_last;
+  logic                      cur_line_end;
+  logic     [  QuarterW-1:0] cur_quarter;
+  logic                      step;
+  logic     [   RCountW-1:0] r_count;
+  logic     [MetaCountW-1:0] r_inflight;
+  logic                      r_space;
+  rd_meta_t                  return_meta;
+  rd_meta_t                  out_meta;
+
+  assign cur_next = next_beat_addr(cur_q.addr, cur_q.size, cur_q.len, cur_q.burst);
+  assign cur_last = cur_q.count == cur_q.len;
+  assign cur_line_end = cur_last || (cur_q.addr[PageW-1:LineOffW] != cur_next[PageW-1:LineOffW]);
+  assign cur_quarter = cur_q.addr[LineOffW-1:LineOffW-QuarterW];
+
+  assign r_space = (r_count + RCountW'(r_inflight)) < RCountW'(RDepth);
+  assign step = cur_valid_q && r_space;
+  assign line_free = step && cur_line_end;
+  assign load = next_valid_q && (!cur_valid_q || line_free);
+  assign data_read = step;
+  assign data_raddr = {cur_tag_q, cur_quarter[1]};
+
+  // a beat of 16 bytes reads both words of its quarter unless it starts in the upper one
+  assign return_meta = '{
+          id: cur_q.id,
+          last: cur_last,
+          upper: cur_quarter[0],
+          words: {cur_q.addr[3] || (cur_q.size == AxiSizeW'(4)), !cur_q.addr[3]}
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+    end else if (load || line_free) begin
+      cur_valid_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      cur_tag_q <= next_tag_q;
+      cur_q     <= record_q[next_tag_q];
+    end else if (step) begin
+      cur_q.addr  <= cur_next;
+      cur_q.count <= cur_q.count + AxiLenW'(1);
     end
   end
 

@@ -38,6 +38,7 @@ module alq_io_write
 );
 
   localparam int unsigned AwDepth = 4;
+  localparam int unsigned IoIds = 1 << IoIdW;
   localparam int unsigned BDepth = 16;
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
@@ -76,17 +77,11 @@ module alq_io_write
     io_commit_t       commit;
   } commit_beat_t;
 
-  // ring pointers: lines assembled, popped by their bank, commit reads issued, committed
-  logic      [IoPtrW-1:0] done_ptr_q;
-  logic      [IoPtrW-1:0] send_ptr_q;
-  logic      [IoPtrW-1:0] read_ptr_q;
-  logic      [IoPtrW-1:0] commit_ptr_q;
-
   // burst queue
-  logic                   aw_space;
-  logic                   aw_head_valid;
-  io_burst_t              aw_head;
-  logic                   aw_pop;
+  logic      aw_space;
+  logic      aw_head_valid;
+  io_burst_t aw_head;
+  logic      aw_pop;
 
   alq_fifo #(
       .DEPTH(AwDepth),
@@ -105,6 +100,39 @@ module alq_io_write
 
   assign aw_ready_o = init_done_i && aw_space;
 
+  // tags, taken by a line at its first beat and freed by its commit, lowest first
+  logic [IoTags-1:0] free_q;
+  logic              tag_free;
+  txn_t              free_tag;
+  logic              line_start;
+  logic              commit_done;
+  txn_t              commit_tag;
+
+  assign tag_free = free_q != '0;
+
+  always_comb begin
+    free_tag = '0;
+    for (int tag = IoTags - 1; tag >= 0; tag--) begin
+      if (free_q[tag]) begin
+        free_tag = TxnW'(tag);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      for (int tag = 0; tag < IoTags; tag++) begin
+        if (line_start && (free_tag == TxnW'(tag))) begin
+          free_q[tag] <= 1'b0;
+        end else if (commit_done && (commit_tag == TxnW'(tag))) begin
+          free_q[tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // line assembly
   logic                 burst_open_q;
   logic                 line_open_q;
@@ -113,9 +141,9 @@ module alq_io_write
   logic [    PageW-1:0] beat_addr;
   logic [    PageW-1:0] next_addr;
   logic                 beat_line_end;
-  logic                 ring_free;
   logic                 w_fire;
   logic                 line_record;
+  txn_t                 line_tag_q;
   txn_t                 beat_tag;
   logic [ QuarterW-1:0] beat_quarter;
   logic [LineBytes-1:0] beat_strobe;
@@ -126,14 +154,14 @@ module alq_io_write
   assign beat_addr = burst_open_q ? beat_addr_q : aw_head.addr[PageW-1:0];
   assign next_addr = next_beat_addr(beat_addr, aw_head.size, aw_head.len, aw_head.burst);
   assign beat_line_end = w_last_i || (beat_addr[PageW-1:LineOffW] != next_addr[PageW-1:LineOffW]);
-  assign ring_free = (done_ptr_q - commit_ptr_q) != IoPtrW'(IoTags);
 
-  assign w_ready_o = init_done_i && aw_head_valid && (line_open_q || ring_free);
+  assign w_ready_o = init_done_i && aw_head_valid && (line_open_q || tag_free);
   assign w_fire = w_valid_i && w_ready_o;
   assign aw_pop = w_fire && w_last_i;
+  assign line_start = w_fire && !line_open_q;
   assign line_record = w_fire && beat_line_end;
 
-  assign beat_tag = done_ptr_q[TxnW-1:0];
+  assign beat_tag = line_open_q ? line_tag_q : free_tag;
   assign beat_quarter = beat_addr[LineOffW-1:LineOffW-QuarterW];
   assign beat_strobe = LineBytes'(w_strb_i) << (IoBytes * beat_quarter);
   assign line_strobe = (line_open_q ? line_strobe_q : '0) | beat_strobe;
@@ -160,13 +188,8 @@ module alq_io_write
       beat_addr_q   <= next_addr;
       line_strobe_q <= line_strobe;
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_ptr_q <= '0;
-    end else if (line_record) begin
-      done_ptr_q <= done_ptr_q + IoPtrW'(1);
+    if (line_start) begin
+      line_tag_q <= free_tag;
     end
   end
 
@@ -226,20 +249,29 @@ module alq_io_write
     end
   end
 
-  // send in ring order, one write at a time, and never to a line with an
-  // older write between its send and its commit
+  // send in the order of the lines' last beats, one write at a time, and never
+  // to a line with an older write between its send and its commit
   logic              send_valid;
   txn_t              send_tag;
   logic              send_fresh_q;
   logic              send_hazard_q;
   logic [IoTags-1:0] sent_q;
   logic [IoTags-1:0] line_match;
-  logic              commit_done;
-  txn_t              commit_tag;
 
-  assign send_valid = send_ptr_q != done_ptr_q;
-  assign send_tag   = send_ptr_q[TxnW-1:0];
-  assign commit_tag = commit_ptr_q[TxnW-1:0];
+  alq_fifo #(
+      .DEPTH(IoTags),
+      .WIDTH(TxnW)
+  ) u_send_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(line_record),
+      .push_ready_o(),
+      .push_data_i (beat_tag),
+      .pop_valid_o (send_valid),
+      .pop_ready_i (wr_req_pop_i),
+      .pop_data_o  (send_tag),
+      .count_o     ()
+  );
 
   always_comb begin
     for (int tag = 0; tag < IoTags; tag++) begin
@@ -288,14 +320,6 @@ module alq_io_write
           full: record_q[send_tag].full,
           age: record_q[send_tag].age
       };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_ptr_q <= '0;
-    end else if (wr_req_pop_i) begin
-      send_ptr_q <= send_ptr_q + IoPtrW'(1);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,8 +375,63 @@ module alq_io_write
     end
   end
 
-  // commit reads, in ring order, two rows a line
+  // order within an id: a line waits until the previous line of its id has
+  // started its commit read, and the commit queue keeps that order
+  txn_t [ IoIds-1:0] tail_tag_q;
+  logic [ IoIds-1:0] tail_open_q;
+  txn_t [IoTags-1:0] prev_q;
+  logic [IoTags-1:0] wait_q;
+  logic              issue;
+  txn_t              issue_tag;
+  logic [ IoIdW-1:0] issue_id;
+  logic [ IoIdW-1:0] record_id;
+  logic              tail_issued;
+
+  assign record_id   = aw_head.id;
+  assign issue_id    = record_q[issue_tag].id;
+  assign tail_issued = issue && tail_open_q[record_id] && (tail_tag_q[record_id] == issue_tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_open_q <= '0;
+    end else begin
+      for (int id = 0; id < IoIds; id++) begin
+        if (line_record && (record_id == IoIdW'(id))) begin
+          tail_open_q[id] <= 1'b1;
+        end else if (issue && (issue_id == IoIdW'(id)) && (tail_tag_q[id] == issue_tag)) begin
+          tail_open_q[id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_record) begin
+      tail_tag_q[record_id] <= beat_tag;
+      prev_q[beat_tag]      <= tail_tag_q[record_id];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int tag = 0; tag < IoTags; tag++) begin
+        if (line_record && (beat_tag == TxnW'(tag))) begin
+          wait_q[tag] <= tail_open_q[record_id] && !tail_issued;
+        end else if (issue && (prev_q[tag] == issue_tag)) begin
+          wait_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // commit reads, two rows a line, round robin over the lines free to go
+  logic         [      IoTags-1:0] issued_q;
+  logic         [      IoTags-1:0] issue_request;
+  logic         [      IoTags-1:0] issue_grant;
   logic                            read_beat_q;
+  txn_t                            read_tag_q;
   txn_t                            read_tag;
   logic                            read_space;
   logic         [CommitCountW-1:0] commit_count;
@@ -360,10 +439,31 @@ module alq_io_write
   commit_meta_t                    read_meta;
   commit_meta_t                    out_meta;
 
-  assign read_tag = read_ptr_q[TxnW-1:0];
+  assign issue_request = sent_q & ready_q & ~wait_q & ~issued_q;
+
+  alq_arb_rr #(
+      .N(IoTags)
+  ) u_issue_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(issue_request),
+      .grant_o  (issue_grant),
+      .accept_i (issue)
+  );
+
+  always_comb begin
+    issue_tag = '0;
+    for (int tag = 0; tag < IoTags; tag++) begin
+      if (issue_grant[tag]) begin
+        issue_tag = issue_tag | TxnW'(tag);
+      end
+    end
+  end
 
   assign read_space = (commit_count + CommitCountW'(commit_inflight)) < CommitCountW'(CommitDepth);
-  assign data_read = (read_ptr_q != send_ptr_q) && ready_q[read_tag] && read_space;
+  assign data_read = read_space && (read_beat_q || (issue_request != '0));
+  assign issue = data_read && !read_beat_q;
+  assign read_tag = read_beat_q ? read_tag_q : issue_tag;
   assign data_raddr = {read_tag, read_beat_q};
 
   assign read_meta = '{
@@ -379,10 +479,28 @@ module alq_io_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_beat_q <= 1'b0;
-      read_ptr_q  <= '0;
     end else if (data_read) begin
       read_beat_q <= !read_beat_q;
-      read_ptr_q  <= read_ptr_q + IoPtrW'(read_beat_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      read_tag_q <= issue_tag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      for (int tag = 0; tag < IoTags; tag++) begin
+        if (issue && (issue_tag == TxnW'(tag))) begin
+          issued_q[tag] <= 1'b1;
+        end else if (commit_done && (commit_tag == TxnW'(tag))) begin
+          issued_q[tag] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -446,6 +564,7 @@ module alq_io_write
   assign commit_show = head_valid && !(head.commit.beat && head.last && !b_space);
   assign commit_accept = commit_show && bank_io_commit_ready_i[head.bank];
   assign commit_done = commit_accept && head.commit.beat;
+  assign commit_tag = head.tag;
   assign io_bank_commit_o = head.commit;
 
   always_comb begin
@@ -453,25 +572,20 @@ module alq_io_write
     io_bank_commit_valid_o[head.bank] = commit_show;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_ptr_q <= '0;
-    end else if (commit_done) begin
-      commit_ptr_q <= commit_ptr_q + IoPtrW'(1);
-    end
-  end
+  // b, with a failure flag per id because the lines of bursts of different ids
+  // commit interleaved
+  logic [IoIds-1:0] burst_fail_q;
+  logic             head_fail;
+  logic             b_push;
 
-  // b
-  logic burst_fail_q;
-  logic b_push;
-
+  assign head_fail = burst_fail_q[head.id] || head.fail;
   assign b_push = commit_done && head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_fail_q <= 1'b0;
+      burst_fail_q <= '0;
     end else if (commit_done) begin
-      burst_fail_q <= !head.last && (burst_fail_q || head.fail);
+      burst_fail_q[head.id] <= !head.last && head_fail;
     end
   end
 
@@ -483,7 +597,7 @@ module alq_io_write
       .rst_ni      (rst_ni),
       .push_valid_i(b_push),
       .push_ready_o(b_space),
-      .push_data_i ({head.id, (burst_fail_q || head.fail) ? RespSlvErr : RespOkay}),
+      .push_data_i ({head.id, head_fail ? RespSlvErr : RespOkay}),
       .pop_valid_o (b_valid_o),
       .pop_ready_i (b_ready_i),
       .pop_data_o  ({b_id_o, b_resp_o}),

@@ -99,6 +99,7 @@ class IoEnv:
         self.open_bursts = 0
         self.idle_cycles = 0
         self.held = defaultdict(int)
+        self.serial = 0
         self.clear_bookkeeping()
 
     def clear_bookkeeping(self):
@@ -114,6 +115,9 @@ class IoEnv:
         self.r_beats = 0
         self.r_errors = 0
         self.stats = defaultdict(int)
+        # bursts in the order their B or last R beat came back
+        self.b_order = []
+        self.r_order = []
 
     def fail(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -206,7 +210,8 @@ class IoEnv:
         addresses = beat_addresses(addr, beats, size, burst)
         user = (addr >> 12) & 3
         wbeats = []
-        burst_record = SimpleNamespace(id=awid, records=[], resp=OKAY, done=False)
+        burst_record = SimpleNamespace(id=awid, records=[], resp=OKAY, done=False, serial=self.serial)
+        self.serial += 1
         current = None
         for index, beat_addr in enumerate(addresses):
             lanes = list(beat_lanes(beat_addr, size))
@@ -301,6 +306,7 @@ class IoEnv:
             if not all(record.committed for record in burst.records):
                 self.fail(f"id {bid} B before the commit of its last line")
             burst.done = True
+            self.b_order.append(burst)
             self.b_seen += 1
             self.outstanding -= 1
 
@@ -317,7 +323,8 @@ class IoEnv:
             poisoned = any((self.model.poison.get(line, 0) >> word) & 1 for word in words)
             resp = SLVERR if (line in self.model.read_errors or poisoned) else OKAY
             expected.append((values, resp, beat_addr))
-        read = SimpleNamespace(id=arid, beats=expected, index=0, done=False)
+        read = SimpleNamespace(id=arid, beats=expected, index=0, done=False, serial=self.serial)
+        self.serial += 1
         self.r_pending[arid].append(read)
         self.outstanding += 1
         ar = self.ar._transaction_obj()
@@ -339,6 +346,9 @@ class IoEnv:
                 self.fail(f"R for id {rid} with no burst")
                 continue
             read = self.r_pending[rid][0]
+            # a beat of another id between the beats of an open burst
+            if any(queue and queue[0].index > 0 for other, queue in self.r_pending.items() if other != rid):
+                self.stats["r_interleaved"] += 1
             values, resp, beat_addr = read.beats[read.index]
             data = int(r.rdata)
             self.r_errors += int(r.rresp) == SLVERR
@@ -360,6 +370,7 @@ class IoEnv:
             if last:
                 self.r_pending[rid].popleft()
                 read.done = True
+                self.r_order.append(read)
                 self.outstanding -= 1
 
     async def drain(self, limit=STALL_LIMIT * 4):
@@ -374,6 +385,17 @@ class IoEnv:
         for line, contents in self.ref.lines.items():
             if self.model.memory.line(line) != contents:
                 self.fail(f"line {line:#x} differs from the reference image")
+
+    @staticmethod
+    def overtakes(order):
+        """Bursts that completed before an older burst of another ID."""
+        count = 0
+        latest = -1
+        for burst in order:
+            if burst.serial < latest:
+                count += 1
+            latest = max(latest, burst.serial)
+        return count
 
     def pause_all(self, busy):
         for channel in (self.aw, self.w, self.b, self.ar, self.r):

@@ -73,6 +73,8 @@ class BankModel:
         self.read_errors = set()
         self.poison = {}
         self.fill_fail = set()
+        # lines that answer after a fixed number of cycles, such as a miss or a line modified in an L1
+        self.line_latency = {}
         self.cycle = 0
         self.errors = []
         self.commits = []
@@ -137,7 +139,7 @@ class BankModel:
             self.fail(f"read of line {req.line:#x} marked full")
         if (int(self.dut.age_i.value) - req.age) & 0xFFFF > AGE_SPAN:
             self.fail(f"line {req.line:#x} age {req.age:#x} at age {int(self.dut.age_i.value):#x}")
-        due = self.cycle + self._latency()
+        due = self.cycle + self.line_latency.get(req.line, self._latency())
         if req.opcode == OP_IO_READ:
             if req.txn in self.read_tags:
                 self.fail(f"read tag {req.txn} reused while in flight")

@@ -9,24 +9,31 @@ module io_write_ready_reset
     input txn_t                            beat_tag,
     input logic [IoTags-1:0][NumBanks-1:0] ready_hit,
     input logic [IoTags-1:0]               ready_q,
-    input logic [IoPtrW-1:0]               done_ptr_q,
-    input logic [IoPtrW-1:0]               send_ptr_q,
-    input logic [IoPtrW-1:0]               read_ptr_q,
+    input logic [IoTags-1:0]               sent_q,
     input logic                            wr_req_pop_i,
-    input logic                            wr_req_valid_o
+    input logic                            wr_req_valid_o,
+    input txn_t                            send_slot_q     [IoTags],
+    input logic [  TxnW-1:0]               send_read_ptr_q,
+    input logic [  TxnW-1:0]               send_write_ptr_q,
+    input logic [    TxnW:0]               send_count_q
 );
 
   // the ready bits of the mutant, set to ones by reset
   logic [IoTags-1:0] mutant_ready_q;
   logic [IoTags-1:0] recorded_q;
-  logic              wrapped_q;
   logic              started_q = 1'b0;
+  txn_t              slot_offset      [IoTags];
+
+  always_comb begin
+    for (int slot = 0; slot < IoTags; slot++) begin
+      slot_offset[slot] = TxnW'(slot) - send_read_ptr_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mutant_ready_q <= '1;
       recorded_q     <= '0;
-      wrapped_q      <= 1'b0;
     end else begin
       for (int tag = 0; tag < IoTags; tag++) begin
         if (line_record && (beat_tag == TxnW'(tag))) begin
@@ -35,9 +42,6 @@ module io_write_ready_reset
         end else if (ready_hit[tag] != '0) begin
           mutant_ready_q[tag] <= 1'b1;
         end
-      end
-      if (line_record && (done_ptr_q == IoPtrW'(IoTags - 1))) begin
-        wrapped_q <= 1'b1;
       end
     end
   end
@@ -56,23 +60,23 @@ module io_write_ready_reset
 
   always_comb begin
     if (started_q && rst_ni) begin
-      // the ready bit of the tag waiting for its commit read is the same in both designs
-      if (read_ptr_q != send_ptr_q) begin
-        assert (mutant_ready_q[read_ptr_q[TxnW-1:0]] == ready_q[read_ptr_q[TxnW-1:0]]);
-      end
-
-      // until the first wrap the pointers keep their order, and every tag behind done_ptr_q is recorded
-      if (!wrapped_q) begin
-        assert (done_ptr_q < IoPtrW'(IoTags));
-        assert (read_ptr_q <= send_ptr_q);
-        assert (send_ptr_q <= done_ptr_q);
-      end
+      // a tag is sent only after its record, and from then on both designs
+      // hold the same ready bit, which is read only together with the sent bit
       for (int tag = 0; tag < IoTags; tag++) begin
-        if (wrapped_q || (IoPtrW'(tag) < done_ptr_q)) begin
-          assert (recorded_q[tag]);
-        end
         if (recorded_q[tag]) begin
           assert (mutant_ready_q[tag] == ready_q[tag]);
+        end
+        if (sent_q[tag]) begin
+          assert (recorded_q[tag]);
+        end
+      end
+
+      // every tag waiting in the send queue has been recorded
+      assert (send_count_q <= (TxnW + 1)'(IoTags));
+      assert (send_write_ptr_q == send_read_ptr_q + TxnW'(send_count_q));
+      for (int slot = 0; slot < IoTags; slot++) begin
+        if ({1'b0, slot_offset[slot]} < send_count_q) begin
+          assert (recorded_q[send_slot_q[slot]]);
         end
       end
     end
@@ -81,15 +85,17 @@ module io_write_ready_reset
 endmodule
 
 bind alq_io_write io_write_ready_reset u_ready_reset (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .line_record   (line_record),
-    .beat_tag      (beat_tag),
-    .ready_hit     (ready_hit),
-    .ready_q       (ready_q),
-    .done_ptr_q    (done_ptr_q),
-    .send_ptr_q    (send_ptr_q),
-    .read_ptr_q    (read_ptr_q),
-    .wr_req_pop_i  (wr_req_pop_i),
-    .wr_req_valid_o(wr_req_valid_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .line_record     (line_record),
+    .beat_tag        (beat_tag),
+    .ready_hit       (ready_hit),
+    .ready_q         (ready_q),
+    .sent_q          (sent_q),
+    .wr_req_pop_i    (wr_req_pop_i),
+    .wr_req_valid_o  (wr_req_valid_o),
+    .send_slot_q     (u_send_fifo.slot_q),
+    .send_read_ptr_q (u_send_fifo.read_ptr_q),
+    .send_write_ptr_q(u_send_fifo.write_ptr_q),
+    .send_count_q    (u_send_fifo.count_q)
 );

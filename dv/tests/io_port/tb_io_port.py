@@ -346,3 +346,105 @@ async def write_held_until_accepted(dut):
     assert model.stats["accepted"] == model.stats["writes"] == len(env.records), model.stats
     assert model.stats["late_accepts"] >= 10, model.stats
     assert model.stats["held"] >= 200, f"writes were held for only {model.stats['held']} cycles"
+
+
+# completion order across ids
+
+
+@cocotb.test()
+async def slow_id_does_not_block(dut):
+    env = IoEnv(dut, 112, latency=(8, 12))
+    model = env.model
+    await env.start()
+    # id 1 meets a partial write's fill and a line modified in an L1, both slow
+    slow_base = 0xC0000
+    for line in range(slow_base >> 6, (slow_base >> 6) + 2):
+        model.line_latency[line] = 300
+    slow_write = env.write_burst(1, slow_base, 4, 4, INCR)
+    slow_read = env.read_burst(1, slow_base + 64, 4, 4, INCR)
+    follow_write = env.write_burst(1, 0xC1000, 4, 4, INCR, strobe="all")
+    fast_writes = [env.write_burst(2 + k % 2, 0xD0000 + 64 * k, 4, 4, INCR, strobe="all") for k in range(8)]
+    fast_reads = [env.read_burst(2 + k % 2, 0xE0000 + 64 * k, 8, 3, INCR) for k in range(8)]
+    await env.drain()
+    env.compare_memory()
+    env.check()
+    b_ahead = env.b_order.index(slow_write)
+    r_ahead = env.r_order.index(slow_read)
+    dut._log.info(f"B ahead of the slow write {b_ahead}, last R ahead of the slow read {r_ahead}")
+    assert all(env.b_order.index(burst) < b_ahead for burst in fast_writes), [b.id for b in env.b_order]
+    assert all(env.r_order.index(read) < r_ahead for read in fast_reads), [r.id for r in env.r_order]
+    assert env.b_order.index(follow_write) > b_ahead
+
+
+@cocotb.test()
+async def random_multi_id(dut):
+    env = IoEnv(dut, 113, latency=(2, 40), pop_rate=0.8, commit_rate=0.8, ready_rate=0.9)
+    model = env.model
+    await env.start()
+    env.pause_all(0.15)
+    regions = (0x200000, 0x280000)
+    previous = []
+
+    def slow_down(addr):
+        if env.rng.random() < 0.15:
+            model.line_latency[addr >> 6] = env.rng.randint(150, 300)
+
+    for phase in range(3):
+        base = regions[phase % 2]
+        current = []
+        for _ in range(50):
+            burst = env.rng.choice((INCR, INCR, WRAP, FIXED))
+            addr, beats, size = legal_burst(env.rng, burst)
+            addr = base + (addr & 0xFFFF)
+            slow_down(addr)
+            # a failed fill that is reported long before an older slow line of its id commits
+            if env.rng.random() < 0.1 and not env.open_records.get(addr >> 6):
+                model.fill_fail.add(addr >> 6)
+            env.write_burst(env.rng.randrange(8), addr, beats, size, burst)
+            current.append((addr, beats, size, burst))
+            if previous:
+                read_addr, read_beats, read_size, read_burst = env.rng.choice(previous)
+                slow_down(read_addr)
+                env.read_burst(env.rng.randrange(8), read_addr, read_beats, read_size, read_burst)
+        await env.drain(limit=20_000)
+        env.compare_memory()
+        previous = current
+    env.check()
+    overtakes = {"b": env.overtakes(env.b_order), "r": env.overtakes(env.r_order)}
+    dut._log.info(f"overtakes {overtakes}, interleaved R beats {env.stats['r_interleaved']}")
+    assert overtakes["b"] > 10 and overtakes["r"] > 10, overtakes
+    assert env.stats["r_interleaved"] > 0, "no R beat came between the beats of another id's burst"
+    failed = sum(burst.resp == SLVERR for burst in env.b_order)
+    assert 0 < failed < len(env.b_order), f"{failed} of {len(env.b_order)} write bursts failed"
+
+
+@cocotb.test()
+async def chain_meets_issue(dut):
+    # the next line of an id is recorded in the cycle in which the id's previous
+    # line starts its commit read, or is taken for return
+    env = IoEnv(dut, 115, latency=(8, 8))
+    await env.start()
+    seen = {"write": 0, "read": 0}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if dut.u_write.line_record.value and dut.u_write.tail_issued.value:
+                seen["write"] += 1
+            if dut.u_read.request.value and dut.u_read.tail_taken.value:
+                seen["read"] += 1
+
+    cocotb.start_soon(watch())
+    for gap in range(40):
+        base = 0xF0000 + 0x100 * gap
+        env.write_burst(3, base, 4, 4, INCR, strobe="all")
+        env.read_burst(3, base + 0x8000, 4, 4, INCR)
+        await ClockCycles(dut.clk_i, gap)
+        env.write_burst(3, base + 64, 4, 4, INCR, strobe="all")
+        env.read_burst(3, base + 0x8040, 4, 4, INCR)
+        await env.drain()
+    env.compare_memory()
+    env.check()
+    dut._log.info(f"lines recorded as their id's previous line left: {seen}")
+    assert seen["write"] > 0 and seen["read"] > 0, seen
+

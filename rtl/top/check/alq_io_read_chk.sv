@@ -5,9 +5,15 @@ module alq_io_read_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [IoPtrW-1:0] alloc_ptr_q,
-    input logic [IoPtrW-1:0] head_ptr_q,
+    input logic [IoTags-1:0]      free_q,
     input logic [IoTags-1:0][1:0] arrived_q,
+    input logic [IoTags-1:0]      taken_q,
+    input logic [IoTags-1:0]      wait_q,
+    input txn_t [IoTags-1:0]      prev_q,
+    input logic                   next_valid_q,
+    input txn_t                   next_tag_q,
+    input logic                   cur_valid_q,
+    input txn_t                   cur_tag_q,
 
     input logic       rd_req_valid_o,
     input logic       rd_req_ready_i,
@@ -31,24 +37,30 @@ module alq_io_read_chk
       .armed_o(armed)
   );
 
-  // ring of read lines
-  logic [IoPtrW-1:0] in_use;
-  logic [IoPtrW-1:0] dat_age;
-  logic              dat_tag_live;
-
-  assign in_use = alloc_ptr_q - head_ptr_q;
-  assign dat_age = {1'b0, egr_io_dat_txn - head_ptr_q[TxnW-1:0]};
-  assign dat_tag_live = dat_age < in_use;
-
-  a_ring_size :
-  assert property (@(posedge clk_i) disable iff (!armed) in_use <= IoPtrW'(IoTags));
-  a_request_room :
+  // line states: a taken line is held, and a line waits only for a live
+  // predecessor not yet taken
+  a_taken_held :
+  assert property (@(posedge clk_i) disable iff (!armed) (taken_q & free_q) == '0);
+  a_next_taken :
+  assert property (@(posedge clk_i) disable iff (!armed) next_valid_q |-> taken_q[next_tag_q]);
+  a_cur_taken :
+  assert property (@(posedge clk_i) disable iff (!armed) cur_valid_q |-> taken_q[cur_tag_q]);
+  a_next_cur :
   assert property (@(posedge clk_i) disable iff (!armed)
-      rd_req_valid_o |-> in_use < IoPtrW'(IoTags));
+      next_valid_q && cur_valid_q |-> next_tag_q != cur_tag_q);
+  a_request_room :
+  assert property (@(posedge clk_i) disable iff (!armed) rd_req_valid_o |-> free_q != '0);
+
+  for (genvar tag = 0; tag < IoTags; tag++) begin : g_tag
+    a_wait_live :
+    assert property (@(posedge clk_i) disable iff (!armed)
+        wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !taken_q[prev_q[tag]]);
+  end
 
   // data only for a requested line, each beat once
   a_dat_live :
-  assert property (@(posedge clk_i) disable iff (!armed) egr_io_dat_valid_i |-> dat_tag_live);
+  assert property (@(posedge clk_i) disable iff (!armed)
+      egr_io_dat_valid_i |-> !free_q[egr_io_dat_txn]);
   a_dat_once :
   assert property (@(posedge clk_i) disable iff (!armed)
       egr_io_dat_valid_i |-> !arrived_q[egr_io_dat_txn][egr_io_dat_beat]);
@@ -84,9 +96,15 @@ endmodule
 bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .alloc_ptr_q        (alloc_ptr_q),
-    .head_ptr_q         (head_ptr_q),
+    .free_q             (free_q),
     .arrived_q          (arrived_q),
+    .taken_q            (taken_q),
+    .wait_q             (wait_q),
+    .prev_q             (prev_q),
+    .next_valid_q       (next_valid_q),
+    .next_tag_q         (next_tag_q),
+    .cur_valid_q        (cur_valid_q),
+    .cur_tag_q          (cur_tag_q),
     .rd_req_valid_o     (rd_req_valid_o),
     .rd_req_ready_i     (rd_req_ready_i),
     .egr_io_dat_valid_i (egr_io_dat_valid_i),

@@ -5,17 +5,19 @@ module alq_io_write_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [IoPtrW-1:0] done_ptr_q,
-    input logic [IoPtrW-1:0] send_ptr_q,
-    input logic [IoPtrW-1:0] read_ptr_q,
-    input logic [IoPtrW-1:0] commit_ptr_q,
+    input logic [IoTags-1:0] free_q,
     input logic [IoTags-1:0] sent_q,
+    input logic [IoTags-1:0] ready_q,
+    input logic [IoTags-1:0] issued_q,
+    input logic [IoTags-1:0] wait_q,
+    input txn_t [IoTags-1:0] prev_q,
 
     input logic       wr_req_valid_o,
     input logic       wr_req_pop_i,
     input logic       w_fire,
     input logic       line_record,
-    input logic       data_read,
+    input logic       issue,
+    input txn_t       issue_tag,
     input logic       data_rvalid,
     input logic       commit_accept,
     input logic       commit_done,
@@ -40,30 +42,24 @@ module alq_io_write_chk
       .armed_o(armed)
   );
 
-  // ring order: commit <= read <= send <= done, at most every tag in use
-  logic [IoPtrW-1:0] in_use;
-  logic [IoPtrW-1:0] sent_count;
-  logic [IoPtrW-1:0] read_count;
+  // tag states: a sent line is held, an issued line is sent, and a line waits
+  // only for a live predecessor not yet issued
+  a_sent_held :
+  assert property (@(posedge clk_i) disable iff (!armed) (sent_q & free_q) == '0);
+  a_issued_sent :
+  assert property (@(posedge clk_i) disable iff (!armed) (issued_q & ~sent_q) == '0);
 
-  assign in_use = done_ptr_q - commit_ptr_q;
-  assign sent_count = send_ptr_q - commit_ptr_q;
-  assign read_count = read_ptr_q - commit_ptr_q;
-
-  a_ring_size :
-  assert property (@(posedge clk_i) disable iff (!armed) in_use <= IoPtrW'(IoTags));
-  a_ring_send :
-  assert property (@(posedge clk_i) disable iff (!armed) sent_count <= in_use);
-  a_ring_read :
-  assert property (@(posedge clk_i) disable iff (!armed) read_count <= sent_count);
-  a_sent_count :
-  assert property (@(posedge clk_i) disable iff (!armed) $countones(sent_q) <= int'(sent_count));
+  for (genvar tag = 0; tag < IoTags; tag++) begin : g_tag
+    a_wait_live :
+    assert property (@(posedge clk_i) disable iff (!armed)
+        wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !issued_q[prev_q[tag]]);
+  end
 
   // requests and readies
   a_pop_shown :
   assert property (@(posedge clk_i) disable iff (!armed) wr_req_pop_i |-> wr_req_valid_o);
   a_assembly_room :
-  assert property (@(posedge clk_i) disable iff (!armed)
-      line_record |-> w_fire && in_use < IoPtrW'(IoTags));
+  assert property (@(posedge clk_i) disable iff (!armed) line_record |-> w_fire);
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     a_ready_sent :
@@ -77,10 +73,13 @@ module alq_io_write_chk
     ));
   end
 
-  // commits leave in ring order, beat 0 then 1
-  a_commit_order :
+  // a line is issued once, after its ready, and commits beat 0 then 1
+  a_issue_ready :
   assert property (@(posedge clk_i) disable iff (!armed)
-      commit_accept |-> commit_head_tag == commit_ptr_q[TxnW-1:0] && sent_q[commit_head_tag]);
+      issue |-> sent_q[issue_tag] && ready_q[issue_tag] && !issued_q[issue_tag] && !wait_q[issue_tag]);
+  a_commit_issued :
+  assert property (@(posedge clk_i) disable iff (!armed)
+      commit_accept |-> sent_q[commit_head_tag] && issued_q[commit_head_tag]);
   logic commit_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,8 +99,6 @@ module alq_io_write_chk
   a_commit_fifo_room :
   assert property (@(posedge clk_i) disable iff (!armed)
       data_rvalid |-> commit_count < 3'd4 || commit_accept);
-  a_read_ahead :
-  assert property (@(posedge clk_i) disable iff (!armed) data_read |-> read_ptr_q != send_ptr_q);
   a_b_room :
   assert property (@(posedge clk_i) disable iff (!armed) b_push |-> b_space);
 
@@ -110,16 +107,18 @@ endmodule
 bind alq_io_write alq_io_write_chk u_alq_io_write_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
-    .done_ptr_q            (done_ptr_q),
-    .send_ptr_q            (send_ptr_q),
-    .read_ptr_q            (read_ptr_q),
-    .commit_ptr_q          (commit_ptr_q),
+    .free_q                (free_q),
     .sent_q                (sent_q),
+    .ready_q               (ready_q),
+    .issued_q              (issued_q),
+    .wait_q                (wait_q),
+    .prev_q                (prev_q),
     .wr_req_valid_o        (wr_req_valid_o),
     .wr_req_pop_i          (wr_req_pop_i),
     .w_fire                (w_fire),
     .line_record           (line_record),
-    .data_read             (data_read),
+    .issue                 (issue),
+    .issue_tag             (issue_tag),
     .data_rvalid           (data_rvalid),
     .commit_accept         (commit_accept),
     .commit_done           (commit_done),
