@@ -747,10 +747,12 @@ I/O-coherent port
 
 The I/O port (``alq_io_port``) turns AXI4 bursts into line requests and
 presents them to the banks as source ``Ports`` of every bank arbiter. It has a
-write half (``alq_io_write``) and a read half (``alq_io_read``), each with 32
-line tags. A line takes the lowest free tag, and the tag is freed when the
-line is done, so tags are freed out of order. The tag is the ``txn`` of the
-line request, so read tags and write tags are separate spaces. Beat addresses
+write half (``alq_io_write``) with 32 line tags and a read half
+(``alq_io_read``) with 64. A line takes the lowest free tag, and the tag is
+freed when the line is done, so tags are freed out of order. A write tag is
+the ``txn`` of the line request. A read tag is the ``txn`` with one more bit,
+because the ``txn`` of a read need only be unique in its bank, so read tags
+and write tags are separate spaces. Beat addresses
 are stepped in the 4 KB page with one 12-bit adder, and a new line starts at
 every beat whose line differs from the beat before.
 
@@ -802,16 +804,19 @@ Reads
 ~~~~~
 
 An AR burst is put into a four-entry split queue. The splitter walks the
-burst one beat a cycle and, at each new line, takes a free read tag, records
+burst one beat a cycle and, at each new line, takes a free read tag whose
+``txn`` no other read line of the same bank holds, records
 where the line's beats start (ID, address, size, burst type, length and the
 beat count so far) and pushes a line request into one of eight four-entry
 queues, by bank and pipe. Each queue's head is shown to its bank. A write
 shown to the same bank and pipe goes first, and a head once shown stays until
 popped.
 
-Read data arrives from the I/O egress as two 256-bit beats per line and is
-written into the reorder buffer, a 64-row register file indexed by tag and
-beat, with the beat's error flag and word poison. Every beat has its row from
+Read data arrives from the I/O egress as two 256-bit beats per line. The
+upper tag bit, kept per bank and ``txn`` when the line is requested, is found
+from the ``txn`` and the bank bits of the grant id, and the beat is written
+into the reorder buffer, a 128-row register file indexed by tag and beat,
+with the beat's error flag and word poison. Every beat has its row from
 the request on, so a credit is returned as soon as a beat arrives, and eight
 credits keep the egress streaming. A line whose two halves have arrived and
 that does not wait for an earlier line of its ID can be taken, round robin,
@@ -827,12 +832,13 @@ Throughput
 ~~~~~~~~~~
 
 A full line is four W or R beats, so one line every four cycles keeps either
-direction at one beat a cycle. The 32 tags of each half then cover 128 cycles
-from a line's first beat to its commit or last R beat. That is enough for
-hits and for the unit testbench's bank model, which answers in a fixed 20
-cycles, but not for the memory round trip of about 175 cycles, which limits
-streaming read misses to about 0.7 beats a cycle. The measured figures are in
-the specification's I/O slave section.
+direction at one beat a cycle. The 32 write tags then cover 128 cycles from a
+line's first beat to its commit, and the 64 read tags 256 cycles from a line's
+request to its last R beat, which covers a read miss (a memory round trip of
+150 cycles plus about 25 cycles in the bank and the port). A stream that falls
+in one bank is held to 32 read lines by its ``txn`` space, but consecutive
+lines go to different banks. The measured figures are in the specification's
+I/O slave section.
 
 Synthesized alone at 480 MHz (``make synth SYNTH_BUILDS=alq_io_port:alq_io_port:``),
 the port has about 58,100 cells and 10 register-file macros, with a worst setup

@@ -753,10 +753,12 @@ they need no acknowledgment. An I/O request carries the port's read or write
 tag in ``txn``, the I/O class in ``mask_index``, and ``io_full`` for a write
 whose 64 strobes are all set (zero for a read). Its ``offset`` and its atomic
 fields (``amo_op``, ``amo_size64`` and ``amo_slot``) are zero. An I/O read returns the line on the I/O port's
-read data, two beats with the read tag, ``StatusBusError`` when memory
+read data, two beats with the read tag and the grant id, ``StatusBusError`` when memory
 returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
-data returned by SnpDown is installed dirty.
+data returned by SnpDown is installed dirty. A read tag is unique only among
+the I/O reads in flight in one bank, so the port tells its lines apart by the
+tag together with the bank in bits 7:6 of the grant id.
 
 An I/O write is accepted by the bank when it takes its tracker entry, either
 as the line's active transaction or chained behind the line's last one. The
@@ -1109,7 +1111,7 @@ accepted, so a master must not make its first W beat wait for ``AWREADY``.
    * - read bursts accepted on AR and not yet split into line requests
      - 4
    * - read lines between their request and their last R beat
-     - 32
+     - 64, of which at most 32 in one bank
 
 A beat that starts a new write line waits for a free write line, and a read
 line request waits for a free read line. Neither waits for ``BREADY`` or
@@ -1159,7 +1161,7 @@ line. The beats of a run are sent together, so R switches from one ID to
 another only after the last beat of a run. The responses of one ID wait for
 the lines of other IDs only where those share a resource: a write waiting to
 be sent (see the rules below) holds back the sending of every later write,
-and all IDs share the 32 write lines, the 32 read lines and the B and R
+and all IDs share the 32 write lines, the 64 read lines and the B and R
 queues.
 
 A DMA engine that writes a buffer and then a flag with one ID therefore never
@@ -1213,10 +1215,9 @@ Throughput
 
 Full-line bursts (``INCR``, 16-byte beats, line-aligned) move one 128-bit beat
 a cycle in each direction at once, from one ID or from several. At that rate
-the 32 write lines and the 32 read lines in flight cover a round trip of 128
-cycles from the line's first beat to its commit or to its last R beat. Read
-misses that take about 175 cycles of memory round trip are therefore limited to
-about 0.7 beats a cycle by the 32 read lines.
+the 32 write lines in flight cover 128 cycles from a line's first beat to its
+commit, and the 64 read lines cover 256 cycles from a line's request to its
+last R beat, which includes a read miss with its memory round trip.
 
 .. list-table:: Throughput of the port with the banks accepting a write 4 to 8 cycles after its pop and answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
    :header-rows: 1
@@ -1232,9 +1233,19 @@ about 0.7 beats a cycle by the 32 read lines.
      - 1.000
    * - writes and reads at once, one ID each
      - 1.000
-     - 0.999
+     - 1.000
    * - writes and reads at once, four IDs each
      - 1.000
+     - 1.000
+
+.. list-table:: Read throughput of the port with the banks answering every read in a fixed 165 cycles, as a miss does, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``read_miss_throughput``)
+   :header-rows: 1
+
+   * - Traffic
+     - R beats a cycle
+   * - reads alone, one ID
+     - 1.000
+   * - reads alone, four IDs
      - 1.000
 
 At the top level, through the banks and with the reads hitting in the L2, the

@@ -8,6 +8,10 @@ package alq_io_pkg;
   // line tags, one space for writes and one for reads
   localparam int unsigned IoTags = 1 << TxnW;
 
+  // read lines: twice the txn space, since a txn need only be unique in its bank
+  localparam int unsigned IoReadTags = 2 * IoTags;
+  localparam int unsigned IoReadTagW = TxnW + 1;
+
   // dat beats the i/o egress may send ahead of the port's credits
   localparam int unsigned IoDatCredits = 8;
 

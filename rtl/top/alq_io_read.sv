@@ -25,7 +25,7 @@ module alq_io_read
     output io_line_req_t rd_req_o,
     input  logic         rd_req_ready_i,
 
-    // line data from the i/o egress, whose opcode and grant id carry nothing here
+    // line data from the i/o egress, of whose grant id only the bank is read
     input  logic     egr_io_dat_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  dat_msg_t egr_io_dat_i,
@@ -40,6 +40,8 @@ module alq_io_read
   localparam int unsigned MetaCountW = $clog2(RfLatency + 1);
   localparam int unsigned RowW = BeatW + WordsPerBeat + 1;
   localparam int unsigned IoIds = 1 << IoIdW;
+
+  typedef logic [IoReadTagW-1:0] rd_tag_t;
 
   // no fill level is needed from the burst queue, nor a count from the credits
   /* verilator lint_off PINCONNECTEMPTY */
@@ -99,21 +101,54 @@ module alq_io_read
   );
 
   // tags, taken by a line request and freed by the line's last r beat, lowest first
-  logic [IoTags-1:0] free_q;
-  logic              tag_free;
-  txn_t              free_tag;
-  logic              request;
-  logic              line_free;
-  txn_t              cur_tag_q;
+  logic       [IoReadTags-1:0]             free_q;
+  logic                                    tag_free;
+  rd_tag_t                                 free_tag;
+  logic                                    request;
+  logic                                    line_free;
+  rd_tag_t                                 cur_tag_q;
 
-  assign tag_free = free_q != '0;
+  // the low bits of a tag are the request's txn, which must be unique in its
+  // bank, and the bank's upper bit per txn tells the two tags of a txn apart
+  logic       [     BankW-1:0]             request_bank;
+  line_addr_t                              request_line;
+  logic       [     BankW-1:0]             tag_bank_q   [IoReadTags];
+  logic       [  NumBanks-1:0][IoTags-1:0] txn_busy;
+  logic       [  NumBanks-1:0][IoTags-1:0] upper_q;
+  logic       [IoReadTags-1:0]             tag_open;
+
+  assign request_bank = bank_of(request_line);
+
+  always_comb begin
+    txn_busy = '0;
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      if (!free_q[tag]) begin
+        txn_busy[tag_bank_q[tag]][tag%IoTags] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      tag_open[tag] = free_q[tag] && !txn_busy[request_bank][tag%IoTags];
+    end
+  end
+
+  assign tag_free = tag_open != '0;
 
   always_comb begin
     free_tag = '0;
-    for (int tag = IoTags - 1; tag >= 0; tag--) begin
-      if (free_q[tag]) begin
-        free_tag = TxnW'(tag);
+    for (int tag = IoReadTags - 1; tag >= 0; tag--) begin
+      if (tag_open[tag]) begin
+        free_tag = IoReadTagW'(tag);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request) begin
+      tag_bank_q[free_tag]                      <= request_bank;
+      upper_q[request_bank][free_tag[TxnW-1:0]] <= free_tag[TxnW];
     end
   end
 
@@ -121,10 +156,10 @@ module alq_io_read
     if (!rst_ni) begin
       free_q <= '1;
     end else begin
-      for (int tag = 0; tag < IoTags; tag++) begin
-        if (request && (free_tag == TxnW'(tag))) begin
+      for (int tag = 0; tag < IoReadTags; tag++) begin
+        if (request && (free_tag == IoReadTagW'(tag))) begin
           free_q[tag] <= 1'b0;
-        end else if (line_free && (cur_tag_q == TxnW'(tag))) begin
+        end else if (line_free && (cur_tag_q == IoReadTagW'(tag))) begin
           free_q[tag] <= 1'b1;
         end
       end
@@ -150,14 +185,15 @@ module alq_io_read
   assign split_line_end = split_last
       || (split_addr[PageW-1:LineOffW] != split_next[PageW-1:LineOffW]);
 
+  assign request_line = {split_head.addr[PaW-1:PageW], split_addr[PageW-1:LineOffW]};
   assign rd_req_valid_o = split_valid && !split_line_open_q && tag_free;
   assign request = rd_req_valid_o && rd_req_ready_i;
   assign split_step = split_valid && (split_line_open_q || (tag_free && rd_req_ready_i));
   assign split_pop = split_step && split_last;
 
   assign rd_req_o = '{
-          line: {split_head.addr[PaW-1:PageW], split_addr[PageW-1:LineOffW]},
-          tag: free_tag,
+          line: request_line,
+          tag: free_tag[TxnW-1:0],
           io_class: split_head.io_class,
           full: 1'b0,
           age: age_i
@@ -181,7 +217,7 @@ module alq_io_read
   end
 
   // line records
-  rd_line_t record_q[IoTags];
+  rd_line_t record_q[IoReadTags];
 
   always_ff @(posedge clk_i) begin
     if (request) begin
@@ -198,12 +234,17 @@ module alq_io_read
 
   // line data, a row per tag and half line; every beat has its row, so each
   // arrival returns its credit at once
-  logic                      data_read;
-  logic    [    TxnW:0]      data_raddr;
-  logic                      data_rvalid;
-  rd_row_t                   data_rrow;
-  rd_row_t                   arrive_row;
-  logic    [IoTags-1:0][1:0] arrived_q;
+  logic                          data_read;
+  logic    [  IoReadTagW:0]      data_raddr;
+  logic                          data_rvalid;
+  rd_row_t                       data_rrow;
+  rd_row_t                       arrive_row;
+  logic    [IoReadTags-1:0][1:0] arrived_q;
+  logic    [     BankW-1:0]      arrive_bank;
+  rd_tag_t                       arrive_tag;
+
+  assign arrive_bank = egr_io_dat_i.id[IdW-1-:BankW];
+  assign arrive_tag = {upper_q[arrive_bank][egr_io_dat_i.txn], egr_io_dat_i.txn};
 
   assign arrive_row = '{
           error: egr_io_dat_i.status != StatusOk,
@@ -212,7 +253,7 @@ module alq_io_read
       };
 
   alq_rf_1r1w #(
-      .DEPTH(2 * IoTags),
+      .DEPTH(2 * IoReadTags),
       .WIDTH(RowW)
   ) u_data_rf (
       .clk_i   (clk_i),
@@ -222,7 +263,7 @@ module alq_io_read
       .rvalid_o(data_rvalid),
       .rdata_o (data_rrow),
       .write_i (egr_io_dat_valid_i),
-      .waddr_i ({egr_io_dat_i.txn, egr_io_dat_i.beat}),
+      .waddr_i ({arrive_tag, egr_io_dat_i.beat}),
       .wdata_i (arrive_row),
       .wmask_i ('1)
   );
@@ -242,12 +283,12 @@ module alq_io_read
     if (!rst_ni) begin
       arrived_q <= '0;
     end else begin
-      for (int tag = 0; tag < IoTags; tag++) begin
+      for (int tag = 0; tag < IoReadTags; tag++) begin
         for (int beat = 0; beat < BeatsPerLine; beat++) begin
-          if (egr_io_dat_valid_i && (egr_io_dat_i.txn == TxnW'(tag))
+          if (egr_io_dat_valid_i && (arrive_tag == IoReadTagW'(tag))
               && (egr_io_dat_i.beat == 1'(beat))) begin
             arrived_q[tag][beat] <= 1'b1;
-          end else if (line_free && (cur_tag_q == TxnW'(tag))) begin
+          end else if (line_free && (cur_tag_q == IoReadTagW'(tag))) begin
             arrived_q[tag][beat] <= 1'b0;
           end
         end
@@ -257,15 +298,15 @@ module alq_io_read
 
   // order within an id: a line waits until the previous line of its id has
   // been taken for return, and lines are returned in the order taken
-  txn_t [ IoIds-1:0] tail_tag_q;
-  logic [ IoIds-1:0] tail_open_q;
-  txn_t [IoTags-1:0] prev_q;
-  logic [IoTags-1:0] wait_q;
-  logic              take;
-  txn_t              take_tag;
-  logic [ IoIdW-1:0] take_id;
-  logic [ IoIdW-1:0] request_id;
-  logic              tail_taken;
+  rd_tag_t [     IoIds-1:0] tail_tag_q;
+  logic    [     IoIds-1:0] tail_open_q;
+  rd_tag_t [IoReadTags-1:0] prev_q;
+  logic    [IoReadTags-1:0] wait_q;
+  logic                     take;
+  rd_tag_t                  take_tag;
+  logic    [     IoIdW-1:0] take_id;
+  logic    [     IoIdW-1:0] request_id;
+  logic                     tail_taken;
 
   assign request_id = split_head.id;
   assign take_id = record_q[take_tag].id;
@@ -296,8 +337,8 @@ module alq_io_read
     if (!rst_ni) begin
       wait_q <= '0;
     end else begin
-      for (int tag = 0; tag < IoTags; tag++) begin
-        if (request && (free_tag == TxnW'(tag))) begin
+      for (int tag = 0; tag < IoReadTags; tag++) begin
+        if (request && (free_tag == IoReadTagW'(tag))) begin
           wait_q[tag] <= tail_open_q[request_id] && !tail_taken;
         end else if (take && (prev_q[tag] == take_tag)) begin
           wait_q[tag] <= 1'b0;
@@ -307,21 +348,21 @@ module alq_io_read
   end
 
   // next line, round robin over the lines that have arrived and are free to go
-  logic [IoTags-1:0] taken_q;
-  logic [IoTags-1:0] take_request;
-  logic [IoTags-1:0] take_grant;
-  logic              next_valid_q;
-  txn_t              next_tag_q;
-  logic              load;
+  logic    [IoReadTags-1:0] taken_q;
+  logic    [IoReadTags-1:0] take_request;
+  logic    [IoReadTags-1:0] take_grant;
+  logic                     next_valid_q;
+  rd_tag_t                  next_tag_q;
+  logic                     load;
 
   always_comb begin
-    for (int tag = 0; tag < IoTags; tag++) begin
+    for (int tag = 0; tag < IoReadTags; tag++) begin
       take_request[tag] = !free_q[tag] && !taken_q[tag] && !wait_q[tag] && (arrived_q[tag] == '1);
     end
   end
 
   alq_arb_rr #(
-      .N(IoTags)
+      .N(IoReadTags)
   ) u_take_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -332,9 +373,9 @@ module alq_io_read
 
   always_comb begin
     take_tag = '0;
-    for (int tag = 0; tag < IoTags; tag++) begin
+    for (int tag = 0; tag < IoReadTags; tag++) begin
       if (take_grant[tag]) begin
-        take_tag = take_tag | TxnW'(tag);
+        take_tag = take_tag | IoReadTagW'(tag);
       end
     end
   end
@@ -345,10 +386,10 @@ module alq_io_read
     if (!rst_ni) begin
       taken_q <= '0;
     end else begin
-      for (int tag = 0; tag < IoTags; tag++) begin
-        if (take && (take_tag == TxnW'(tag))) begin
+      for (int tag = 0; tag < IoReadTags; tag++) begin
+        if (take && (take_tag == IoReadTagW'(tag))) begin
           taken_q[tag] <= 1'b1;
-        end else if (line_free && (cur_tag_q == TxnW'(tag))) begin
+        end else if (line_free && (cur_tag_q == IoReadTagW'(tag))) begin
           taken_q[tag] <= 1'b0;
         end
       end

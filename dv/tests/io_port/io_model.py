@@ -15,6 +15,7 @@ OP_IO_WRITE = 9
 STATUS_OK = 0
 STATUS_BUS_ERROR = 1
 ENTRIES = 48
+ENTRY_BITS = 6
 AGE_SPAN = 0x4000
 
 
@@ -102,7 +103,7 @@ class BankModel:
         self.unaccepted = [None] * NUM_BANKS
         self.stats = {
             "reads": 0, "writes": 0, "dat_beats": 0, "commits": 0, "ready_ahead": 0, "pops_held": 0,
-            "commits_held": 0, "accepted": 0, "late_accepts": 0, "held": 0,
+            "commits_held": 0, "accepted": 0, "late_accepts": 0, "held": 0, "reads_in_flight": 0,
         }
 
     def fail(self, text):
@@ -141,10 +142,12 @@ class BankModel:
             self.fail(f"line {req.line:#x} age {req.age:#x} at age {int(self.dut.age_i.value):#x}")
         due = self.cycle + self.line_latency.get(req.line, self._latency())
         if req.opcode == OP_IO_READ:
-            if req.txn in self.read_tags:
-                self.fail(f"read tag {req.txn} reused while in flight")
-            self.read_tags.add(req.txn)
+            # a read txn need only be unique in its bank
+            if (bank, req.txn) in self.read_tags:
+                self.fail(f"read tag {req.txn} reused in bank {bank} while in flight")
+            self.read_tags.add((bank, req.txn))
             self.stats["reads"] += 1
+            self.stats["reads_in_flight"] = max(self.stats["reads_in_flight"], len(self.read_tags))
             self.dat_pending.append([due, req.txn, req.line, 0])
             self.dat_pending.append([due, req.txn, req.line, 1])
         elif req.opcode == OP_IO_WRITE:
@@ -215,7 +218,9 @@ class BankModel:
         data = int.from_bytes(contents[32 * beat : 32 * beat + 32], "little")
         status = STATUS_BUS_ERROR if line in self.read_errors else STATUS_OK
         poison = (self.poison.get(line, 0) >> (4 * beat)) & 0xF
-        return DAT_MSG.pack(opcode=0, txn=txn, id=0, beat=beat, status=status, poison=poison, data=data)
+        # the grant id names the bank in its upper bits
+        grant_id = bank_of(line) << ENTRY_BITS
+        return DAT_MSG.pack(opcode=0, txn=txn, id=grant_id, beat=beat, status=status, poison=poison, data=data)
 
     async def run(self):
         dut = self.dut
@@ -311,8 +316,9 @@ class BankModel:
                     dat = self._dat_beat(txn, line, beat)
                     self.credits -= 1
                     self.stats["dat_beats"] += 1
-                    if not any(pending[1] == txn for pending in self.dat_pending):
-                        self.read_tags.discard(txn)
+                    if not any(pending[1] == txn and bank_of(pending[2]) == bank_of(line)
+                               for pending in self.dat_pending):
+                        self.read_tags.discard((bank_of(line), txn))
             self._drive(pop_bits, commit_ready, ready_out, dat, accept_out)
 
     def _drive(self, pop_bits, commit_ready, ready_out, dat, accept_out=None):

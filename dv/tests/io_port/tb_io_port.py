@@ -448,3 +448,19 @@ async def chain_meets_issue(dut):
     dut._log.info(f"lines recorded as their id's previous line left: {seen}")
     assert seen["write"] > 0 and seen["read"] > 0, seen
 
+
+@cocotb.test()
+async def read_miss_throughput(dut):
+    # every line answers as a miss does at the top level, 165 cycles after its pop
+    env = IoEnv(dut, 114, latency=(165, 165))
+    await env.start(raw=False)
+    env.model.pop_rate = 1.0
+    results = {}
+    results["read misses, one id"] = (await measure(env, [], [0]))["r"]
+    results["read misses, four ids"] = (await measure(env, [], [4, 5, 6, 7]))["r"]
+    for name, rate in results.items():
+        dut._log.info(f"throughput {name}: {rate:.3f} beats a cycle")
+    env.check()
+    assert env.model.stats["reads_in_flight"] > 32, env.model.stats
+    for name, rate in results.items():
+        assert rate >= 0.95, f"{name}: {rate:.3f} beats a cycle"

@@ -1,7 +1,7 @@
 module alq_io_axi_chk
   import alq_pkg::*;
 #(
-    parameter int unsigned Depth = 64,
+    parameter int unsigned Depth = 128,
     localparam int unsigned Ids = 2 ** IoIdW,
     localparam int unsigned DepthW = $clog2(Depth),
     localparam int unsigned CountW = DepthW + 1

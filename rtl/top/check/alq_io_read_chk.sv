@@ -5,26 +5,28 @@ module alq_io_read_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [IoTags-1:0]      free_q,
-    input logic [IoTags-1:0][1:0] arrived_q,
-    input logic [IoTags-1:0]      taken_q,
-    input logic [IoTags-1:0]      wait_q,
-    input txn_t [IoTags-1:0]      prev_q,
-    input logic                   next_valid_q,
-    input txn_t                   next_tag_q,
-    input logic                   cur_valid_q,
-    input txn_t                   cur_tag_q,
+    input logic [IoReadTags-1:0]                 free_q,
+    input logic [IoReadTags-1:0][           1:0] arrived_q,
+    input logic [IoReadTags-1:0]                 taken_q,
+    input logic [IoReadTags-1:0]                 wait_q,
+    input logic [IoReadTags-1:0][IoReadTagW-1:0] prev_q,
+    input logic                                  next_valid_q,
+    input logic [IoReadTagW-1:0]                 next_tag_q,
+    input logic                                  cur_valid_q,
+    input logic [IoReadTagW-1:0]                 cur_tag_q,
 
-    input logic       rd_req_valid_o,
-    input logic       rd_req_ready_i,
-    input logic       egr_io_dat_valid_i,
-    input txn_t       egr_io_dat_txn,
-    input logic       egr_io_dat_beat,
-    input logic       io_egr_dat_credit_o,
-    input logic       data_rvalid,
-    input logic [3:0] r_count,
-    input logic       r_ready_i,
-    input logic       r_valid_o
+    input logic                  rd_req_valid_o,
+    input logic                  rd_req_ready_i,
+    input logic                  egr_io_dat_valid_i,
+    input logic [IoReadTagW-1:0] arrive_tag,
+    input logic [     BankW-1:0] arrive_bank,
+    input logic [     BankW-1:0] tag_bank_q         [IoReadTags],
+    input logic                  egr_io_dat_beat,
+    input logic                  io_egr_dat_credit_o,
+    input logic                  data_rvalid,
+    input logic [           3:0] r_count,
+    input logic                  r_ready_i,
+    input logic                  r_valid_o
 );
 
   localparam int unsigned CreditCountW = $clog2(MaxL1Credits + 1);
@@ -51,19 +53,19 @@ module alq_io_read_chk
   a_request_room :
   assert property (@(posedge clk_i) disable iff (!armed) rd_req_valid_o |-> free_q != '0);
 
-  for (genvar tag = 0; tag < IoTags; tag++) begin : g_tag
+  for (genvar tag = 0; tag < IoReadTags; tag++) begin : g_tag
     a_wait_live :
     assert property (@(posedge clk_i) disable iff (!armed)
         wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !taken_q[prev_q[tag]]);
   end
 
-  // data only for a requested line, each beat once
+  // data only for a requested line of the bank that sends it, each beat once
   a_dat_live :
   assert property (@(posedge clk_i) disable iff (!armed)
-      egr_io_dat_valid_i |-> !free_q[egr_io_dat_txn]);
+      egr_io_dat_valid_i |-> !free_q[arrive_tag] && tag_bank_q[arrive_tag] == arrive_bank);
   a_dat_once :
   assert property (@(posedge clk_i) disable iff (!armed)
-      egr_io_dat_valid_i |-> !arrived_q[egr_io_dat_txn][egr_io_dat_beat]);
+      egr_io_dat_valid_i |-> !arrived_q[arrive_tag][egr_io_dat_beat]);
 
   // credits held by the egress never exceed the port's
   logic [CreditCountW-1:0] credits_out_q;
@@ -108,7 +110,9 @@ bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .rd_req_valid_o     (rd_req_valid_o),
     .rd_req_ready_i     (rd_req_ready_i),
     .egr_io_dat_valid_i (egr_io_dat_valid_i),
-    .egr_io_dat_txn     (egr_io_dat_i.txn),
+    .arrive_tag         (arrive_tag),
+    .arrive_bank        (arrive_bank),
+    .tag_bank_q         (tag_bank_q),
     .egr_io_dat_beat    (egr_io_dat_i.beat),
     .io_egr_dat_credit_o(io_egr_dat_credit_o),
     .data_rvalid        (data_rvalid),
