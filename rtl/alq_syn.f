@@ -37,6 +37,7 @@ rtl/bank/alq_bank.sv
 rtl/top/alq_port_ingress.sv
 rtl/top/alq_port_egress.sv
 rtl/top/alq_io_pkg.sv
+rtl/top/alq_io_line_buffer.sv
 rtl/top/alq_io_write.sv
 rtl/top/alq_io_read.sv
 rtl/top/alq_io_port.sv

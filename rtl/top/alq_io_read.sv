@@ -36,8 +36,6 @@ module alq_io_read
   localparam int unsigned SplitDepth = 4;
   localparam int unsigned RDepth = 8;
   localparam int unsigned RCountW = $clog2(RDepth + 1);
-  localparam int unsigned RfLatency = 3;
-  localparam int unsigned MetaCountW = $clog2(RfLatency + 1);
   localparam int unsigned RowW = BeatW + WordsPerBeat + 1;
   localparam int unsigned IoIds = 1 << IoIdW;
 
@@ -234,14 +232,18 @@ module alq_io_read
 
   // line data, a row per tag and half line; every beat has its row, so each
   // arrival returns its credit at once
-  logic                          data_read;
-  logic    [  IoReadTagW:0]      data_raddr;
-  logic                          data_rvalid;
-  rd_row_t                       data_rrow;
-  rd_row_t                       arrive_row;
-  logic    [IoReadTags-1:0][1:0] arrived_q;
-  logic    [     BankW-1:0]      arrive_bank;
-  rd_tag_t                       arrive_tag;
+  logic                           data_read;
+  logic     [  IoReadTagW:0]      data_raddr;
+  logic                           data_rvalid;
+  rd_row_t                        data_rrow;
+  rd_meta_t                       return_meta;
+  rd_meta_t                       out_meta;
+  logic     [   RCountW-1:0]      r_count;
+  logic                           r_space;
+  rd_row_t                        arrive_row;
+  logic     [IoReadTags-1:0][1:0] arrived_q;
+  logic     [     BankW-1:0]      arrive_bank;
+  rd_tag_t                        arrive_tag;
 
   assign arrive_bank = egr_io_dat_i.id[IdW-1-:BankW];
   assign arrive_tag = {upper_q[arrive_bank][egr_io_dat_i.txn], egr_io_dat_i.txn};
@@ -252,20 +254,26 @@ module alq_io_read
           data: egr_io_dat_i.data
       };
 
-  alq_rf_1r1w #(
-      .DEPTH(2 * IoReadTags),
-      .WIDTH(RowW)
-  ) u_data_rf (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .read_i  (data_read),
-      .raddr_i (data_raddr),
-      .rvalid_o(data_rvalid),
-      .rdata_o (data_rrow),
-      .write_i (egr_io_dat_valid_i),
-      .waddr_i ({arrive_tag, egr_io_dat_i.beat}),
-      .wdata_i (arrive_row),
-      .wmask_i ('1)
+  alq_io_line_buffer #(
+      .DEPTH      (2 * IoReadTags),
+      .WIDTH      (RowW),
+      .META_WIDTH ($bits(rd_meta_t)),
+      .QUEUE_DEPTH(RDepth)
+  ) u_data_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (data_read),
+      .raddr_i      (data_raddr),
+      .rmeta_i      (return_meta),
+      .rvalid_o     (data_rvalid),
+      .rdata_o      (data_rrow),
+      .rmeta_o      (out_meta),
+      .queue_count_i(r_count),
+      .room_o       (r_space),
+      .write_i      (egr_io_dat_valid_i),
+      .waddr_i      ({arrive_tag, egr_io_dat_i.beat}),
+      .wdata_i      (arrive_row),
+      .wmask_i      ('1)
   );
 
   alq_credit_rx #(
@@ -412,25 +420,19 @@ module alq_io_read
 
   // return of the current line, one beat a cycle; the next line is loaded as
   // the current one ends, and lines of different ids interleave only there
-  logic                      cur_valid_q;
-  rd_line_t                  cur_q;
-  logic     [     PageW-1:0] cur_next;
-  logic                      cur_last;
-  logic                      cur_line_end;
-  logic     [  QuarterW-1:0] cur_quarter;
-  logic                      step;
-  logic     [   RCountW-1:0] r_count;
-  logic     [MetaCountW-1:0] r_inflight;
-  logic                      r_space;
-  rd_meta_t                  return_meta;
-  rd_meta_t                  out_meta;
+  logic                    cur_valid_q;
+  rd_line_t                cur_q;
+  logic     [   PageW-1:0] cur_next;
+  logic                    cur_last;
+  logic                    cur_line_end;
+  logic     [QuarterW-1:0] cur_quarter;
+  logic                    step;
 
   assign cur_next = next_beat_addr(cur_q.addr, cur_q.size, cur_q.len, cur_q.burst);
   assign cur_last = cur_q.count == cur_q.len;
   assign cur_line_end = cur_last || (cur_q.addr[PageW-1:LineOffW] != cur_next[PageW-1:LineOffW]);
   assign cur_quarter = cur_q.addr[LineOffW-1:LineOffW-QuarterW];
 
-  assign r_space = (r_count + RCountW'(r_inflight)) < RCountW'(RDepth);
   assign step = cur_valid_q && r_space;
   assign line_free = step && cur_line_end;
   assign load = next_valid_q && (!cur_valid_q || line_free);
@@ -462,18 +464,6 @@ module alq_io_read
       cur_q.count <= cur_q.count + AxiLenW'(1);
     end
   end
-
-  alq_delay_line #(
-      .STAGES(RfLatency),
-      .WIDTH ($bits(rd_meta_t))
-  ) u_meta_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(data_read),
-      .data_i (return_meta),
-      .data_o (out_meta),
-      .count_o(r_inflight)
-  );
 
   // r beats
   logic    [1:0] out_poison;

@@ -42,8 +42,6 @@ module alq_io_write
   localparam int unsigned BDepth = 16;
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
-  localparam int unsigned RfLatency = 3;
-  localparam int unsigned MetaCountW = $clog2(RfLatency + 1);
   localparam int unsigned HalfBytes = BeatW / 8;
 
   // no fill level is needed from the queues, nor a valid from the strobe buffer
@@ -194,27 +192,37 @@ module alq_io_write
   end
 
   // line buffers, a row per tag and half line
-  logic                 data_read;
-  logic [       TxnW:0] data_raddr;
-  logic                 data_rvalid;
-  logic [    BeatW-1:0] data_rdata;
-  logic [LineBytes-1:0] strobe_rdata;
+  logic                            data_read;
+  logic         [          TxnW:0] data_raddr;
+  logic                            data_rvalid;
+  logic         [       BeatW-1:0] data_rdata;
+  logic         [   LineBytes-1:0] strobe_rdata;
+  commit_meta_t                    read_meta;
+  commit_meta_t                    out_meta;
+  logic         [CommitCountW-1:0] commit_count;
+  logic                            read_space;
 
-  alq_rf_1r1w #(
-      .DEPTH     (2 * IoTags),
-      .WIDTH     (BeatW),
-      .WRITE_MASK(1'b1)
-  ) u_data_rf (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .read_i  (data_read),
-      .raddr_i (data_raddr),
-      .rvalid_o(data_rvalid),
-      .rdata_o (data_rdata),
-      .write_i (w_fire),
-      .waddr_i ({beat_tag, beat_quarter[1]}),
-      .wdata_i ({2{w_data_i}}),
-      .wmask_i (beat_mask)
+  alq_io_line_buffer #(
+      .DEPTH      (2 * IoTags),
+      .WIDTH      (BeatW),
+      .META_WIDTH ($bits(commit_meta_t)),
+      .WRITE_MASK (1'b1),
+      .QUEUE_DEPTH(CommitDepth)
+  ) u_data_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (data_read),
+      .raddr_i      (data_raddr),
+      .rmeta_i      (read_meta),
+      .rvalid_o     (data_rvalid),
+      .rdata_o      (data_rdata),
+      .rmeta_o      (out_meta),
+      .queue_count_i(commit_count),
+      .room_o       (read_space),
+      .write_i      (w_fire),
+      .waddr_i      ({beat_tag, beat_quarter[1]}),
+      .wdata_i      ({2{w_data_i}}),
+      .wmask_i      (beat_mask)
   );
 
   alq_rf_1r1w #(
@@ -427,17 +435,12 @@ module alq_io_write
   end
 
   // commit reads, two rows a line, round robin over the lines free to go
-  logic         [      IoTags-1:0] issued_q;
-  logic         [      IoTags-1:0] issue_request;
-  logic         [      IoTags-1:0] issue_grant;
-  logic                            read_beat_q;
-  txn_t                            read_tag_q;
-  txn_t                            read_tag;
-  logic                            read_space;
-  logic         [CommitCountW-1:0] commit_count;
-  logic         [  MetaCountW-1:0] commit_inflight;
-  commit_meta_t                    read_meta;
-  commit_meta_t                    out_meta;
+  logic [IoTags-1:0] issued_q;
+  logic [IoTags-1:0] issue_request;
+  logic [IoTags-1:0] issue_grant;
+  logic              read_beat_q;
+  txn_t              read_tag_q;
+  txn_t              read_tag;
 
   assign issue_request = sent_q & ready_q & ~wait_q & ~issued_q;
 
@@ -460,7 +463,6 @@ module alq_io_write
     end
   end
 
-  assign read_space = (commit_count + CommitCountW'(commit_inflight)) < CommitCountW'(CommitDepth);
   assign data_read = read_space && (read_beat_q || (issue_request != '0));
   assign issue = data_read && !read_beat_q;
   assign read_tag = read_beat_q ? read_tag_q : issue_tag;
@@ -503,18 +505,6 @@ module alq_io_write
       end
     end
   end
-
-  alq_delay_line #(
-      .STAGES(RfLatency),
-      .WIDTH ($bits(commit_meta_t))
-  ) u_meta_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(data_read),
-      .data_i (read_meta),
-      .data_o (out_meta),
-      .count_o(commit_inflight)
-  );
 
   // commit beats waiting for their bank
   logic         [HalfBytes-1:0] out_strobe;

@@ -2,6 +2,7 @@ from sim_util import run_sim
 
 IO_PORT_SOURCES = [
     "rtl/top/alq_io_pkg.sv",
+    "rtl/top/alq_io_line_buffer.sv",
     "rtl/top/alq_io_write.sv",
     "rtl/top/alq_io_read.sv",
     "rtl/top/alq_io_port.sv",
