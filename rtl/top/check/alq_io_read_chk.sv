@@ -17,6 +17,9 @@ module alq_io_read_chk
 
     input logic                  rd_req_valid_o,
     input logic                  rd_req_ready_i,
+    input logic                  request,
+    input logic [IoReadTagW-1:0] free_tag,
+    input logic [     IoIdW-1:0] request_id,
     input logic                  egr_io_dat_valid_i,
     input logic [IoReadTagW-1:0] arrive_tag,
     input logic [     BankW-1:0] arrive_bank,
@@ -58,6 +61,35 @@ module alq_io_read_chk
     assert property (@(posedge clk_i) disable iff (!armed)
         wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !taken_q[prev_q[tag]]);
   end
+
+  // at most one line of an id free to be taken: each requested line not
+  // yet taken other than the id's oldest waits
+  logic [IoReadTags-1:0][IoIdW-1:0] id_q;
+  logic [IoReadTags-1:0]            head;
+  logic [IoReadTags-1:0]            head_twin;
+
+  always_ff @(posedge clk_i) begin
+    if (request) begin
+      id_q[free_tag] <= request_id;
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      head[tag] = !free_q[tag] && !taken_q[tag] && !wait_q[tag];
+    end
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      head_twin[tag] = 1'b0;
+      for (int other = 0; other < IoReadTags; other++) begin
+        if (other != tag && head[tag] && head[other] && id_q[other] == id_q[tag]) begin
+          head_twin[tag] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_head :
+  assert property (@(posedge clk_i) disable iff (!armed) head_twin == '0);
 
   // data only for a requested line of the bank that sends it, each beat once
   a_dat_live :
@@ -109,6 +141,9 @@ bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .cur_tag_q          (cur_tag_q),
     .rd_req_valid_o     (rd_req_valid_o),
     .rd_req_ready_i     (rd_req_ready_i),
+    .request            (request),
+    .free_tag           (free_tag),
+    .request_id         (request_id),
     .egr_io_dat_valid_i (egr_io_dat_valid_i),
     .arrive_tag         (arrive_tag),
     .arrive_bank        (arrive_bank),

@@ -12,18 +12,20 @@ module alq_io_write_chk
     input logic [IoTags-1:0] wait_q,
     input txn_t [IoTags-1:0] prev_q,
 
-    input logic       wr_req_valid_o,
-    input logic       wr_req_pop_i,
-    input logic       w_fire,
-    input logic       line_record,
-    input logic       issue,
-    input txn_t       issue_tag,
-    input logic       data_rvalid,
-    input logic       commit_accept,
-    input logic       commit_done,
-    input txn_t       commit_head_tag,
-    input logic       commit_head_beat,
-    input logic [2:0] commit_count,
+    input logic             wr_req_valid_o,
+    input logic             wr_req_pop_i,
+    input logic             w_fire,
+    input logic             line_record,
+    input txn_t             beat_tag,
+    input logic [IoIdW-1:0] record_id,
+    input logic             issue,
+    input txn_t             issue_tag,
+    input logic             data_rvalid,
+    input logic             commit_accept,
+    input logic             commit_done,
+    input txn_t             commit_head_tag,
+    input logic             commit_head_beat,
+    input logic [      2:0] commit_count,
 
     input logic       [NumBanks-1:0] bank_io_ready_valid_i,
     input io_ready_t  [NumBanks-1:0] bank_io_ready_i,
@@ -54,6 +56,50 @@ module alq_io_write_chk
     assert property (@(posedge clk_i) disable iff (!armed)
         wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !issued_q[prev_q[tag]]);
   end
+
+  // at most one line of an id free to commit: each recorded, unissued line
+  // other than the id's oldest waits
+  logic [IoTags-1:0]            recorded_q;
+  logic [IoTags-1:0][IoIdW-1:0] id_q;
+  logic [IoTags-1:0]            head;
+  logic [IoTags-1:0]            head_twin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recorded_q <= '0;
+    end else begin
+      for (int tag = 0; tag < IoTags; tag++) begin
+        if (line_record && beat_tag == TxnW'(tag)) begin
+          recorded_q[tag] <= 1'b1;
+        end else if (commit_done && commit_head_tag == TxnW'(tag)) begin
+          recorded_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_record) begin
+      id_q[beat_tag] <= record_id;
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < IoTags; tag++) begin
+      head[tag] = recorded_q[tag] && !issued_q[tag] && !wait_q[tag];
+    end
+    for (int tag = 0; tag < IoTags; tag++) begin
+      head_twin[tag] = 1'b0;
+      for (int other = 0; other < IoTags; other++) begin
+        if (other != tag && head[tag] && head[other] && id_q[other] == id_q[tag]) begin
+          head_twin[tag] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_head :
+  assert property (@(posedge clk_i) disable iff (!armed) head_twin == '0);
 
   // requests and readies
   a_pop_shown :
@@ -117,6 +163,8 @@ bind alq_io_write alq_io_write_chk u_alq_io_write_chk (
     .wr_req_pop_i          (wr_req_pop_i),
     .w_fire                (w_fire),
     .line_record           (line_record),
+    .beat_tag              (beat_tag),
+    .record_id             (record_id),
     .issue                 (issue),
     .issue_tag             (issue_tag),
     .data_rvalid           (data_rvalid),
