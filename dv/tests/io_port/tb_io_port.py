@@ -464,3 +464,30 @@ async def read_miss_throughput(dut):
     assert env.model.stats["reads_in_flight"] > 32, env.model.stats
     for name, rate in results.items():
         assert rate >= 0.95, f"{name}: {rate:.3f} beats a cycle"
+
+
+@cocotb.test()
+async def read_txn_busy_in_bank(dut):
+    # the lowest free read tag carries a txn that a slow line of the same bank still holds
+    env = IoEnv(dut, 116, latency=(280, 320))
+    await env.start()
+    skipped = 0
+
+    async def watch():
+        nonlocal skipped
+        while True:
+            await FallingEdge(dut.clk_i)
+            if dut.u_read.request.value:
+                free = int(dut.u_read.free_q.value)
+                lowest = (free & -free).bit_length() - 1
+                skipped += int(dut.u_read.free_tag.value) != lowest
+
+    cocotb.start_soon(watch())
+    lines = env.rng.sample(range(0x3000, 0x3400), 56)
+    for index, line in enumerate(lines):
+        env.read_burst(index % 6, line << 6, 4, 4, INCR)
+    await env.drain()
+    env.check()
+    dut._log.info(f"requests that passed over a free tag whose txn was busy in their bank: {skipped}")
+    assert env.r_beats == 4 * len(lines)
+    assert skipped > 0, "every request took the lowest free tag"

@@ -20,6 +20,7 @@ module alq_io_read_chk
     input logic                  request,
     input logic [IoReadTagW-1:0] free_tag,
     input logic [     IoIdW-1:0] request_id,
+    input logic [     BankW-1:0] request_bank,
     input logic                  egr_io_dat_valid_i,
     input logic [IoReadTagW-1:0] arrive_tag,
     input logic [     BankW-1:0] arrive_bank,
@@ -91,6 +92,21 @@ module alq_io_read_chk
   a_one_head :
   assert property (@(posedge clk_i) disable iff (!armed) head_twin == '0);
 
+  // a txn is requested in a bank only while no line of that bank holds it
+  logic txn_reused;
+
+  always_comb begin
+    txn_reused = 1'b0;
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      if (!free_q[tag] && tag_bank_q[tag] == request_bank && TxnW'(tag) == free_tag[TxnW-1:0]) begin
+        txn_reused = 1'b1;
+      end
+    end
+  end
+
+  a_txn_unique_in_bank :
+  assert property (@(posedge clk_i) disable iff (!armed) request |-> !txn_reused);
+
   // data only for a requested line of the bank that sends it, each beat once
   a_dat_live :
   assert property (@(posedge clk_i) disable iff (!armed)
@@ -144,6 +160,7 @@ bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .request            (request),
     .free_tag           (free_tag),
     .request_id         (request_id),
+    .request_bank       (request_bank),
     .egr_io_dat_valid_i (egr_io_dat_valid_i),
     .arrive_tag         (arrive_tag),
     .arrive_bank        (arrive_bank),
