@@ -1155,6 +1155,9 @@ Ordering and visibility
      - the read returns the line either before or after the write; which is
        free
 
+A DMA engine that writes a buffer and then a flag with one ID therefore never
+lets a core see the flag before the buffer, whatever banks they fall in.
+
 A read burst is returned in line runs, one run for each line request of the
 burst, that is, the consecutive beats of the burst that fall in one 64-byte
 line. The beats of a run are sent together, so R switches from one ID to
@@ -1163,9 +1166,6 @@ the lines of other IDs only where those share a resource: a write waiting to
 be sent (see the rules below) holds back the sending of every later write,
 and all IDs share the 32 write lines, the 64 read lines and the B and R
 queues.
-
-A DMA engine that writes a buffer and then a flag with one ID therefore never
-lets a core see the flag before the buffer, whatever banks they fall in.
 
 The following rules between the port and the banks avoid deadlock and are fixed.
 Writes are sent to the banks one at a time in the order of their last W beats,
