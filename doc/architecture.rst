@@ -840,9 +840,15 @@ in one bank is held to 32 read lines by its ``txn`` space, but consecutive
 lines go to different banks. The measured figures are in the specification's
 I/O slave section.
 
-Synthesized alone at 480 MHz (``make synth SYNTH_BUILDS=alq_io_port:alq_io_port:``),
-the port has about 58,100 cells and 10 register-file macros, with a worst setup
-slack of +579 ps at the slow corner before placement.
+Synthesized alone at 480 MHz (``make synth SYNTH_BUILDS=alq_io_port:alq_io_port:``)
+with per-ID completion and 64 read lines, the port had 81,994 cells, 13,844
+flip-flops and 10 register-file macros, with a worst setup slack of -62 ps at
+the slow corner before placement. The failing paths ran from ``ARADDR``
+through the split queue, the bank of the line and the choice of a read tag
+over all 64 tags to a bank request output, with a quarter cycle of external
+delay at each end. The lowest open tag of every bank is now chosen from
+registers, so that only a select by the line's bank remains on that path.
+That version has not been synthesized.
 
 Memory interface
 ----------------

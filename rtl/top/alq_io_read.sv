@@ -113,7 +113,8 @@ module alq_io_read
   logic       [     BankW-1:0]             tag_bank_q   [IoReadTags];
   logic       [  NumBanks-1:0][IoTags-1:0] txn_busy;
   logic       [  NumBanks-1:0][IoTags-1:0] upper_q;
-  logic       [IoReadTags-1:0]             tag_open;
+  logic       [  NumBanks-1:0]             bank_open;
+  rd_tag_t    [  NumBanks-1:0]             bank_tag;
 
   assign request_bank = bank_of(request_line);
 
@@ -126,22 +127,23 @@ module alq_io_read
     end
   end
 
+  // the lowest open tag of every bank comes from registers only, so that the
+  // request's bank, which may come straight from AR, meets just a final select
   always_comb begin
-    for (int tag = 0; tag < IoReadTags; tag++) begin
-      tag_open[tag] = free_q[tag] && !txn_busy[request_bank][tag%IoTags];
-    end
-  end
-
-  assign tag_free = tag_open != '0;
-
-  always_comb begin
-    free_tag = '0;
-    for (int tag = IoReadTags - 1; tag >= 0; tag--) begin
-      if (tag_open[tag]) begin
-        free_tag = IoReadTagW'(tag);
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_open[bank] = 1'b0;
+      bank_tag[bank]  = '0;
+      for (int tag = IoReadTags - 1; tag >= 0; tag--) begin
+        if (free_q[tag] && !txn_busy[bank][tag%IoTags]) begin
+          bank_open[bank] = 1'b1;
+          bank_tag[bank]  = IoReadTagW'(tag);
+        end
       end
     end
   end
+
+  assign tag_free = bank_open[request_bank];
+  assign free_tag = bank_tag[request_bank];
 
   always_ff @(posedge clk_i) begin
     if (request) begin
