@@ -753,10 +753,12 @@ they need no acknowledgment. An I/O request carries the port's read or write
 tag in ``txn``, the I/O class in ``mask_index``, and ``io_full`` for a write
 whose 64 strobes are all set (zero for a read). Its ``offset`` and its atomic
 fields (``amo_op``, ``amo_size64`` and ``amo_slot``) are zero. An I/O read returns the line on the I/O port's
-read data, two beats with the read tag, ``StatusBusError`` when memory
+read data, two beats with the read tag and the grant id, ``StatusBusError`` when memory
 returned an error, and per-word poison for an uncorrectable error or poisoned
 data. A read that misses installs the line clean with no holder, and dirty
-data returned by SnpDown is installed dirty.
+data returned by SnpDown is installed dirty. A read tag is unique only among
+the I/O reads in flight in one bank, so the port tells its lines apart by the
+tag together with the bank in bits 7:6 of the grant id.
 
 An I/O write is accepted by the bank when it takes its tracker entry, either
 as the line's active transaction or chained behind the line's last one. The
@@ -1108,12 +1110,8 @@ accepted, so a master must not make its first W beat wait for ``AWREADY``.
      - 16
    * - read bursts accepted on AR and not yet split into line requests
      - 4
-   * - read bursts accepted on AR whose last R beat has not been read from
-       the line buffer (beats waiting in the eight-beat R queue are not
-       counted)
-     - 16
    * - read lines between their request and their last R beat
-     - 32
+     - 64, of which at most 32 in one bank
 
 A beat that starts a new write line waits for a free write line, and a read
 line request waits for a free read line. Neither waits for ``BREADY`` or
@@ -1133,8 +1131,15 @@ Ordering and visibility
        sent after the commit of its last line, so B responses of one ID
        return in ``AW`` order
    * - reads of one ID
-     - R beats returned in ``AR`` order
-   * - bursts of different IDs, and reads against writes
+     - R beats returned in ``AR`` order, and no beat of another burst of the
+       same ID comes between the beats of one burst
+   * - writes of different IDs
+     - no order; B responses return in the order in which the bursts' last
+       lines commit
+   * - reads of different IDs
+     - no order; R beats of bursts of different IDs interleave, but only
+       between line runs (below)
+   * - reads against writes
      - no order; a master that needs one waits for B or the last R beat
    * - a committed write
      - visible to every later request from any core or from the I/O slave,
@@ -1152,6 +1157,15 @@ Ordering and visibility
 
 A DMA engine that writes a buffer and then a flag with one ID therefore never
 lets a core see the flag before the buffer, whatever banks they fall in.
+
+A read burst is returned in line runs, one run for each line request of the
+burst, that is, the consecutive beats of the burst that fall in one 64-byte
+line. The beats of a run are sent together, so R switches from one ID to
+another only after the last beat of a run. The responses of one ID wait for
+the lines of other IDs only where those share a resource: a write waiting to
+be sent (see the rules below) holds back the sending of every later write,
+and all IDs share the 32 write lines, the 64 read lines and the B and R
+queues.
 
 The following rules between the port and the banks avoid deadlock and are fixed.
 Writes are sent to the banks one at a time in the order of their last W beats,
@@ -1201,10 +1215,9 @@ Throughput
 
 Full-line bursts (``INCR``, 16-byte beats, line-aligned) move one 128-bit beat
 a cycle in each direction at once, from one ID or from several. At that rate
-the 32 write lines and the 32 read lines in flight cover a round trip of 128
-cycles from the line's first beat to its commit or to its last R beat. Read
-misses that take about 175 cycles of memory round trip are therefore limited to
-about 0.7 beats a cycle by the 32 read lines.
+the 32 write lines in flight cover 128 cycles from a line's first beat to its
+commit, and the 64 read lines cover 256 cycles from a line's request to its
+last R beat, which includes a read miss with its memory round trip.
 
 .. list-table:: Throughput of the port with the banks accepting a write 4 to 8 cycles after its pop and answering in a fixed 20 cycles, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``throughput``)
    :header-rows: 1
@@ -1220,9 +1233,19 @@ about 0.7 beats a cycle by the 32 read lines.
      - 1.000
    * - writes and reads at once, one ID each
      - 1.000
-     - 0.999
+     - 1.000
    * - writes and reads at once, four IDs each
      - 1.000
+     - 1.000
+
+.. list-table:: Read throughput of the port with the banks answering every read in a fixed 165 cycles, as a miss does, 256 lines per case, measured by ``make test`` (``dv/tests/io_port``, case ``read_miss_throughput``)
+   :header-rows: 1
+
+   * - Traffic
+     - R beats a cycle
+   * - reads alone, one ID
+     - 1.000
+   * - reads alone, four IDs
      - 1.000
 
 At the top level, through the banks and with the reads hitting in the L2, the

@@ -5,20 +5,32 @@ module alq_io_read_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [IoPtrW-1:0] alloc_ptr_q,
-    input logic [IoPtrW-1:0] head_ptr_q,
-    input logic [IoTags-1:0][1:0] arrived_q,
+    input logic [IoReadTags-1:0]                 free_q,
+    input logic [IoReadTags-1:0][           1:0] arrived_q,
+    input logic [IoReadTags-1:0]                 taken_q,
+    input logic [IoReadTags-1:0]                 wait_q,
+    input logic [IoReadTags-1:0][IoReadTagW-1:0] prev_q,
+    input logic                                  next_valid_q,
+    input logic [IoReadTagW-1:0]                 next_tag_q,
+    input logic                                  cur_valid_q,
+    input logic [IoReadTagW-1:0]                 cur_tag_q,
 
-    input logic       rd_req_valid_o,
-    input logic       rd_req_ready_i,
-    input logic       egr_io_dat_valid_i,
-    input txn_t       egr_io_dat_txn,
-    input logic       egr_io_dat_beat,
-    input logic       io_egr_dat_credit_o,
-    input logic       data_rvalid,
-    input logic [3:0] r_count,
-    input logic       r_ready_i,
-    input logic       r_valid_o
+    input logic                  rd_req_valid_o,
+    input logic                  rd_req_ready_i,
+    input logic                  request,
+    input logic [IoReadTagW-1:0] free_tag,
+    input logic [     IoIdW-1:0] request_id,
+    input logic [     BankW-1:0] request_bank,
+    input logic                  egr_io_dat_valid_i,
+    input logic [IoReadTagW-1:0] arrive_tag,
+    input logic [     BankW-1:0] arrive_bank,
+    input logic [     BankW-1:0] tag_bank_q         [IoReadTags],
+    input logic                  egr_io_dat_beat,
+    input logic                  io_egr_dat_credit_o,
+    input logic                  data_rvalid,
+    input logic [           3:0] r_count,
+    input logic                  r_ready_i,
+    input logic                  r_valid_o
 );
 
   localparam int unsigned CreditCountW = $clog2(MaxL1Credits + 1);
@@ -31,27 +43,77 @@ module alq_io_read_chk
       .armed_o(armed)
   );
 
-  // ring of read lines
-  logic [IoPtrW-1:0] in_use;
-  logic [IoPtrW-1:0] dat_age;
-  logic              dat_tag_live;
-
-  assign in_use = alloc_ptr_q - head_ptr_q;
-  assign dat_age = {1'b0, egr_io_dat_txn - head_ptr_q[TxnW-1:0]};
-  assign dat_tag_live = dat_age < in_use;
-
-  a_ring_size :
-  assert property (@(posedge clk_i) disable iff (!armed) in_use <= IoPtrW'(IoTags));
-  a_request_room :
+  // line states: a taken line is held, and a line waits only for a live
+  // predecessor not yet taken
+  a_taken_held :
+  assert property (@(posedge clk_i) disable iff (!armed) (taken_q & free_q) == '0);
+  a_next_taken :
+  assert property (@(posedge clk_i) disable iff (!armed) next_valid_q |-> taken_q[next_tag_q]);
+  a_cur_taken :
+  assert property (@(posedge clk_i) disable iff (!armed) cur_valid_q |-> taken_q[cur_tag_q]);
+  a_next_cur :
   assert property (@(posedge clk_i) disable iff (!armed)
-      rd_req_valid_o |-> in_use < IoPtrW'(IoTags));
+      next_valid_q && cur_valid_q |-> next_tag_q != cur_tag_q);
+  a_request_room :
+  assert property (@(posedge clk_i) disable iff (!armed) rd_req_valid_o |-> free_q != '0);
 
-  // data only for a requested line, each beat once
+  for (genvar tag = 0; tag < IoReadTags; tag++) begin : g_tag
+    a_wait_live :
+    assert property (@(posedge clk_i) disable iff (!armed)
+        wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !taken_q[prev_q[tag]]);
+  end
+
+  // at most one line of an id free to be taken: each requested line not
+  // yet taken other than the id's oldest waits
+  logic [IoReadTags-1:0][IoIdW-1:0] id_q;
+  logic [IoReadTags-1:0]            head;
+  logic [IoReadTags-1:0]            head_twin;
+
+  always_ff @(posedge clk_i) begin
+    if (request) begin
+      id_q[free_tag] <= request_id;
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      head[tag] = !free_q[tag] && !taken_q[tag] && !wait_q[tag];
+    end
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      head_twin[tag] = 1'b0;
+      for (int other = 0; other < IoReadTags; other++) begin
+        if (other != tag && head[tag] && head[other] && id_q[other] == id_q[tag]) begin
+          head_twin[tag] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_head :
+  assert property (@(posedge clk_i) disable iff (!armed) head_twin == '0);
+
+  // a txn is requested in a bank only while no line of that bank holds it
+  logic txn_reused;
+
+  always_comb begin
+    txn_reused = 1'b0;
+    for (int tag = 0; tag < IoReadTags; tag++) begin
+      if (!free_q[tag] && tag_bank_q[tag] == request_bank && TxnW'(tag) == free_tag[TxnW-1:0]) begin
+        txn_reused = 1'b1;
+      end
+    end
+  end
+
+  a_txn_unique_in_bank :
+  assert property (@(posedge clk_i) disable iff (!armed) request |-> !txn_reused);
+
+  // data only for a requested line of the bank that sends it, each beat once
   a_dat_live :
-  assert property (@(posedge clk_i) disable iff (!armed) egr_io_dat_valid_i |-> dat_tag_live);
+  assert property (@(posedge clk_i) disable iff (!armed)
+      egr_io_dat_valid_i |-> !free_q[arrive_tag] && tag_bank_q[arrive_tag] == arrive_bank);
   a_dat_once :
   assert property (@(posedge clk_i) disable iff (!armed)
-      egr_io_dat_valid_i |-> !arrived_q[egr_io_dat_txn][egr_io_dat_beat]);
+      egr_io_dat_valid_i |-> !arrived_q[arrive_tag][egr_io_dat_beat]);
 
   // credits held by the egress never exceed the port's
   logic [CreditCountW-1:0] credits_out_q;
@@ -84,13 +146,25 @@ endmodule
 bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .alloc_ptr_q        (alloc_ptr_q),
-    .head_ptr_q         (head_ptr_q),
+    .free_q             (free_q),
     .arrived_q          (arrived_q),
+    .taken_q            (taken_q),
+    .wait_q             (wait_q),
+    .prev_q             (prev_q),
+    .next_valid_q       (next_valid_q),
+    .next_tag_q         (next_tag_q),
+    .cur_valid_q        (cur_valid_q),
+    .cur_tag_q          (cur_tag_q),
     .rd_req_valid_o     (rd_req_valid_o),
     .rd_req_ready_i     (rd_req_ready_i),
+    .request            (request),
+    .free_tag           (free_tag),
+    .request_id         (request_id),
+    .request_bank       (request_bank),
     .egr_io_dat_valid_i (egr_io_dat_valid_i),
-    .egr_io_dat_txn     (egr_io_dat_i.txn),
+    .arrive_tag         (arrive_tag),
+    .arrive_bank        (arrive_bank),
+    .tag_bank_q         (tag_bank_q),
     .egr_io_dat_beat    (egr_io_dat_i.beat),
     .io_egr_dat_credit_o(io_egr_dat_credit_o),
     .data_rvalid        (data_rvalid),
