@@ -73,6 +73,7 @@ class AxiMemory:
         self.bad_read = bad_read
         self.bad_write = bad_write
         self.lines = {}
+        self.aw_hold = False
         self.reset()
 
     def reset(self):
@@ -99,7 +100,7 @@ class AxiMemory:
     def drive(self, dut):
         self.aw_line = None
         self.arready = self.rng.random() < self.ready_rate
-        self.awready = self.rng.random() < self.ready_rate
+        self.awready = self.rng.random() < self.ready_rate and not self.aw_hold
         self.wready = self.rng.random() < self.ready_rate
         dut.m_axi_arready_i.value = self.arready
         dut.m_axi_awready_i.value = self.awready
@@ -651,3 +652,49 @@ async def stacked_line_writes(dut):
     bench.check_counts()
     dut._log.info("%d writes left AW with a younger write of their line waiting", bench.aw_with_younger)
     assert bench.aw_with_younger >= 20, f"only {bench.aw_with_younger} writes left with a younger one waiting"
+
+
+@cocotb.test()
+async def read_before_younger_write(dut):
+    # a read held behind a write of its line leaves with the B, while a younger write of the line
+    # waits on AW; the read is ordered before that write and must not wait for it
+    bench = Bench(dut, seed=97, lines_per_bank=8, latency=(10, 10), ready_rate=1.0, read_rate=0.0,
+                  write_rate=0.0, wdat_rate=1.0, bad_lines=0, write_latency=(200, 200))
+    await bench.start()
+    bank = bench.banks[0]
+    line = bank.read_lines[0]
+    pushed = []
+
+    async def push_write(tag):
+        bank.free_tags.remove(tag)
+        bank.draining[line] += 1
+        data = bench.rng.getrandbits(2 * BEAT_BITS)
+        bank.wr_req = dict(line=line, tag=tag, data=data, poison=0)
+        pushed.append(data)
+        while bank.wr_req is not None:
+            await bench.step()
+
+    await push_write(9)
+    while bank.draining[line] or bench.memory.write_lines[line] == 0:
+        await bench.step()
+
+    bank.free_entries.remove(0)
+    bank.busy_lines[line] += 1
+    bank.rd_req = dict(line=line, entry=0)
+    while bank.rd_req is not None:
+        await bench.step()
+    bench.memory.aw_hold = True
+    await push_write(10)
+
+    # the read returns the first write's data while the second write still waits on AW
+    for _ in range(400):
+        if not bank.reads:
+            break
+        await bench.step()
+    assert not bank.reads, "the read did not complete"
+    assert bench.memory.read_lines[line] == 0 and bench.memory.write_lines[line] == 0
+    assert 10 in bank.writes, "the younger write completed before the read"
+    bench.memory.aw_hold = False
+    await bench.drain()
+    bench.check_counts()
+    assert bench.memory.value(line) == (pushed[-1], 0), f"line {line:#x} does not hold the last write"

@@ -4,12 +4,15 @@ module alq_mem_if_chk
     parameter int unsigned ReadsOutstanding = MemReadsOutstanding,
     parameter int unsigned WriteSlots = MemWritesOutstanding / 2,
     localparam int unsigned Ids = 2 ** MemIdW,
-    localparam int unsigned CountW = $clog2(Ids + 1)
+    localparam int unsigned CountW = $clog2(Ids + 1),
+    localparam int unsigned Entries = 2 ** EntryW
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic live_q,
 
+    input logic [1:0] bank_mem_rd_valid_i,
+    input mem_rd_req_t [1:0] bank_mem_rd_i,
     input logic [1:0] mem_bank_rd_ready_o,
     input logic [1:0] mem_bank_rdat_valid_o,
     input logic [1:0] mem_bank_wr_ready_o,
@@ -55,6 +58,7 @@ module alq_mem_if_chk
     input logic [MemIdW-2:0] aw_push_slot,
     input line_addr_t aw_push_line,
     input line_addr_t ar_push_line,
+    input logic [EntryW-1:0] ar_push_entry,
 
     input logic mem_ctrl_err_valid_o,
     input err_kind_e mem_ctrl_err_kind
@@ -225,12 +229,31 @@ module alq_mem_if_chk
 
     assign issue_older = aw_push_slot < (MemIdW - 1)'(WriteSlots) ? older_q[aw_push_slot] : '0;
 
+    // A read records the writes open when it was accepted, by its tracker entry, and a write
+    // taken in the same cycle counts as older.
+    logic [WriteSlots-1:0] read_older_q[Entries];
+    logic read_take;
+
+    assign read_take = bank_mem_rd_valid_i[bank] && mem_bank_rd_ready_o[bank];
+
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_read_older
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_older_q[entry] <= '0;
+        end else if (read_take && bank_mem_rd_i[bank].entry == EntryW'(entry)) begin
+          read_older_q[entry] <= (slot_hazard_q[bank] | slot_take[bank]) & ~slot_retire[bank];
+        end else begin
+          read_older_q[entry] <= read_older_q[entry] & ~slot_retire[bank];
+        end
+      end
+    end
+
     // reads and writes leave only when no older write of their line is open
     for (genvar slot = 0; slot < WriteSlots; slot++) begin : g_slot
       read_after_write :
       assert property (@(posedge clk_i) disable iff (!armed)
-          rd_issue[bank] |-> !slot_hazard_q[bank][slot] ||
-          slot_line_q[bank][slot] != ar_push_line);
+          rd_issue[bank] && read_older_q[ar_push_entry][slot] |->
+          !slot_hazard_q[bank][slot] || slot_line_q[bank][slot] != ar_push_line);
 
       write_after_write :
       assert property (@(posedge clk_i) disable iff (!armed)
@@ -262,6 +285,8 @@ bind alq_mem_if alq_mem_if_chk #(
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .live_q(live_q),
+    .bank_mem_rd_valid_i(bank_mem_rd_valid_i),
+    .bank_mem_rd_i(bank_mem_rd_i),
     .mem_bank_rd_ready_o(mem_bank_rd_ready_o),
     .mem_bank_rdat_valid_o(mem_bank_rdat_valid_o),
     .mem_bank_wr_ready_o(mem_bank_wr_ready_o),
@@ -305,6 +330,7 @@ bind alq_mem_if alq_mem_if_chk #(
     .aw_push_slot(aw_push.id[MemIdW-2:0]),
     .aw_push_line(aw_push.line),
     .ar_push_line(ar_push.line),
+    .ar_push_entry(ar_push.id[EntryW-1:0]),
     .mem_ctrl_err_valid_o(mem_ctrl_err_valid_o),
     .mem_ctrl_err_kind(mem_ctrl_err_o.kind)
 );
