@@ -7,6 +7,8 @@ L2_REQ_CREDITS = PKG.L2ReqCredits
 L2_SRSP_CREDITS = PKG.L2SrspCredits
 MAX_L1_CREDITS = PKG.MaxL1Credits
 ERR_PROTOCOL = PKG.ErrProtocol
+REQ_ATOMIC = PKG.ReqAtomic
+ID_BANK_SHIFT = PKG.IdW - PKG.BankW
 
 # req_op_e to bank_op_e by name, anything else is undefined
 BANK_OP_OF_REQ = {value: PKG.enums["Op" + name[3:]] for name, value in PKG.enums.items() if name.startswith("Req")}

@@ -13,10 +13,12 @@ from messages import (
     BANK_REQ,
     ERR_PROTOCOL,
     ERR_REPORT,
+    ID_BANK_SHIFT,
     L2_REQ_CREDITS,
     L2_SRSP_CREDITS,
     NUM_BANKS,
     NUM_PIPES,
+    REQ_ATOMIC,
     REQ_MSG,
     SRSP_MSG,
     bank_of,
@@ -25,7 +27,6 @@ from messages import (
 )
 
 QUEUES = NUM_BANKS * NUM_PIPES
-ATOMIC = 5
 ERR_COUNT_LIMIT = 15
 IDLE = {
     "init_done_i": 0,
@@ -77,7 +78,7 @@ class IngressModel:
             age=age,
         )
         amo = None
-        if msg["opcode"] == ATOMIC:
+        if msg["opcode"] == REQ_ATOMIC:
             amo = AMO_VALUE.pack(operand=msg["operand"], compare=msg["compare"])
         return bank_of(line) * NUM_PIPES + pipe_of(line), SimpleNamespace(head=head, amo=amo)
 
@@ -217,7 +218,7 @@ async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, 
         srsp_valid = int(dut.ing_bank_srsp_valid_o.value)
         if model.srsp:
             head = model.srsp[0]
-            bank = head["id"] >> 6
+            bank = head["id"] >> ID_BANK_SHIFT
             assert srsp_valid == 1 << bank, f"srsp valid {srsp_valid:#x}, bank {bank}"
             assert vars(SRSP_MSG.unpack(int(dut.ing_bank_srsp_o.value))) == head
             if (srsp_ready >> bank) & 1:
