@@ -593,10 +593,28 @@ such an entry is replayed with ReplayVictimDrain.
 Entries drain in creation order. An entry without dirty data finishes
 without a memory write. Otherwise its two rows are read into the write queue,
 and the write request goes to the memory interface with the tag 48 plus the
-entry number. Its beats leave only after that request has been accepted. An
-entry is freed, one a cycle, once its last beat has been taken by the memory
-interface and no copy is pending. A refill that arrives in the cycle the
-entry would be freed keeps it.
+entry number. Its beats leave only after that request has been accepted.
+
+An entry that is not drain-only stays in flight after its last beat has been
+taken. It keeps its rows and goes on matching until the memory interface has
+answered every write counted on its tag, so a miss in that time refills from
+it as before and reads no memory. The refill makes the entry drain-only and
+ends its flight. When fewer than two entries are free (none, in a buffer of
+two entries), the lowest entry in flight is given up, one every other cycle,
+so holding entries for a long write latency never leaves the pipes without an
+entry. A miss on a line whose entry was given up reads memory, and the memory
+interface holds that read behind the write.
+
+An entry is freed, one a cycle, once it has finished, is no longer in flight
+and no copy is pending. An entry stops matching in the cycle it can first be
+freed, and a refill that arrives in that cycle, from a match one cycle
+earlier, keeps it until the copy has been made. A write answered while a copy
+is pending therefore never frees rows that are still being read. Every path
+that puts the line back into the L2 while an entry in flight matches it (a
+refill, or a full I/O write that makes the entry drain-only) ends the flight,
+so an entry still matches only while it holds the only copy of its line. A
+dirty eviction of the refilled line takes a new entry, and the memory
+interface orders its write behind the first one.
 
 Atomic unit
 ~~~~~~~~~~~
@@ -979,10 +997,11 @@ it in this order.
    made clean or invalid. An invalidate only makes the line invalid.
 
 A clean's victim entry is drain-only, because the line stays in the L2 and a
-later eviction of it may create a second entry. A victim entry is freed when
-its data has been accepted on W, as for any victim, and not held until B, so
-a walk over dirty lines can reuse the 16 entries of a bank as fast as the
-memory interface takes their data.
+later eviction of it may create a second entry. A clean-and-invalidate's entry
+stays in flight after W, as for any victim, so a miss on the line before the
+B response refills from it. A walk over dirty lines still reuses the 16
+entries of a bank as fast as the memory interface takes their data, because
+an entry in flight is given up whenever fewer than two are free.
 
 Completion takes two steps. Once every lane of the engine is empty and no bank
 holds a maintenance tracker entry, which every bank reports as busy, the

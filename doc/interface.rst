@@ -798,7 +798,8 @@ way before any of them evicts a line. When the victim line has L1 holders,
 every holder is sent SnpInv (back-invalidation) and the victim line stays
 locked until the last response. Dirty victim data, from the L2 copy or from a
 snoop response, is written to memory. A request to the victim line waits until
-the lock is released and then misses.
+the lock is released and then misses, refilling from the victim entry while
+that entry holds the line, also after the entry's memory write has been sent.
 
 WriteBack and Evict never wait behind another transaction. Evict removes p from
 the directory when it is decided, whatever else is in progress on the line. A
@@ -854,6 +855,15 @@ Meeting on one address or resource
      - issued in the line's serial order; a read or write of a line with a
        memory write outstanding is held until that write's B response,
        including a write still waiting in the victim buffer
+   * - a miss on a line whose dirty copy is in a victim entry, whether the
+       entry's memory write is waiting, has been sent or is awaiting its B
+       response
+     - refills from the entry without a memory read and makes the entry
+       drain-only; if the line is evicted dirty again before that B
+       response, the new entry's write is issued after it. An entry whose
+       write has been sent is given up before its B response when fewer than
+       two entries of the bank are free (none with two entries), and a
+       miss then reads memory behind the write
    * - requests that find no free tracker, victim entry or allowed way
      - retried in age order once a resource is freed; never dropped
    * - requests competing for a lookup pipe
@@ -1007,8 +1017,8 @@ holds the latest data of every line.
        has moved to a victim entry, from the cycle after the operation is
        decided
      - the request is decided after the operation and refills from the victim
-       entry, so memory never sees a read of the line ahead of the entry's
-       write
+       entry, also after the entry's memory write has been sent, so memory
+       never sees a read of the line ahead of the entry's write
    * - an operation by set and way on a way whose line has an active
        transaction
      - waits behind that transaction and is then applied to the same line by

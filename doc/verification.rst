@@ -250,6 +250,14 @@ Bank tests
    * - ``memory_order_behind_victim``
      - A miss on a line whose victim write is held at the write request or
        at the write data. The read must return the victim data.
+   * - ``victim_hit_after_write``
+     - A load sent four cycles after the write request of a dirty victim,
+       with a write latency of 400 cycles, for an eviction and for a
+       clean-and-invalidate. The load must be granted from the victim entry
+       while the write is open, with no memory read of the line and one
+       victim hit counted. After the eviction the line is written back and
+       evicted again while the first write is open, and memory must end with
+       the newest data.
    * - ``double_bit_dirty_victim``
      - A double-bit error injected into a dirty line, which is then evicted.
        The memory write carries ``WUSER`` poison on that word, an
@@ -1586,7 +1594,7 @@ Design review findings
        ``io_partial_write_poison``
    * - R9
      - Two victim entries hold one line
-     - ``victim_refill_and_evict``
+     - ``victim_refill_and_evict``, ``victim_hit_after_write``
    * - R10
      - A zero way mask hangs requests
      - top-level ``way_mask_zero``

@@ -107,6 +107,7 @@ module alq_victim_buffer
   logic [Victims-1:0][EntryW-1:0] copy_entry_q;
   logic [Victims-1:0] drain_started_q;
   logic [Victims-1:0] done_q;
+  logic [Victims-1:0] in_flight_q;
 
   logic [Victims-1:0] settled;
   logic [Victims-1:0] write_needed;
@@ -190,6 +191,11 @@ module alq_victim_buffer
   logic free_multiple;
   logic turn_q;
 
+  // entries in flight
+  logic free_short;
+  logic [Victims-1:0] reclaim;
+  logic reclaim_q;
+
   // maintenance
   logic [Victims-1:0] maint_q;
   logic [Victims-1:0] maint_blocked;
@@ -203,7 +209,8 @@ module alq_victim_buffer
   end
 
   assign valid_o = valid_q;
-  assign matchable_o = valid_q & ~drain_only_q & ~done_q & (read_array_q | snoop_dirty_q);
+  assign matchable_o = valid_q & ~drain_only_q & (~done_q | in_flight_q)
+      & (read_array_q | snoop_dirty_q);
   assign line_o = line_q;
 
   // free entries, the lowest to pipe 0 and the highest to pipe 1
@@ -530,7 +537,7 @@ module alq_victim_buffer
   // free one finished entry a cycle. a finished entry stops matching a cycle before it can be
   // freed, and a refill arriving in that cycle keeps it, because the pipes match at P2 and
   // refill at P3.
-  assign can_free = valid_q & done_q & ~copy_pending_q & ~refill_now;
+  assign can_free = valid_q & done_q & ~in_flight_q & ~copy_pending_q & ~refill_now;
   assign free_any = (can_free != '0);
 
   always_comb begin
@@ -547,6 +554,30 @@ module alq_victim_buffer
       freed_o <= 1'b0;
     end else begin
       freed_o <= free_any;
+    end
+  end
+
+  // An entry whose write has left keeps its rows and goes on matching until the write is
+  // answered. When fewer entries are free than the pipes can take in a cycle, the lowest such
+  // entry is given up, one at a time. A buffer of two keeps one entry spare.
+  assign free_short = (Victims > NumPipes) ? !free_multiple : (free_vector == '0);
+
+  always_comb begin
+    reclaim = '0;
+    if (free_short && !free_any && !reclaim_q) begin
+      for (int unsigned victim = Victims; victim > 0; victim--) begin
+        if (in_flight_q[victim-1]) begin
+          reclaim = Victims'(1) << (victim - 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reclaim_q <= 1'b0;
+    end else begin
+      reclaim_q <= reclaim != '0;
     end
   end
 
@@ -683,6 +714,22 @@ module alq_victim_buffer
             done_q[victim] <= 1'b1;
           end
         end
+      end
+    end
+
+    // in flight from the last write beat until the write is answered
+    logic in_flight_end;
+
+    assign in_flight_end = in_flight_q[victim] && (writes_open_q[victim] == '0 || reclaim[victim]
+        || (refill_hit != '0) || unmatch_hit);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_flight_q[victim] <= 1'b0;
+      end else if (alloc_hit != '0 || in_flight_end) begin
+        in_flight_q[victim] <= 1'b0;
+      end else if (last_hit && !drain_only_q[victim] && refill_hit == '0 && !unmatch_hit) begin
+        in_flight_q[victim] <= 1'b1;
       end
     end
 

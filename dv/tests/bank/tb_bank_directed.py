@@ -453,6 +453,69 @@ async def victim_refill_and_evict(dut):
 
 
 @cocotb.test()
+async def victim_hit_after_write(dut):
+    """A miss sent after the memory write of its victim entry refills from the entry."""
+    env = await started(dut, write_latency=(400, 400))
+    memory = env.memory
+    clean_and_invalidate = 14
+    requests = []
+    accept_write = memory.accept_write
+
+    def on_write(cycle, line, tag):
+        requests.append((cycle, line, line in memory.writes_open.values()))
+        accept_write(cycle, line, tag)
+
+    memory.accept_write = on_write
+    for set_index, how in ((1, "eviction"), (2, "clean-and-invalidate")):
+        line_x = env.fresh_line(set_index)
+        await make_l2_dirty(env, line_x)
+        fillers = []
+        if how == "eviction":
+            fillers = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
+            misses = [env.agents[1].issue(RS, line) for line in fillers]
+        else:
+            env.adapter.maint.issue(clean_and_invalidate, line=line_x)
+        await env.wait_for(lambda: any(entry[1] == line_x for entry in requests), 2000,
+                           f"write request of the {how} victim")
+        sent = [entry[0] for entry in requests if entry[1] == line_x][0]
+        await env.cycles(4)
+        hits = env.adapter.events_of("victim_hit")
+        start = env.cycle
+        load = await env.access(2, RS, line_x)
+        assert sent < start, f"{how}: the write request was not seen before the load"
+        assert line_x in memory.writes_open.values(), f"{how}: the write was answered before the grant"
+        assert load.finished - start < 100, f"{how}: the load took {load.finished - start} cycles"
+        assert not env.memory_reads_since(start, line_x), f"{how}: the load read memory"
+        assert env.adapter.events_of("victim_hit") == hits + 1, f"{how}: no victim hit counted"
+
+        # written back and evicted again while the first write is open, the line is written second
+        if how == "eviction":
+            await env.run(*misses)
+            await env.release(line_x)
+            await make_l2_dirty(env, line_x, port=2)
+            others = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
+            await env.run(*[env.agents[3].issue(RS, line) for line in others])
+            await env.wait_for(lambda: len([entry for entry in requests if entry[1] == line_x]) == 2, 2000,
+                               "write request of the second eviction")
+            second = [entry for entry in requests if entry[1] == line_x][1]
+            assert second[2], "the second write did not meet the open first write"
+            fillers += others
+        await env.wait_for(env.adapter.maint.idle, 5000, f"{how} completion")
+        await env.release(line_x)
+        await release_all(env, *fillers)
+        await env.drain()
+
+        # memory ends with the newest data, which a miss after the second eviction returns
+        assert memory.line(line_x)[0] == env.check.value(line_x)[0], f"{how}: memory does not hold the newest data"
+        start = env.cycle
+        await env.access(0, RS, line_x)
+        missed = bool(env.memory_reads_since(start, line_x))
+        assert missed == (how == "eviction"), f"{how}: the last read {'missed' if missed else 'hit'}"
+        await env.release(line_x)
+    await env.finish()
+
+
+@cocotb.test()
 async def memory_order_behind_victim(dut):
     """A miss on a line whose victim write is still queued reads memory only after the write."""
     env = await started(dut)

@@ -30,6 +30,7 @@ DIRECTED = [
     "writeback_crossing",
     "victim_refill_and_evict",
     "memory_order_behind_victim",
+    "victim_hit_after_write",
     "double_bit_dirty_victim",
     "single_bit_corrected",
     "memory_read_error",

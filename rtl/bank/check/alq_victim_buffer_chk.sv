@@ -15,6 +15,7 @@ module alq_victim_buffer_chk
     input logic [NumPipes-1:0][3:0] free_index_o,
     input logic [Victims-1:0] valid_q,
     input logic [Victims-1:0] done_q,
+    input logic [Victims-1:0] in_flight_q,
     input logic [Victims-1:0] matchable_o,
     input line_addr_t [Victims-1:0] line_q,
     input logic free_any,
@@ -77,6 +78,16 @@ module alq_victim_buffer_chk
   assert property (@(posedge clk_i) disable iff (!checking) free_any |=> !valid_q[$past(
       free_index
   )] && freed_o);
+
+  // an entry in flight has sent its write and keeps its rows
+  for (genvar victim = 0; victim < Victims; victim++) begin : g_in_flight
+    in_flight_entry_is_written :
+    assert property (@(posedge clk_i) disable iff (!checking)
+        in_flight_q[victim] |-> valid_q[victim] && done_q[victim]);
+  end
+
+  in_flight_entry_not_freed :
+  assert property (@(posedge clk_i) disable iff (!checking) free_any |-> !in_flight_q[free_index]);
 
   no_freed_pulse_without_free :
   assert property (@(posedge clk_i) disable iff (!checking) !free_any |=> !freed_o);
@@ -147,6 +158,7 @@ bind alq_victim_buffer alq_victim_buffer_chk #(
     .free_index_o(free_index_o),
     .valid_q(valid_q),
     .done_q(done_q),
+    .in_flight_q(in_flight_q),
     .matchable_o(matchable_o),
     .line_q(line_q),
     .free_any(free_any),
