@@ -246,6 +246,11 @@ Unused bits read as zero, and offsets not in the map are unmapped.
      - WC
      - 0x00000000
      - replays of a request right behind a line operation on its line
+   * - 0x0438 + 0x40 × b
+     - ``BANK_ATOMIC_FORWARDS(b)``
+     - WC
+     - 0x00000000
+     - atomics performed on the forwarded row
    * - 0x0500 + 4 × p
      - ``PORT_REQUESTS(p)``
      - WC
@@ -500,6 +505,15 @@ back-invalidations and the snoops of line operations. ``BANK_BACK_INVALIDATES``
 counts the victim lines that a miss back-invalidates, one for each line
 however many L1s hold it, when the miss is decided. ``BANK_WRITEBACKS`` counts
 the WriteBacks answered with WriteBackGo.
+
+``BANK_ATOMIC_FORWARDS`` counts the atomics that the bank performs on a kept
+row instead of a row read from the data array. The atomic unit of each lookup
+pipe keeps the row (set, way and half line) of its last atomic, unless that
+atomic was refused for poison or the row holds a poisoned word, and drops it
+when any other command of the pipe starts on the same set and way. An atomic
+of the pipe on the kept row uses it however long after, and an atomic of the
+pipe on another row takes its place. Each such atomic is counted once, when it enters the unit,
+and is always performed. An atomic refused when it is decided is not counted.
 
 ``PORT_REQUESTS`` counts the req transfers that a port takes into its queues.
 A request with an undefined opcode is dropped at the port and is not

@@ -430,6 +430,13 @@ and every later grant of the line is compared with them by the line checker.
      - An atomic that misses and gets a memory read error gets
        ``StatusBusError`` with zero data, and the next atomic reads memory
        again.
+   * - ``atomic_forward_count``
+     - Serial atomics from one port on both halves of one line, with a grant
+       read of the line and an atomic on another line of the same pipe in
+       between. The testbench predicts which atomics find the row kept by the
+       atomic unit (the same line and half as the last performed atomic of
+       the pipe, with no other data command on the line since), four of
+       ten, and the bank's forwarded-atomic event must count exactly those.
    * - ``atomic_chains``
      - Three rounds of atomics of mixed operations from every port to one
        word, presented in the same cycle or one cycle apart, some rounds with

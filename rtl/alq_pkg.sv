@@ -298,7 +298,9 @@ package alq_pkg;
 
   localparam int unsigned NumReplayCauses = 7;
 
+  // the atomic forwards lead the struct, so that the layout of the older fields is kept
   typedef struct packed {
+    logic [NumPipes-1:0]                      atomic_forward;
     logic [NumPipes-1:0]                      lookup;
     logic [NumPipes-1:0]                      hit;
     logic [NumPipes-1:0]                      miss;

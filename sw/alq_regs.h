@@ -127,6 +127,7 @@
 #define ALQ_BANK_WRITEBACKS(b)            (0x042Cu + 0x40u * (b))
 #define ALQ_BANK_VICTIM_HITS(b)           (0x0430u + 0x40u * (b))
 #define ALQ_BANK_REPLAY_BEHIND_MAINT(b)   (0x0434u + 0x40u * (b))
+#define ALQ_BANK_ATOMIC_FORWARDS(b)       (0x0438u + 0x40u * (b))
 
 /* port and memory counts */
 #define ALQ_PORT_REQUESTS(p)              (0x0500u + 4u * (p))

@@ -37,7 +37,10 @@ module alq_atomic
     // old value toward the pipe's rsp queue
     output logic rsp_valid_o,
     output bank_rsp_t rsp_o,
-    input logic rsp_ready_i
+    input logic rsp_ready_i,
+
+    // an operation on the forwarded row
+    output logic forward_o
 );
 
   localparam int unsigned HalfW = WordW / 2;
@@ -64,6 +67,7 @@ module alq_atomic
 
   // stage 1: word select, low half add, compares
   logic s1_valid_q;
+  logic s1_forward_q;
   op_info_t s1_info_q;
   logic [WordW-1:0] s1_operand_q;
   logic [WordW-1:0] s1_compare_q;
@@ -127,11 +131,15 @@ module alq_atomic
   // stage 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      s1_forward_q <= 1'b0;
     end else begin
-      s1_valid_q <= in_valid_i;
+      s1_valid_q   <= in_valid_i;
+      s1_forward_q <= in_valid_i && in_forward_i;
     end
   end
+
+  assign forward_o = s1_forward_q;
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin

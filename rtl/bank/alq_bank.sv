@@ -171,6 +171,7 @@ module alq_bank
   vb_refill_t [NumPipes-1:0] pipe_data_vb_refill;
   logic data_pipe_vb_freed;
   logic [NumPipes-1:0] data_ctrl_ecc_corrected;
+  logic [NumPipes-1:0] data_ctrl_atomic_forward;
   logic [NumPipes-1:0] data_ctrl_ecc_uncorrected;
   logic data_ctrl_err_valid;
   err_report_t data_ctrl_err;
@@ -578,6 +579,7 @@ module alq_bank
       .egr_bank_dat_ready_i       (egr_bank_dat_ready_i),
       .ctrl_bank_inject_i         (ctrl_bank_inject_i),
       .data_ctrl_ecc_corrected_o  (data_ctrl_ecc_corrected),
+      .data_ctrl_atomic_forward_o (data_ctrl_atomic_forward),
       .data_ctrl_ecc_uncorrected_o(data_ctrl_ecc_uncorrected),
       .data_ctrl_err_valid_o      (data_ctrl_err_valid),
       .data_ctrl_err_o            (data_ctrl_err),
@@ -631,6 +633,7 @@ module alq_bank
     events.writeback = pipe_writeback;
     events.victim_hit = pipe_victim_hit;
     events.ecc_corrected = data_ctrl_ecc_corrected;
+    events.atomic_forward = data_ctrl_atomic_forward;
     events.ecc_uncorrected = data_ctrl_ecc_uncorrected;
   end
 

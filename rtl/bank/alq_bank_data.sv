@@ -73,6 +73,7 @@ module alq_bank_data
     // ecc
     input ecc_inject_t ctrl_bank_inject_i,
     output logic [NumPipes-1:0] data_ctrl_ecc_corrected_o,
+    output logic [NumPipes-1:0] data_ctrl_atomic_forward_o,
     output logic [NumPipes-1:0] data_ctrl_ecc_uncorrected_o,
     output logic data_ctrl_err_valid_o,
     output err_report_t data_ctrl_err_o,
@@ -240,6 +241,7 @@ module alq_bank_data
         .fill_o(fill[pipe]),
         .fill_ready_i(fill_ready[pipe]),
         .ecc_corrected_o(data_ctrl_ecc_corrected_o[pipe]),
+        .atomic_forward_o(data_ctrl_atomic_forward_o[pipe]),
         .ecc_uncorrected_o(data_ctrl_ecc_uncorrected_o[pipe]),
         .err_valid_o(pipe_err_valid[pipe]),
         .err_o(pipe_err[pipe]),

@@ -35,6 +35,7 @@ module alq_data_pipe
 
     // ecc results
     output logic ecc_corrected_o,
+    output logic atomic_forward_o,
     output logic ecc_uncorrected_o,
     output logic err_valid_o,
     output err_report_t err_o,
@@ -487,7 +488,8 @@ module alq_data_pipe
       .done_row_o   (atomic_done_row),
       .rsp_valid_o  (atomic_rsp_valid_o),
       .rsp_o        (atomic_rsp_o),
-      .rsp_ready_i  (atomic_rsp_ready_i)
+      .rsp_ready_i  (atomic_rsp_ready_i),
+      .forward_o    (atomic_forward_o)
   );
 
   // counters and error report

@@ -60,7 +60,7 @@ module alq_ctrl
   localparam int unsigned Masters = 2;
   localparam int unsigned Sources = Banks + Masters;
   localparam int unsigned RegAddrW = ApbAddrW - 2;
-  localparam int unsigned NumBankCounters = 14;
+  localparam int unsigned NumBankCounters = 15;
   localparam int unsigned NumErrCounters = 5;
   localparam int unsigned EccIncW = $clog2(NumPipes * Banks + 1);
   localparam int unsigned ErrIncW = $clog2(Sources + 1);
@@ -616,7 +616,8 @@ module alq_ctrl
   endfunction
 
   // counter order within a bank: lookups, hits, misses, the first six replay causes, snoops,
-  // back-invalidations, writebacks, victim hits, and the replays behind a line operation
+  // back-invalidations, writebacks, victim hits, the replays behind a line operation, and the
+  // atomics on a forwarded row
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_count
     always_comb begin
       bank_inc[bank][0]  = pipe_sum(bank_ctrl_events_i[bank].lookup);
@@ -633,6 +634,7 @@ module alq_ctrl
       bank_inc[bank][11] = pipe_sum(bank_ctrl_events_i[bank].writeback);
       bank_inc[bank][12] = pipe_sum(bank_ctrl_events_i[bank].victim_hit);
       bank_inc[bank][13] = replay_sum(bank_ctrl_events_i[bank].replay, ReplayBehindMaint);
+      bank_inc[bank][14] = pipe_sum(bank_ctrl_events_i[bank].atomic_forward);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -398,6 +398,53 @@ async def atomic_errors(dut):
 
 
 @cocotb.test()
+async def atomic_forward_count(dut):
+    """Serial atomics whose forwarding the testbench predicts, checked against the bank's event."""
+    env = await started(dut)
+    pipe_sets = [index for index in range(env.adapter.sets) if index % 2 == 1]
+    line_a = env.fresh_line(pipe_sets[0])
+    line_b = env.fresh_line(pipe_sets[-1])
+    if line_b == line_a or pipe_sets[-1] == pipe_sets[0]:
+        line_b = env.fresh_line(pipe_sets[0])
+    # A lookup pipe's atomic unit keeps the row (line and half) of its last performed atomic, and
+    # any other data command on that line drops it; both lines map to the same pipe.
+    kept = None
+    expected = 0
+
+    async def step(line, offset, op=AmoOp.ADD, operand=3):
+        nonlocal kept, expected
+        expected += kept == (line, offset >> 5)
+        await atomic(env, 0, line, offset, op, operand)
+        kept = (line, offset >> 5)
+
+    before = env.adapter.events_of("atomic_forward")
+    await step(line_a, 8)
+    await step(line_a, 16)
+    await step(line_a, 40, AmoOp.XOR, 0xFF)
+    await step(line_a, 48, AmoOp.MAXU, 1 << 63)
+    await step(line_a, 0)
+
+    # a grant read of the line drops the kept row
+    await env.access(1, RS, line_a)
+    await env.release(line_a)
+    kept = None
+    await step(line_a, 8)
+    await step(line_a, 8, AmoOp.SWAP, 0x1234)
+
+    # an atomic on another line of the pipe takes the kept row
+    await step(line_b, 8)
+    await step(line_a, 8)
+    await step(line_a, 24, AmoOp.CAS, 5)
+    await env.cycles(10)
+    counted = env.adapter.events_of("atomic_forward") - before
+    assert expected == 4, f"the sequence predicts {expected} forwarded atomics"
+    assert counted == expected, f"{counted} atomics counted as forwarded, {expected} expected"
+    await read_back(env, 2, line_a)
+    await read_back(env, 2, line_b)
+    await env.finish()
+
+
+@cocotb.test()
 async def atomic_memory_read_error(dut):
     """An atomic that misses and gets a memory read error is not performed and allocates nothing."""
     env = await started(dut)

@@ -168,6 +168,7 @@ ATOMIC = [
     "atomic_poisoned_word",
     "atomic_errors",
     "atomic_memory_read_error",
+    "atomic_forward_count",
     "atomic_chains",
     "atomic_release_by_store",
     "atomic_random",

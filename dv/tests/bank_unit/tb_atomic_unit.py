@@ -80,6 +80,7 @@ class AluBench:
         self.busy = set()
         self.counts = {"forward": 0, "array": 0, "poisoned": 0, "ops": dict.fromkeys(AmoOp, 0),
                        "size32": 0, "cleared": 0}
+        self.forward_events = 0
 
     async def start(self):
         dut = self.dut
@@ -199,6 +200,7 @@ class AluBench:
                 self.counts["cleared"] += 1
 
             await ReadOnly()
+            self.forward_events += int(dut.forward_o.value)
             if int(dut.done_valid_o.value):
                 item = self.writing.popleft()
                 assert int(dut.done_index_o.value) == item["index"]
@@ -247,6 +249,7 @@ async def alu_against_reference(dut):
     assert counts["forward"] > 500 and counts["array"] > 500
     assert counts["poisoned"] > 20 and counts["cleared"] > 10 and counts["size32"] > 1000
     assert min(counts["ops"].values()) > 200
+    assert bench.forward_events == counts["forward"], f"{bench.forward_events} forward events"
 
 
 @cocotb.test()

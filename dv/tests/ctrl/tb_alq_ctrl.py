@@ -16,6 +16,7 @@ LINE_BITS = 42
 
 # bank_events_t, first field most significant
 EVENT_FIELDS = [
+    ("atomic_forward", 2),
     ("lookup", 2),
     ("hit", 2),
     ("miss", 2),
@@ -49,6 +50,7 @@ PIPE_EVENTS = [
     ("back_invalidate", "BACK_INVALIDATES"),
     ("writeback", "WRITEBACKS"),
     ("victim_hit", "VICTIM_HITS"),
+    ("atomic_forward", "ATOMIC_FORWARDS"),
 ]
 
 
@@ -342,13 +344,13 @@ async def unmapped_addresses(dut):
     bench = Bench(dut)
     await bench.start()
     regs = bench.regs
-    unmapped = [0x0014, 0x0098, 0x0100, 0x0180, 0x01FC, 0x0438, 0x043C, 0x0520, 0x0550, 0x0600, 0xFFFC,
+    unmapped = [0x0014, 0x0098, 0x0100, 0x0180, 0x01FC, 0x043C, 0x047C, 0x0520, 0x0550, 0x0600, 0xFFFC,
                 0x0070, 0x00B4, regs.ID + 1, regs.at("PORT_MASK", 0) + 2]
     for offset in unmapped:
         await bench.read(offset, error=True)
         await bench.write(offset, 0xFFFFFFFF, error=True)
     mapped = [regs.ID, regs.STATUS, regs.at("IO_MASK", 3), regs.at("INJECT", 3), regs.at("BANK_VICTIM_HITS", 3),
-              regs.at("BANK_REPLAY_BEHIND_MAINT", 3),
+              regs.at("BANK_REPLAY_BEHIND_MAINT", 3), regs.at("BANK_ATOMIC_FORWARDS", 3),
               regs.at("PORT_REQUESTS", 7), regs.at("MEM_WRITE_BEATS", 1), regs.CNT_PROTOCOL_ERR, regs.ERR_ADDR_HI]
     for offset in mapped:
         await bench.read(offset)
