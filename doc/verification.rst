@@ -421,6 +421,11 @@ and every later grant of the line is compared with them by the line checker.
        ``StatusPoisoned`` with zero data and an uncorrectable-error report,
        and an atomic on a clean word of the same line is performed. A later
        read finds the word still poisoned.
+   * - ``atomic_refused_keeps_state``
+     - An atomic on a word that memory returned poisoned, on a clean line
+       with no holder, gets ``StatusPoisoned``. The line is then evicted, and
+       no memory write of it may follow. This is an expected failure, because
+       the atomic marks the line dirty when it is decided.
    * - ``atomic_errors``
      - Misaligned 64-bit and 32-bit atomics and the operations 10 and 15
        against a line held in M. Each gets ``StatusUnsupported`` with zero

@@ -371,6 +371,35 @@ async def atomic_poisoned_word(dut):
 
 
 @cocotb.test()
+async def atomic_refused_keeps_state(dut):
+    """An atomic refused for a poisoned word leaves a clean line clean, so its eviction writes nothing."""
+    env = await started(dut)
+    set_index = 2
+    line = env.fresh_line(set_index)
+    bad = 3
+    words = list(env.check.value(line)[0])
+    env.memory.lines[line] = (list(words), 1 << bad)
+    env.check.write(line, words, poison=1 << bad)
+    await env.access(0, RS, line)
+    await env.release(line)
+
+    request = issue_atomic(env, 1, line, 8 * bad, AmoOp.ADD, 1)
+    await env.run(request)
+    assert request.status == Status.POISONED, f"atomic on a poisoned word answered {Status(request.status).name}"
+    writes = len([entry for entry in env.memory.write_log if entry[1] == line])
+    fillers = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
+    await env.run(*[env.agents[2].issue(RS, filler) for filler in fillers])
+    await env.drain()
+    written = [entry for entry in env.memory.write_log if entry[1] == line][writes:]
+    assert not written, f"the clean line was written to memory {len(written)} times after a refused atomic"
+    for filler in fillers:
+        await env.release(filler)
+    await env.access(3, RS, line)
+    await env.release(line)
+    await env.finish()
+
+
+@cocotb.test()
 async def atomic_errors(dut):
     """A misaligned atomic or an unknown operation is a protocol error with no effect."""
     env = await started(dut)
