@@ -91,9 +91,10 @@ Units
      - 2
      - one AXI4 master each, read and write ids, write hazard table, error
        reports
-   * - Control (``alq_ctrl``)
+   * - Control (``alq_ctrl``, ``alq_ctrl_errors``, ``alq_ctrl_counts``)
      - 1
-     - APB registers, way masks, ECC injection, error log, event counters
+     - APB registers, way masks, ECC injection and maintenance commands;
+       error reports, interrupt status and error log; event counters
    * - I/O-coherent port (``alq_io_port``)
      - 1
      - AXI4 slave, line split, write assembly and ordered commit, read

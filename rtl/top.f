@@ -6,6 +6,8 @@ rtl/top/alq_io_read.sv
 rtl/top/alq_io_port.sv
 rtl/top/alq_mem_if.sv
 rtl/top/alq_ctrl_counter.sv
+rtl/top/alq_ctrl_counts.sv
+rtl/top/alq_ctrl_errors.sv
 rtl/top/alq_ctrl.sv
 rtl/top/alq_maint.sv
 rtl/top/alq_prefetch.sv

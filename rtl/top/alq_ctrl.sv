@@ -60,13 +60,7 @@ module alq_ctrl
   localparam int unsigned Masters = 2;
   localparam int unsigned Sources = Banks + Masters;
   localparam int unsigned RegAddrW = ApbAddrW - 2;
-  localparam int unsigned NumBankCounters = 15;
-  localparam int unsigned NumErrCounters = 5;
-  localparam int unsigned EccIncW = $clog2(NumPipes * Banks + 1);
-  localparam int unsigned ErrIncW = $clog2(Sources + 1);
   localparam int unsigned NumKinds = 7;
-  localparam int unsigned BankSelW = (Banks > 1) ? $clog2(Banks) : 1;
-  localparam int unsigned PortSelW = (Ports > 1) ? $clog2(Ports) : 1;
 
   // identification
   localparam logic [31:0] BlockId = 32'h414C_5132;
@@ -85,36 +79,14 @@ module alq_ctrl
   localparam logic [RegAddrW-1:0] AddrErrInfo = RegAddrW'('h022);
   localparam logic [RegAddrW-1:0] AddrErrAddrLo = RegAddrW'('h023);
   localparam logic [RegAddrW-1:0] AddrErrAddrHi = RegAddrW'('h024);
-  localparam logic [RegAddrW-1:0] AddrErrCount = RegAddrW'('h028);
   localparam logic [RegAddrW-1:0] AddrInject = RegAddrW'('h030);
-  localparam logic [RegAddrW-1:0] AddrBankCount = RegAddrW'('h100);
-  localparam logic [RegAddrW-1:0] AddrPortCount = RegAddrW'('h140);
-  localparam logic [RegAddrW-1:0] AddrBeatCount = RegAddrW'('h150);
   localparam logic [RegAddrW-1:0] AddrMaintCmd = RegAddrW'('h0C0);
   localparam logic [RegAddrW-1:0] AddrMaintAddrLo = RegAddrW'('h0C1);
   localparam logic [RegAddrW-1:0] AddrMaintAddrHi = RegAddrW'('h0C2);
   localparam logic [RegAddrW-1:0] AddrMaintSetWay = RegAddrW'('h0C3);
   localparam logic [RegAddrW-1:0] AddrMaintStatus = RegAddrW'('h0C4);
   localparam int unsigned IrqMaintDone = 8;
-
-  // error counter order
-  localparam int unsigned CntEccCorrected = 0;
-  localparam int unsigned CntEccUncorrected = 1;
-  localparam int unsigned CntMemRead = 2;
-  localparam int unsigned CntMemWrite = 3;
-  localparam int unsigned CntProtocol = 4;
-
-  localparam logic [NumKinds-1:0] IrqEnableReset = 7'b111_1110;
   localparam way_mask_t ValidWays = way_mask_t'((17'd1 << Ways) - 17'd1);
-
-  typedef struct packed {
-    logic valid;
-    err_kind_e kind;
-    logic [BankW-1:0] bank;
-    logic [PaW-1:0] addr;
-    logic [2:0] word;
-    logic [EccW-1:0] syndrome;
-  } err_capture_t;
 
   // apb handshake, read data and decode registered in the setup phase
   logic ready_q;
@@ -177,14 +149,9 @@ module alq_ctrl
   logic irq_enable_write;
   logic err_info_write;
   logic [Banks-1:0] inject_write;
-  logic [NumErrCounters-1:0] err_count_clear;
-  logic [Banks-1:0][NumBankCounters-1:0] bank_count_clear;
-  logic [Ports-1:0] port_count_clear;
-  logic [Masters-1:0][1:0] beat_count_clear;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port_write
-    assign port_mask_write[port]  = apb_write && word_q == AddrPortMask + RegAddrW'(port);
-    assign port_count_clear[port] = apb_write && word_q == AddrPortCount + RegAddrW'(port);
+    assign port_mask_write[port] = apb_write && word_q == AddrPortMask + RegAddrW'(port);
   end
 
   for (genvar class_index = 0; class_index < NumIoClasses; class_index++) begin : g_io_write
@@ -193,21 +160,6 @@ module alq_ctrl
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_write
     assign inject_write[bank] = apb_write && word_q == AddrInject + RegAddrW'(bank);
-    for (genvar counter = 0; counter < NumBankCounters; counter++) begin : g_counter
-      assign bank_count_clear[bank][counter] =
-          apb_write && word_q == AddrBankCount + RegAddrW'(16 * bank + counter);
-    end
-  end
-
-  for (genvar counter = 0; counter < NumErrCounters; counter++) begin : g_err_write
-    assign err_count_clear[counter] = apb_write && word_q == AddrErrCount + RegAddrW'(counter);
-  end
-
-  for (genvar master = 0; master < Masters; master++) begin : g_beat_write
-    for (genvar direction = 0; direction < 2; direction++) begin : g_direction
-      assign beat_count_clear[master][direction] =
-          apb_write && word_q == AddrBeatCount + RegAddrW'(2 * master + direction);
-    end
   end
 
   assign irq_status_write = apb_write && word_q == AddrIrqStatus;
@@ -400,320 +352,79 @@ module alq_ctrl
     end
   end
 
-  // error reports, registered at the boundary
-  logic [Sources-1:0] report_valid_q;
-  err_report_t [Sources-1:0] report_q;
+  // error reports, interrupt status and first error capture
+  logic [Sources-1:0] report_valid;
+  err_report_t [Sources-1:0] report;
+  logic [NumKinds-1:0] irq_status;
+  logic [NumKinds-1:0] irq_enable;
+  logic [ApbDataW-1:0] err_info;
+  logic [PaW-1:0] err_addr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_valid_q <= '0;
-    end else begin
-      report_valid_q <= {mem_ctrl_err_valid_i, bank_ctrl_err_valid_i};
-    end
-  end
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_report
-    always_ff @(posedge clk_i) begin
-      if (bank_ctrl_err_valid_i[bank]) begin
-        report_q[bank] <= bank_ctrl_err_i[bank];
-      end
-    end
-  end
-
-  for (genvar master = 0; master < Masters; master++) begin : g_mem_report
-    always_ff @(posedge clk_i) begin
-      if (mem_ctrl_err_valid_i[master]) begin
-        report_q[Banks+master] <= mem_ctrl_err_i[master];
-      end
-    end
-  end
-
-  // interrupt status, one bit per error kind
-  logic [NumKinds-1:0] kind_seen;
-  logic [NumKinds-1:0] irq_status_q;
-  logic [NumKinds-1:0] irq_enable_q;
-  logic [Banks-1:0] ecc_corrected_q;
-  logic [Banks-1:0] ecc_uncorrected_q;
-  logic irq_q;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_ecc_seen
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ecc_corrected_q[bank]   <= 1'b0;
-        ecc_uncorrected_q[bank] <= 1'b0;
-      end else begin
-        ecc_corrected_q[bank]   <= bank_ctrl_events_i[bank].ecc_corrected != '0;
-        ecc_uncorrected_q[bank] <= bank_ctrl_events_i[bank].ecc_uncorrected != '0;
-      end
-    end
-  end
-
-  always_comb begin
-    kind_seen = '0;
-    for (int source = 0; source < Sources; source++) begin
-      if (report_valid_q[source]) begin
-        kind_seen[report_q[source].kind] = 1'b1;
-      end
-    end
-    kind_seen[ErrEccCorrected] |= ecc_corrected_q != '0;
-    kind_seen[ErrEccUncorrected] |= ecc_uncorrected_q != '0;
-    kind_seen[ErrWayMask] |= mask_refused_q;
-    kind_seen[ErrMaint] |= maint_refused_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-    end else if (kind_seen != '0 || irq_status_write) begin
-      irq_status_q <= (irq_status_q & ~(irq_status_write ? write_ones[NumKinds-1:0] : '0)) |
-          kind_seen;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_enable_q <= IrqEnableReset;
-    end else if (irq_enable_write) begin
-      irq_enable_q <= (irq_enable_q & ~byte_mask[NumKinds-1:0]) | write_ones[NumKinds-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= (irq_status_q & irq_enable_q) != '0 || (maint_done_q && maint_done_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
-
-  // first error capture, lowest source first and the way mask last
-  err_capture_t capture_q;
-  err_capture_t capture_next;
-  logic capture_take;
-  logic capture_clear;
-
-  always_comb begin
-    capture_next = '0;
-    capture_next.valid = 1'b1;
-    capture_next.kind = ErrWayMask;
-    capture_next.addr = mask_refused_addr_q;
-    if (maint_refused_q && !mask_refused_q) begin
-      capture_next.kind = ErrMaint;
-      capture_next.addr = PaW'({AddrMaintCmd, 2'b00});
-    end
-    for (int source = Sources - 1; source >= 0; source--) begin
-      if (report_valid_q[source]) begin
-        capture_next.kind = report_q[source].kind;
-        capture_next.bank = report_q[source].kind inside {ErrEccCorrected, ErrEccUncorrected} ?
-            BankW'(source) : bank_of(report_q[source].line);
-        capture_next.addr = {report_q[source].line, LineOffW'(0)};
-        capture_next.word = report_q[source].word;
-        capture_next.syndrome = report_q[source].syndrome;
-      end
-    end
-  end
-
-  assign capture_clear = err_info_write && write_ones[0];
-  assign capture_take = (report_valid_q != '0 || mask_refused_q || maint_refused_q) &&
-      (!capture_q.valid || capture_clear);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      capture_q <= '0;
-    end else if (capture_take || capture_clear) begin
-      capture_q <= capture_take ? capture_next : '0;
-    end
-  end
-
-  // error counts
-  logic [NumErrCounters-1:CntMemRead][ErrIncW-1:0] report_inc;
-  logic [ApbDataW-1:0] err_count[NumErrCounters];
-  logic [EccIncW-1:0] ecc_corrected_inc_q;
-  logic [EccIncW-1:0] ecc_uncorrected_inc_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_corrected_inc_q   <= '0;
-      ecc_uncorrected_inc_q <= '0;
-    end else begin
-      ecc_corrected_inc_q   <= ecc_events(bank_ctrl_events_i, 1'b1);
-      ecc_uncorrected_inc_q <= ecc_events(bank_ctrl_events_i, 1'b0);
-    end
-  end
-
-  function automatic logic [EccIncW-1:0] ecc_events(bank_events_t [Banks-1:0] events,
-                                                    logic corrected);
-    logic [EccIncW-1:0] sum = '0;
-    for (int bank = 0; bank < Banks; bank++) begin
-      for (int pipe = 0; pipe < NumPipes; pipe++) begin
-        sum += EccIncW'(corrected ? events[bank].ecc_corrected[pipe] :
-                                    events[bank].ecc_uncorrected[pipe]);
-      end
-    end
-    return sum;
-  endfunction
-
-  function automatic logic [ErrIncW-1:0] reports_of(
-      logic [Sources-1:0] valid, err_report_t [Sources-1:0] reports, err_kind_e kind);
-    logic [ErrIncW-1:0] sum = '0;
-    for (int source = 0; source < Sources; source++) begin
-      sum += ErrIncW'(valid[source] && reports[source].kind == kind);
-    end
-    return sum;
-  endfunction
-
-  assign report_inc[CntMemRead]  = reports_of(report_valid_q, report_q, ErrMemRead);
-  assign report_inc[CntMemWrite] = reports_of(report_valid_q, report_q, ErrMemWrite);
-  assign report_inc[CntProtocol] = reports_of(report_valid_q, report_q, ErrProtocol);
-
-  alq_ctrl_counter #(
-      .IncW(EccIncW)
-  ) u_ecc_corrected_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(err_count_clear[CntEccCorrected]),
-      .inc_i  (ecc_corrected_inc_q),
-      .count_o(err_count[CntEccCorrected])
+  alq_ctrl_errors #(
+      .Banks(Banks)
+  ) u_errors (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bank_ctrl_events_i   (bank_ctrl_events_i),
+      .bank_ctrl_err_valid_i(bank_ctrl_err_valid_i),
+      .bank_ctrl_err_i      (bank_ctrl_err_i),
+      .mem_ctrl_err_valid_i (mem_ctrl_err_valid_i),
+      .mem_ctrl_err_i       (mem_ctrl_err_i),
+      .mask_refused_i       (mask_refused_q),
+      .mask_refused_addr_i  (mask_refused_addr_q),
+      .maint_refused_i      (maint_refused_q),
+      .maint_refused_addr_i (PaW'({AddrMaintCmd, 2'b00})),
+      .maint_irq_i          (maint_done_q && maint_done_enable_q),
+      .write_ones_i         (write_ones[NumKinds-1:0]),
+      .byte_mask_i          (byte_mask[NumKinds-1:0]),
+      .irq_status_write_i   (irq_status_write),
+      .irq_enable_write_i   (irq_enable_write),
+      .err_info_write_i     (err_info_write),
+      .report_valid_o       (report_valid),
+      .report_o             (report),
+      .irq_status_o         (irq_status),
+      .irq_enable_o         (irq_enable),
+      .err_info_o           (err_info),
+      .err_addr_o           (err_addr),
+      .irq_o                (irq_o)
   );
 
-  alq_ctrl_counter #(
-      .IncW(EccIncW)
-  ) u_ecc_uncorrected_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(err_count_clear[CntEccUncorrected]),
-      .inc_i  (ecc_uncorrected_inc_q),
-      .count_o(err_count[CntEccUncorrected])
+  // event counts
+  logic counts_read_hit;
+  logic [ApbDataW-1:0] counts_read_data;
+
+  alq_ctrl_counts #(
+      .Ports(Ports),
+      .Banks(Banks)
+  ) u_counts (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_i           (apb_write),
+      .write_word_i      (word_q),
+      .read_word_i       (apb_word),
+      .read_hit_o        (counts_read_hit),
+      .read_data_o       (counts_read_data),
+      .bank_ctrl_events_i(bank_ctrl_events_i),
+      .report_valid_i    (report_valid),
+      .report_i          (report),
+      .mem_ctrl_rbeat_i  (mem_ctrl_rbeat_i),
+      .mem_ctrl_wbeat_i  (mem_ctrl_wbeat_i),
+      .ing_ctrl_req_i    (ing_ctrl_req_i),
+      .pf_ctrl_issued_i  (pf_ctrl_issued_i),
+      .pf_ctrl_dropped_i (pf_ctrl_dropped_i),
+      .pf_ctrl_used_i    (pf_ctrl_used_i)
   );
 
-  for (genvar counter = CntMemRead; counter < NumErrCounters; counter++) begin : g_err_count
-    alq_ctrl_counter #(
-        .IncW(ErrIncW)
-    ) u_count (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(err_count_clear[counter]),
-        .inc_i  (report_inc[counter]),
-        .count_o(err_count[counter])
-    );
-  end
-
-  // bank event counts
-  logic [Banks-1:0][NumBankCounters-1:0][1:0] bank_inc_q;
-  logic [ApbDataW-1:0] bank_count[Banks][NumBankCounters];
-
-  logic [Banks-1:0][NumBankCounters-1:0][1:0] bank_inc;
-
-  function automatic logic [1:0] pipe_sum(logic [NumPipes-1:0] pulses);
-    return 2'(pulses[0]) + 2'(pulses[1]);
-  endfunction
-
-  function automatic logic [1:0] replay_sum(logic [NumPipes-1:0][NumReplayCauses-1:0] replays,
-                                            replay_cause_e cause);
-    return 2'(replays[0][cause]) + 2'(replays[1][cause]);
-  endfunction
-
-  // counter order within a bank: lookups, hits, misses, the first six replay causes, snoops,
-  // back-invalidations, writebacks, victim hits, the replays behind a line operation, and the
-  // atomics on a forwarded row
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_count
-    always_comb begin
-      bank_inc[bank][0]  = pipe_sum(bank_ctrl_events_i[bank].lookup);
-      bank_inc[bank][1]  = pipe_sum(bank_ctrl_events_i[bank].hit);
-      bank_inc[bank][2]  = pipe_sum(bank_ctrl_events_i[bank].miss);
-      bank_inc[bank][3]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplaySetAlloc);
-      bank_inc[bank][4]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayNoTracker);
-      bank_inc[bank][5]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayNoVictim);
-      bank_inc[bank][6]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayWaysBusy);
-      bank_inc[bank][7]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplaySubbankFull);
-      bank_inc[bank][8]  = replay_sum(bank_ctrl_events_i[bank].replay, ReplayVictimDrain);
-      bank_inc[bank][9]  = 2'(bank_ctrl_events_i[bank].snoop);
-      bank_inc[bank][10] = pipe_sum(bank_ctrl_events_i[bank].back_invalidate);
-      bank_inc[bank][11] = pipe_sum(bank_ctrl_events_i[bank].writeback);
-      bank_inc[bank][12] = pipe_sum(bank_ctrl_events_i[bank].victim_hit);
-      bank_inc[bank][13] = replay_sum(bank_ctrl_events_i[bank].replay, ReplayBehindMaint);
-      bank_inc[bank][14] = pipe_sum(bank_ctrl_events_i[bank].atomic_forward);
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bank_inc_q[bank] <= '0;
-      end else begin
-        bank_inc_q[bank] <= bank_inc[bank];
-      end
-    end
-
-    for (genvar counter = 0; counter < NumBankCounters; counter++) begin : g_counter
-      alq_ctrl_counter #(
-          .IncW(2)
-      ) u_count (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .clear_i(bank_count_clear[bank][counter]),
-          .inc_i  (bank_inc_q[bank][counter]),
-          .count_o(bank_count[bank][counter])
-      );
-    end
-  end
-
-
-  // port request and memory beat counts
-  logic [Ports-1:0] port_inc_q;
-  logic [Masters-1:0][1:0] beat_inc_q;
-  logic [ApbDataW-1:0] port_count[Ports];
-  logic [ApbDataW-1:0] beat_count[Masters][2];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_inc_q <= '0;
-      beat_inc_q <= '0;
-    end else begin
-      port_inc_q <= ing_ctrl_req_i;
-      for (int master = 0; master < Masters; master++) begin
-        beat_inc_q[master] <= {mem_ctrl_wbeat_i[master], mem_ctrl_rbeat_i[master]};
-      end
-    end
-  end
-
-  for (genvar port = 0; port < Ports; port++) begin : g_port_count
-    alq_ctrl_counter u_count (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(port_count_clear[port]),
-        .inc_i  (port_inc_q[port]),
-        .count_o(port_count[port])
-    );
-  end
-
-  for (genvar master = 0; master < Masters; master++) begin : g_beat_count
-    for (genvar direction = 0; direction < 2; direction++) begin : g_direction
-      alq_ctrl_counter u_count (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .clear_i(beat_count_clear[master][direction]),
-          .inc_i  (beat_inc_q[master][direction]),
-          .count_o(beat_count[master][direction])
-      );
-    end
-  end
-
-  // prefetcher settings and counts
+  // prefetcher settings
   localparam logic [RegAddrW-1:0] AddrPfCtrl = RegAddrW'('h080);
   localparam logic [RegAddrW-1:0] AddrPfDistance = RegAddrW'('h081);
   localparam logic [RegAddrW-1:0] AddrPfThreshold = RegAddrW'('h082);
-  localparam logic [RegAddrW-1:0] AddrPfCount = RegAddrW'('h084);
-  localparam int unsigned NumPfCounters = 3;
   localparam logic [PfDistanceW-1:0] PfDistanceReset = PfDistanceW'(8);
   localparam logic [PfThresholdW-1:0] PfThresholdReset = PfThresholdW'(36);
 
   logic pf_enable_q;
   logic [PfDistanceW-1:0] pf_distance_q;
   logic [PfThresholdW-1:0] pf_threshold_q;
-  logic [NumPfCounters-1:0] pf_inc_q;
-  logic [NumPfCounters-1:0] pf_count_clear;
-  logic [ApbDataW-1:0] pf_count[NumPfCounters];
   logic pf_read_hit;
   logic [ApbDataW-1:0] pf_read_data;
 
@@ -739,26 +450,6 @@ module alq_ctrl
   assign ctrl_pf_distance_o = pf_distance_q;
   assign ctrl_pf_threshold_o = pf_threshold_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_inc_q <= '0;
-    end else begin
-      pf_inc_q <= {pf_ctrl_used_i, pf_ctrl_dropped_i, pf_ctrl_issued_i};
-    end
-  end
-
-  for (genvar counter = 0; counter < NumPfCounters; counter++) begin : g_pf_count
-    assign pf_count_clear[counter] = apb_write && word_q == AddrPfCount + RegAddrW'(counter);
-
-    alq_ctrl_counter u_count (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(pf_count_clear[counter]),
-        .inc_i  (pf_inc_q[counter]),
-        .count_o(pf_count[counter])
-    );
-  end
-
   always_comb begin
     pf_read_hit  = 1'b1;
     pf_read_data = '0;
@@ -768,18 +459,15 @@ module alq_ctrl
       pf_read_data = 32'(pf_distance_q);
     end else if (apb_word == AddrPfThreshold) begin
       pf_read_data = 32'(pf_threshold_q);
-    end else if (apb_word[RegAddrW-1:2] == AddrPfCount[RegAddrW-1:2] &&
-                 32'(apb_word[1:0]) < NumPfCounters) begin
-      pf_read_data = pf_count[apb_word[1:0]];
     end else begin
       pf_read_hit = 1'b0;
     end
   end
 
   // read mux
-  logic [3:0] word_low;
+  logic [2:0] word_low;
 
-  assign word_low = apb_word[3:0];
+  assign word_low = apb_word[2:0];
 
   always_comb begin
     read_hit  = 1'b1;
@@ -800,42 +488,21 @@ module alq_ctrl
                  32'(word_low[1:0]) < NumIoClasses) begin
       read_data = 32'(io_mask_q[word_low[1:0]]);
     end else if (apb_word == AddrIrqStatus) begin
-      read_data = 32'(irq_status_q);
+      read_data = 32'(irq_status);
       read_data[IrqMaintDone] = maint_done_q;
     end else if (apb_word == AddrIrqEnable) begin
-      read_data = 32'(irq_enable_q);
+      read_data = 32'(irq_enable);
       read_data[IrqMaintDone] = maint_done_enable_q;
     end else if (apb_word == AddrErrInfo) begin
-      read_data = {
-        capture_q.syndrome,
-        5'b0,
-        capture_q.word,
-        6'b0,
-        capture_q.bank,
-        1'b0,
-        capture_q.kind,
-        3'b0,
-        capture_q.valid
-      };
+      read_data = err_info;
     end else if (apb_word == AddrErrAddrLo) begin
-      read_data = capture_q.addr[31:0];
+      read_data = err_addr[31:0];
     end else if (apb_word == AddrErrAddrHi) begin
-      read_data = 32'(capture_q.addr[PaW-1:32]);
-    end else if (apb_word[RegAddrW-1:3] == AddrErrCount[RegAddrW-1:3] &&
-                 32'(word_low[2:0]) < NumErrCounters) begin
-      read_data = err_count[word_low[2:0]];
+      read_data = 32'(err_addr[PaW-1:32]);
     end else if (apb_word[RegAddrW-1:2] == AddrInject[RegAddrW-1:2] && 32'(word_low[1:0]) < Banks) begin
       read_data = {
         25'b0, inject_q[word_low[1:0]].word, 2'b0, inject_q[word_low[1:0]].double_bit, 1'b0
       };
-    end else if (apb_word[RegAddrW-1:6] == AddrBankCount[RegAddrW-1:6] &&
-                 32'(apb_word[5:4]) < Banks && 32'(word_low) < NumBankCounters) begin
-      read_data = bank_count[BankSelW'(apb_word[5:4])][word_low];
-    end else if (apb_word[RegAddrW-1:3] == AddrPortCount[RegAddrW-1:3] &&
-                 32'(word_low[2:0]) < Ports) begin
-      read_data = port_count[PortSelW'(word_low[2:0])];
-    end else if (apb_word[RegAddrW-1:2] == AddrBeatCount[RegAddrW-1:2]) begin
-      read_data = beat_count[word_low[1]][word_low[0]];
     end else if (apb_word == AddrMaintCmd) begin
       read_data = {26'b0, maint_target_q, 2'b0, maint_kind_q};
     end else if (apb_word == AddrMaintAddrLo) begin
@@ -848,6 +515,8 @@ module alq_ctrl
       read_data = {30'b0, maint_ctrl_wr_err_i, maint_ctrl_busy_i};
     end else if (pf_read_hit) begin
       read_data = pf_read_data;
+    end else if (counts_read_hit) begin
+      read_data = counts_read_data;
     end else begin
       read_hit = 1'b0;
     end

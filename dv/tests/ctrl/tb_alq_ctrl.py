@@ -420,7 +420,7 @@ async def counter_wrap(dut):
     regs = bench.regs
     offset = regs.at("PORT_REQUESTS", 5)
     # preload through the hierarchy to reach the top of the range quickly
-    counter = dut.g_port_count[5].u_count.count_q
+    counter = dut.u_counts.g_port_count[5].u_count.count_q
     await FallingEdge(dut.clk_i)
     counter.value = 0xFFFFFFFE
     for _ in range(3):

@@ -19,6 +19,8 @@ def test_alq_ctrl_maint():
         build_dir="build/maint/ctrl",
         sources=[
             "rtl/top/alq_ctrl_counter.sv",
+            "rtl/top/alq_ctrl_counts.sv",
+            "rtl/top/alq_ctrl_errors.sv",
             "rtl/top/alq_ctrl.sv",
             "rtl/top/check/alq_ctrl_chk.sv",
         ],

@@ -9,6 +9,8 @@ def test_ctrl_coverage_gaps():
         build_dir="build/ctrl_gaps",
         sources=[
             "rtl/top/alq_ctrl_counter.sv",
+            "rtl/top/alq_ctrl_counts.sv",
+            "rtl/top/alq_ctrl_errors.sv",
             "rtl/top/alq_ctrl.sv",
             "rtl/top/check/alq_ctrl_chk.sv",
         ],
