@@ -250,6 +250,14 @@ Bank tests
    * - ``memory_order_behind_victim``
      - A miss on a line whose victim write is held at the write request or
        at the write data. The read must return the victim data.
+   * - ``victim_hit_after_write``
+     - A load sent four cycles after the write request of a dirty victim,
+       with a write latency of 400 cycles, for an eviction and for a
+       clean-and-invalidate. The load must be granted from the victim entry
+       while the write is open, with no memory read of the line and one
+       victim hit counted. After the eviction the line is written back and
+       evicted again while the first write is open, and memory must end with
+       the newest data.
    * - ``double_bit_dirty_victim``
      - A double-bit error injected into a dirty line, which is then evicted.
        The memory write carries ``WUSER`` poison on that word, an
@@ -413,6 +421,11 @@ and every later grant of the line is compared with them by the line checker.
        ``StatusPoisoned`` with zero data and an uncorrectable-error report,
        and an atomic on a clean word of the same line is performed. A later
        read finds the word still poisoned.
+   * - ``atomic_refused_keeps_state``
+     - An atomic on a word that memory returned poisoned, on a clean line
+       with no holder, gets ``StatusPoisoned``. The line is then evicted, and
+       no memory write of it may follow. This is an expected failure, because
+       the atomic marks the line dirty when it is decided.
    * - ``atomic_errors``
      - Misaligned 64-bit and 32-bit atomics and the operations 10 and 15
        against a line held in M. Each gets ``StatusUnsupported`` with zero
@@ -422,6 +435,13 @@ and every later grant of the line is compared with them by the line checker.
      - An atomic that misses and gets a memory read error gets
        ``StatusBusError`` with zero data, and the next atomic reads memory
        again.
+   * - ``atomic_forward_count``
+     - Serial atomics from one port on both halves of one line, with a grant
+       read of the line and an atomic on another line of the same pipe in
+       between. The testbench predicts which atomics find the row kept by the
+       atomic unit (the same line and half as the last performed atomic of
+       the pipe, with no other data command on the line since), four of
+       ten, and the bank's forwarded-atomic event must count exactly those.
    * - ``atomic_chains``
      - Three rounds of atomics of mixed operations from every port to one
        word, presented in the same cycle or one cycle apart, some rounds with
@@ -1758,7 +1778,7 @@ Design review findings
        ``io_partial_write_poison``
    * - R9
      - Two victim entries hold one line
-     - ``victim_refill_and_evict``
+     - ``victim_refill_and_evict``, ``victim_hit_after_write``
    * - R10
      - A zero way mask hangs requests
      - top-level ``way_mask_zero``
