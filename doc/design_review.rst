@@ -5,7 +5,10 @@ The architecture was reviewed before design work began. Each finding below was
 shown with a concrete failing case and fixed in the architecture, and the
 second group settles cases that the first review left open. Findings N1 to N4
 were found by the protocol models, and findings S1 to S3 by the use case 5
-tests in simulation. The model runs named here are those of
+tests in simulation. Findings D1 to D8 come from the review of three later
+changes, made before each was built: hits on victim entries whose memory
+write is in flight, per-ID completion in the I/O slave, and the free of a
+draining tracker entry at its sub-bank credit. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -267,3 +270,75 @@ and must fail with the counterexample whose length is given there.
      - Only a request or a wake at P3 reserves its victim way.
      - ``dv/tests/bank`` ``set_fill_evicts_nothing`` at both sizes, and
        ``dv/tests/top`` ``set_fill_evicts_nothing``
+   * - D1
+     - The directed test of hits on victim entries in flight times its load
+       from the AW of the victim's write. If W is taken late, the load meets
+       an entry that has not finished its write, which matched before the
+       change too, so the test can pass without the new state.
+     - low
+     - The test asserts that the write is still open (no B) at the grant and
+       counts the victim hit and the absent memory read. It does not yet
+       assert that the last W beat was taken before the lookup.
+     - ``dv/tests/bank`` ``victim_hit_after_write``, ``dv/tests/top``
+       ``victims`` group
+   * - D2
+     - A victim entry now matches after its last W beat until the memory's
+       B, so a refill, an I/O write or a B can meet it in a state that the
+       message model did not have.
+     - medium
+     - The message model holds the open memory write as its own state, lets
+       the entry match until B, makes a refill or an I/O write end the
+       match, releases an entry nondeterministically under pressure, and
+       checks one matchable entry per line.
+     - ``alq_msg`` (``VICTIM_IN_FLIGHT``), two runs with one L1
+   * - D3
+     - A line of an AXI ID recorded in the cycle in which the ID's previous
+       line is issued (a read: taken for return) reads the old issued bit
+       and waits forever, and the slave hangs once its tags are used up. If
+       the tail's clear wins over the record, the next line of the ID can
+       commit ahead of it, so a DMA flag can become visible before its data.
+     - high
+     - The record sees the same-cycle issue through a bypass and wins over
+       the clear of the tail.
+     - ``dv/tests/io_port`` ``chain_meets_issue``, checker assertions
+       ``a_wait_live`` and ``a_one_head``
+   * - D4
+     - I/O writes of different IDs now commit in any order, which the
+       message model with one I/O write stream cannot show.
+     - medium
+     - The model's I/O agent has two IDs, commits per ID in AW order, and a
+       core that has read a flag must never then hold old data of the other
+       line.
+     - ``alq_msg`` (``IO_IDS=2``, ``FIX_IO_ID_ORDER``), one L1
+   * - D5
+     - With the per-ID failure bit set when a line becomes ready, a fast
+       failing line of a younger burst marks the older burst of its ID as
+       failed, and the failed burst is answered OKAY.
+     - medium
+     - Each line keeps its own failure bit, which enters the ID's bit only
+       at the line's last commit beat, in AW order.
+     - ``dv/tests/io_port`` ``random_multi_id`` with fill errors injected
+   * - D6
+     - The read buffer grew to 64 lines while the ordering text still gave
+       32, so a test written from it expects the wrong AR limit.
+     - low
+     - The interface specification states 64 read lines, at most 32 in one
+       bank, and the AR limit once.
+     - ``dv/tests/io_port`` ``read_miss_throughput``
+   * - D7
+     - A read line took the lowest free tag regardless of its bank, so one
+       txn could be in flight twice in a bank and the first line's data went
+       to the second.
+     - high
+     - A line takes a tag whose txn is not open in its bank, and the txn
+       stays open until the tag is freed.
+     - ``dv/tests/io_port`` ``read_txn_busy_in_bank``, checker assertion
+       ``a_txn_unique_in_bank``
+   * - D8
+     - A draining tracker entry freed when its count reaches zero would be
+       freed early if two commands entered one sub-bank queue in one cycle
+       with the same count.
+     - high, if the case could occur
+     - None needed, because each sub-bank belongs to one lookup pipe and at
+       most one command enters its queue a cycle. The mapping is asserted.
+     - tracker checker assertion ``drain_on_own_subbank``
