@@ -201,6 +201,10 @@ rules. A line always maps to one pipe.
 * The tail found at P2 is checked again at P3. When it has been released
   since, or is released by an acknowledgment in the same cycle, the
   operation is decided at P3 as the head of its line instead of chaining.
+  The tracker applies an acknowledgment in the cycle after it arrives and
+  names the entry at arrival, so P2 registers whether the tail is released
+  in the cycle of P3. P3 decides the operation both as the head and as
+  chained, and that register picks one.
 * A state row written at P3 is seen only by reads issued in a later cycle,
   which reach P3 five or more cycles after the write. P3 therefore keeps the
   last four row writes of the pipe and uses the newest of them to the
@@ -344,7 +348,8 @@ active while it holds its line.
        takes over the predecessor's way (not after a failed fill) and
        re-enters its pipe as a wake, to be decided like a request.
    * - Acknowledgment
-     - ``SrspCompAck`` to an entry in Ack releases the line. The entry is
+     - ``SrspCompAck`` to an entry in Ack releases the line in the cycle
+       after it reaches the tracker. The entry is
        freed at once, or moves to Unlock while its victim lock is held. An
        acknowledgment to an entry in another phase, or to an entry number
        of 48 or more, is a protocol error.
@@ -724,7 +729,7 @@ not atomics are never held by this rule.
 Snoop responses, acknowledgments and writeback data enter an eight-entry
 queue in arrival order, matching the eight srsp credits. The head goes to the
 bank named in its id, and a credit is returned when the bank takes it. In the
-bank, acknowledgments and snoop responses act one cycle later, and data flits
+bank, snoop responses act one cycle later and acknowledgments two cycles later, and data flits
 of the eight ports share the slot write path round robin.
 
 Egress
@@ -1449,10 +1454,10 @@ contains the victim buffer and the two atomic units.
      - +17
    * - lookup pipe
      - 2
-     - 35,599
-     - 4,788
+     - 34,964
+     - 4,591
      - 13
-     - −148
+     - +284
    * - data path
      - 1
      - 170,832
@@ -1521,12 +1526,15 @@ addresses and a combinational completion (33,497 cells, 4,279 flip-flops),
 and its row above is after the changes. The whole bank has not been
 synthesized again either, so its figure is the one measured before them.
 
-The lookup pipe alone misses by 148 ps on a path from the tracker's release
-input through the P3 decision to the tracker command output. It met the
-clock with 34 ps to spare before the maintenance decisions were added. In
-the bank the release comes from the tracker's acknowledgment logic and the
-command feeds the tracker's entry update, so this path adds to the tracker
-paths above. Every other unit and part meets 480 MHz.
+The lookup pipe used to miss the clock on a path from the tracker's release
+input through the pick between the two P3 decisions to the tracker command
+output. In the bank that path ran from the tracker's acknowledgment decode
+through the pipe into the tracker's entry update. The tracker now applies an
+acknowledgment a cycle after it arrives and shows the entry to the pipes at
+arrival, so P2 registers the release of the line's tail and no tracker input
+reaches the pick within the cycle. The pipe's worst path then runs from the
+tracker's registered free count through the decision to the command output.
+Every other unit and part meets 480 MHz.
 
 The units add up to about 1.9 million cells for the whole block before the
 four trackers and snoop engines are counted, which is why ``make synth``

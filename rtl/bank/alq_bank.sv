@@ -124,6 +124,7 @@ module alq_bank
   logic [Trackers-1:0] trk_hold;
   logic [Trackers-1:0][WayW-1:0] trk_way;
   logic [Trackers-1:0] trk_release;
+  logic [Trackers-1:0] trk_release_next;
   logic [Trackers-1:0] trk_prefetch;
   logic [NumPipes-1:0] trk_alloc_valid;
   logic [NumPipes-1:0][EntryW-1:0] trk_alloc_entry;
@@ -347,6 +348,7 @@ module alq_bank
         .trk_hold_i                  (trk_hold),
         .trk_way_i                   (trk_way),
         .trk_release_i               (trk_release),
+        .trk_release_next_i          (trk_release_next),
         .trk_prefetch_i              (trk_prefetch),
         .trk_alloc_valid_i           (trk_alloc_valid[pipe]),
         .trk_alloc_entry_i           (trk_alloc_entry[pipe]),
@@ -437,6 +439,7 @@ module alq_bank
       .trk_hold_o                    (trk_hold),
       .trk_way_o                     (trk_way),
       .trk_release_o                 (trk_release),
+      .trk_release_next_o            (trk_release_next),
       .trk_prefetch_o                (trk_prefetch),
       .trk_alloc_valid_o             (trk_alloc_valid),
       .trk_alloc_entry_o             (trk_alloc_entry),

@@ -40,6 +40,7 @@ module alq_bank_pipe
     input logic [Trackers-1:0] trk_hold_i,
     input logic [Trackers-1:0][WayW-1:0] trk_way_i,
     input logic [Trackers-1:0] trk_release_i,
+    input logic [Trackers-1:0] trk_release_next_i,
     input logic [Trackers-1:0] trk_prefetch_i,
     input logic trk_alloc_valid_i,
     input logic [EntryW-1:0] trk_alloc_entry_i,
@@ -237,6 +238,7 @@ module alq_bank_pipe
   logic p3_victim_ahead_q;
   logic [WayBits-1:0] p3_victim_way_q;
   logic [Trackers-1:0] p3_tail_match_q;
+  logic p3_tail_release_q;
   logic [EntryW-1:0] p3_tail_entry_q;
   logic p3_vlock_q;
   logic p3_vb_refill_q;
@@ -255,7 +257,9 @@ module alq_bank_pipe
   dir_entry_t p3_op_dir;
   dir_entry_t p3_victim_dir;
   line_addr_t p3_victim_line;
-  logic p3_tail_valid;
+  logic p3_ahead_tail;
+  logic p3_tail_shown;
+  logic p3_tail_release;
   logic [EntryW-1:0] p3_tail_entry;
   logic p3_tail_prefetch;
   logic p3_chain_select;
@@ -541,6 +545,7 @@ module alq_bank_pipe
       p3_victim_ahead_q <= (p2_mask[Ways-1:0] & ~p2_busy_q) != '0;
       p3_victim_way_q <= p2_victim_way;
       p3_tail_match_q <= p2_tail_match;
+      p3_tail_release_q <= (p2_tail_match & trk_release_next_i) != '0;
       p3_tail_entry_q <= p2_tail_entry;
       p3_vlock_q <= p2_vlock_match != '0;
       p3_vb_refill_q <= p2_vb_refill_match != '0;
@@ -609,14 +614,10 @@ module alq_bank_pipe
   );
 
   // P3: the line's last transaction, counting the one allocated just ahead
-  always_comb begin
-    p3_tail_valid = (p3_tail_match_q & trk_tail_i & ~trk_release_i) != '0;
-    p3_tail_entry = p3_tail_entry_q;
-    if (p3_same_line_q && ahead_alloc_valid_q) begin
-      p3_tail_valid = 1'b1;
-      p3_tail_entry = ahead_alloc_entry_q;
-    end
-  end
+  assign p3_ahead_tail = p3_same_line_q && ahead_alloc_valid_q;
+  assign p3_tail_shown = p3_ahead_tail || (p3_tail_match_q & trk_tail_i) != '0;
+  assign p3_tail_release = !p3_ahead_tail && p3_tail_release_q;
+  assign p3_tail_entry = p3_ahead_tail ? ahead_alloc_entry_q : p3_tail_entry_q;
 
   assign p3_tail_prefetch = trk_prefetch_i[p3_tail_entry[IndexW-1:0]];
 
@@ -646,9 +647,9 @@ module alq_bank_pipe
     end
   end
 
-  // The tail's release arrives late in the cycle, so a request is decided both as the
-  // head of its line and as chained behind the tail, and the tail picks one.
-  assign p3_chain_select = p3_op_q.kind == KindRequest && p3_tail_valid;
+  // A request is decided both as the head of its line and as chained behind the tail, and the
+  // tail's release, known at P2 a cycle ahead, picks one.
+  assign p3_chain_select = p3_op_q.kind == KindRequest && p3_tail_shown && !p3_tail_release;
 
   always_comb begin
     p3_chain_op = p3_op_q;
@@ -914,6 +915,6 @@ module alq_bank_pipe
   logic unused;
   assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,
                     p3_hit_dir.owner, data_pipe_credit_i, ctrl_bank_io_mask_i, p2_mask,
-                    decision.row_way, amo_stored_valid_unused};
+                    decision.row_way, amo_stored_valid_unused, trk_release_i};
 
 endmodule

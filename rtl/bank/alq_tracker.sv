@@ -23,6 +23,7 @@ module alq_tracker
     output logic [Trackers-1:0] trk_hold_o,
     output logic [Trackers-1:0][WayW-1:0] trk_way_o,
     output logic [Trackers-1:0] trk_release_o,
+    output logic [Trackers-1:0] trk_release_next_o,
     output logic [Trackers-1:0] trk_prefetch_o,
     output logic [NumPipes-1:0] trk_alloc_valid_o,
     output logic [NumPipes-1:0][EntryW-1:0] trk_alloc_entry_o,
@@ -99,6 +100,8 @@ module alq_tracker
   logic [Trackers-1:0][SubbankW-1:0] subbank_q;
 
   logic [Trackers-1:0] valid;
+  logic [Trackers-1:0] ack_arrived;
+  logic [Trackers-1:0] acked_q;
   logic [Trackers-1:0] acked;
   logic [Trackers-1:0] ack_error;
   logic [Trackers-1:0] filled_q;
@@ -147,17 +150,28 @@ module alq_tracker
   logic [NumPipes-1:0][EntryW-1:0] bypass_prev;
   logic [NumPipes-1:0] bypass_has_next;
 
-  // acknowledgments by entry
+  // acknowledgments by entry, applied a cycle after they arrive so that the pipes learn of a
+  // release a cycle ahead
   always_comb begin
-    acked = '0;
+    ack_arrived = '0;
     for (int unsigned port = 0; port < Ports; port++) begin
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
         if (srsp_trk_ack_valid_i[port] && srsp_trk_ack_entry_i[port] == EntryW'(entry)) begin
-          acked[entry] = 1'b1;
+          ack_arrived[entry] = 1'b1;
         end
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acked_q <= '0;
+    end else begin
+      acked_q <= ack_arrived;
+    end
+  end
+
+  assign acked = acked_q;
 
   for (genvar entry = 0; entry < Trackers; entry++) begin : g_entry
     localparam logic [EntryW-1:0] Self = EntryW'(entry);
@@ -718,6 +732,7 @@ module alq_tracker
     assign trk_hold_o[entry] = active_q[entry] && way_valid_q[entry];
     assign trk_way_o[entry] = way_q[entry];
     assign trk_release_o[entry] = acked[entry] && phase_q[entry] == PhaseAck;
+    assign trk_release_next_o[entry] = ack_arrived[entry] && phase_q[entry] == PhaseAck;
     assign trk_prefetch_o[entry] = prefetch[entry];
   end
 

@@ -19,6 +19,8 @@ module alq_bank_pipe_chk
     input logic pipe_trk_take_o,
     input logic trk_pipe_valid_i,
     input logic [Trackers-1:0] p3_tail_match_q,
+    input logic p3_tail_release_q,
+    input logic [Trackers-1:0] trk_release_i,
     input logic drain_start,
     input logic [DrainCountW-1:0] drain_count,
     input logic [SubbankW-1:0] p3_subbank,
@@ -79,6 +81,11 @@ module alq_bank_pipe_chk
   one_tail_per_line :
   assert property (@(posedge clk_i) disable iff (idle) p3_valid_q |-> $onehot0(p3_tail_match_q));
 
+  // the release taken at P2 is the one the tracker shows at P3
+  tail_release_known_ahead :
+  assert property (@(posedge clk_i) disable iff (idle)
+      p3_valid_q |-> p3_tail_release_q == ((p3_tail_match_q & trk_release_i) != '0));
+
   // a drain waits for no more credits than its sub-bank has commands queued after this cycle
   logic [3:0] queued_after;
 
@@ -109,6 +116,8 @@ bind alq_bank_pipe alq_bank_pipe_chk #(
     .pipe_trk_take_o        (pipe_trk_take_o),
     .trk_pipe_valid_i       (trk_pipe_valid_i),
     .p3_tail_match_q        (p3_tail_match_q),
+    .p3_tail_release_q      (p3_tail_release_q),
+    .trk_release_i          (trk_release_i),
     .drain_start            (pipe_trk_cmd_o.valid && pipe_trk_cmd_o.release_line),
     .drain_count            (pipe_trk_cmd_o.drain_count),
     .p3_subbank             (p3_subbank),
