@@ -536,6 +536,9 @@ Buffers
    * - Sub-bank command queue
      - 4
      - one per sub-bank, covered by P3 credits
+   * - Atomic operand slots
+     - 8
+     - one set per pipe, covered by P3 operand credits
    * - Response lane buffer
      - 6 beats
      - one per pipe, two beats reserved at each start
@@ -610,7 +613,16 @@ Each pipe's data path has its own atomic unit (``alq_atomic``) beside the
 ECC stage. An atomic is decided at P3 like a request, and the pipe sends the
 unit a DaAtomic command that carries the operation, the word offset, the
 operand and the compare value. A line maps to one pipe, so the atomics of one
-line always meet in one unit. A request reads its operands at P3 from the
+line always meet in one unit. The data path puts the operation, the operand
+and the compare value into the lowest free of the pipe's eight operand
+slots, and the sub-bank queue holds the command with the word offset and the
+slot number. The unit reads the slot when the atomic enters it, from the ECC
+stage or forwarded at its start, and the slot is freed in that cycle. P3
+keeps one operand credit per slot and sends an atomic only while it holds
+one, so a slot is always free when a DaAtomic arrives. An operation on an
+atomic that finds no credit is replayed with ReplaySubbankFull, and a
+returned operand credit counts as a credit event. A request reads its
+operands at P3 from the
 arbiter's operand slot (see Issue and the bank arbiter). Chained, snooped
 and missing atomics come back to P3 from the tracker without their operands,
 so each lookup pipe keeps them in a register file of 48 entries by 139 bits,
@@ -1460,10 +1472,10 @@ contains the victim buffer and the two atomic units.
      - +284
    * - data path
      - 1
-     - 170,832
-     - 29,859
+     - 153,459
+     - 26,803
      - 75
-     - +181
+     - +209
    * - victim buffer
      - 1
      - 22,148
@@ -1564,10 +1576,13 @@ tracker entry (2,016 bits a bank). It reads the entry's line or victim line
 from the tracker with the index of the message in flight, which saved 9,883
 cells and 2,322 flip-flops per bank, the completion registers included.
 
-One copy of this kind remains. A DaAtomic command still carries its
-operation and operands (139 bits) through the sub-bank command queues, so
-the 32 queue entries of a bank hold about 4,400 flip-flops that only atomics
-use. The bank arbiter's 153 age compares can become an age matrix once the
+A DaAtomic command used to carry its operation and operands (133 bits
+beside the word offset) through the sub-bank command queues, so the 32 queue
+entries of a bank held 4,256 flip-flops that only atomics use. They now wait
+in eight operand slots per pipe (2,128 bits a bank), and a queue entry
+carries a 3-bit slot number instead.
+
+The bank arbiter's 153 age compares can become an age matrix once the
 ingress offers the age of the entry behind each queue head, because the row
 of the next head must be known in the cycle it shows to keep the order
 exact.

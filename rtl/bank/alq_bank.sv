@@ -157,6 +157,7 @@ module alq_bank
   logic [NumPipes-1:0] pipe_data_cmd_valid;
   darr_cmd_t [NumPipes-1:0] pipe_data_cmd;
   logic [NumSubbanks-1:0] data_pipe_credit;
+  logic [NumPipes-1:0] data_pipe_operand_credit;
   logic [NumPipes-1:0] pipe_data_slot_clear_valid;
   logic [NumPipes-1:0][EntryW-1:0] pipe_data_slot_clear_entry;
   logic [2:0] data_trk_event_valid;
@@ -241,7 +242,7 @@ module alq_bank
     wait_events[WaitTracker] = trk_free_event;
     wait_events[WaitVictim] = data_pipe_vb_freed || data_maint_released;
     wait_events[WaitUnlock] = snp_trk_done_valid && snp_trk_done_back_invalidate;
-    wait_events[WaitCredit] = data_pipe_credit != '0;
+    wait_events[WaitCredit] = data_pipe_credit != '0 || data_pipe_operand_credit != '0;
   end
 
   // A cause seen at P3 can be cleared by an event a few cycles older than the
@@ -361,6 +362,7 @@ module alq_bank
         .data_pipe_vb_free_valid_i   (data_pipe_vb_free_valid[pipe]),
         .data_pipe_vb_free_idx_i     (data_pipe_vb_free_idx[pipe]),
         .data_pipe_credit_i          (data_pipe_credit),
+        .data_pipe_operand_credit_i  (data_pipe_operand_credit[pipe]),
         .ctrl_bank_port_mask_i       (ctrl_bank_port_mask_i),
         .ctrl_bank_io_mask_i         (ctrl_bank_io_mask_i),
         .pipe_trk_cmd_o              (pipe_trk_cmd[pipe]),
@@ -535,6 +537,7 @@ module alq_bank
       .pipe_data_cmd_valid_i      (pipe_data_cmd_valid),
       .pipe_data_cmd_i            (pipe_data_cmd),
       .data_pipe_credit_o         (data_pipe_credit),
+      .data_pipe_operand_credit_o (data_pipe_operand_credit),
       .trk_data_slot_clear_valid_i(pipe_data_slot_clear_valid),
       .trk_data_slot_clear_entry_i(pipe_data_slot_clear_entry),
       .srsp_data_valid_i          (srsp_data_valid),

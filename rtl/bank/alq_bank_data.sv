@@ -15,6 +15,7 @@ module alq_bank_data
     input logic [NumPipes-1:0] pipe_data_cmd_valid_i,
     input darr_cmd_t [NumPipes-1:0] pipe_data_cmd_i,
     output logic [NumSubbanks-1:0] data_pipe_credit_o,
+    output logic [NumPipes-1:0] data_pipe_operand_credit_o,
 
     // tracker slots
     input logic [NumPipes-1:0] trk_data_slot_clear_valid_i,
@@ -225,6 +226,7 @@ module alq_bank_data
         .cmd_valid_i(pipe_data_cmd_valid_i[pipe]),
         .cmd_i(pipe_data_cmd_i[pipe]),
         .credit_o(pipe_credit[pipe]),
+        .operand_credit_o(data_pipe_operand_credit_o[pipe]),
         .slot_want_o(slot_want[pipe]),
         .slot_ok_i(slot_ok[pipe]),
         .slot_read_o(slot_read[pipe]),

@@ -15,7 +15,9 @@ module alq_bank_pipe
     localparam int unsigned TagW = LineW - 2 - SetBits,
     localparam int unsigned PlruW = Ways - 1,
     localparam int unsigned FreeCountW = $clog2(Trackers + 1),
-    localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1
+    localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1,
+    localparam int unsigned OperandSlots = alq_data_pkg::OperandSlots,
+    localparam int unsigned OperandCountW = $clog2(OperandSlots + 1)
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -55,6 +57,7 @@ module alq_bank_pipe
     input logic data_pipe_vb_free_valid_i,
     input logic [3:0] data_pipe_vb_free_idx_i,
     input logic [NumSubbanks-1:0] data_pipe_credit_i,
+    input logic data_pipe_operand_credit_i,
 
     input way_mask_t [Ports-1:0] ctrl_bank_port_mask_i,
     input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
@@ -267,6 +270,8 @@ module alq_bank_pipe
   logic [SetW-1:0] p3_set;
   logic [SubbankW-1:0] p3_subbank;
   logic [NumSubbanks-1:0][2:0] credit_q;
+  logic [OperandCountW-1:0] operand_credit_q;
+  logic operand_take;
   logic p3_credit_ok;
   logic [DrainCountW-1:0] p3_queue_used;
 
@@ -623,7 +628,8 @@ module alq_bank_pipe
 
   // sub-bank credits
   assign p3_subbank = p3_set[SubbankW-1:0];
-  assign p3_credit_ok = credit_q[p3_subbank] != '0;
+  assign p3_credit_ok = credit_q[p3_subbank] != '0
+      && (p3_op_q.req.opcode != OpAtomic || operand_credit_q != '0);
   // A credit returned in this cycle belongs to a command that has already left the queue, and
   // the tracker does not count it for an entry that starts its drain now, so it is left out.
   assign p3_queue_used = DrainCountW'(SubbankQueueDepth) - DrainCountW'(credit_q[p3_subbank])
@@ -644,6 +650,17 @@ module alq_bank_pipe
       end
     end else begin : g_other
       assign credit_q[subbank] = '0;
+    end
+  end
+
+  // operand slots of the own data pipe, one taken by every atomic sent to a sub-bank
+  assign operand_take = pipe_data_cmd_valid_o && pipe_data_cmd_o.opcode == DaAtomic;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_credit_q <= OperandCountW'(OperandSlots);
+    end else if (operand_take != data_pipe_operand_credit_i) begin
+      operand_credit_q <= operand_take ? operand_credit_q - 1'b1 : operand_credit_q + 1'b1;
     end
   end
 

@@ -12,6 +12,7 @@ module alq_data_pipe
     input logic cmd_valid_i,
     input darr_cmd_t cmd_i,
     output logic [SubbanksPerPipe-1:0] credit_o,
+    output logic operand_credit_o,
 
     // slot read port, shared with the other pipe
     output logic slot_want_o,
@@ -53,13 +54,23 @@ module alq_data_pipe
   logic [SubbanksPerPipe-1:0] sb_cmd_valid;
   logic [SubbanksPerPipe-1:0] sb_issue_valid;
   row_kind_e [SubbanksPerPipe-1:0] sb_issue_kind;
-  darr_cmd_t [SubbanksPerPipe-1:0] sb_issue_cmd;
+  queue_cmd_t sb_cmd;
+  queue_cmd_t [SubbanksPerPipe-1:0] sb_issue_cmd;
   logic [SubbanksPerPipe-1:0] sb_start;
   logic [SubbanksPerPipe-1:0] sb_rvalid;
   logic [SubbanksPerPipe-1:0][RowW-1:0] sb_rdata;
   logic [SubbanksPerPipe-1:0] sb_scrub_valid;
   logic [SubbanksPerPipe-1:0] sb_scrub_write;
   logic [RowW-1:0] scrub_wdata;
+
+  // atomic operands
+  logic [OperandSlots-1:0] operand_busy_q;
+  amo_operands_t [OperandSlots-1:0] operand_q;
+  logic [OperandSlotW-1:0] operand_free;
+  logic operand_push;
+  logic operand_pop;
+  logic [OperandSlotW-1:0] operand_pop_slot;
+  logic operand_credit_q;
 
   // issue
   logic [SubbanksPerPipe-1:0] needs_result;
@@ -130,6 +141,7 @@ module alq_data_pipe
   logic atomic_row;
   logic atomic_in_valid;
   logic atomic_in_forward;
+  queue_cmd_t atomic_in_queued;
   darr_cmd_t atomic_in_cmd;
   logic [LocalW-1:0] atomic_in_index;
   logic held_valid;
@@ -149,6 +161,59 @@ module alq_data_pipe
   logic err_valid_q;
   err_report_t err_q;
 
+  // An atomic leaves its operation and operands in a slot at the queue's entry and takes them
+  // back at the atomic unit. P3 holds one operand credit for every slot.
+  always_comb begin
+    operand_free = '0;
+    for (int slot = OperandSlots - 1; slot >= 0; slot--) begin
+      if (!operand_busy_q[slot]) begin
+        operand_free = OperandSlotW'(slot);
+      end
+    end
+  end
+
+  assign operand_push = cmd_valid_i && cmd_i.opcode == DaAtomic;
+
+  always_comb begin
+    sb_cmd.opcode = cmd_i.opcode;
+    sb_cmd.set = cmd_i.set;
+    sb_cmd.way = cmd_i.way;
+    sb_cmd.entry = cmd_i.entry;
+    sb_cmd.line = cmd_i.line;
+    sb_cmd.grant_valid = cmd_i.grant_valid;
+    sb_cmd.grant = cmd_i.grant;
+    sb_cmd.amo_offset = cmd_i.amo.offset;
+    sb_cmd.amo_slot = operand_free;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_busy_q <= '0;
+    end else if (operand_push || operand_pop) begin
+      operand_busy_q <= (operand_busy_q | (OperandSlots'(operand_push) << operand_free))
+          & ~(OperandSlots'(operand_pop) << operand_pop_slot);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (operand_push) begin
+      operand_q[operand_free].op <= cmd_i.amo.op;
+      operand_q[operand_free].size64 <= cmd_i.amo.size64;
+      operand_q[operand_free].operand <= cmd_i.amo.operand;
+      operand_q[operand_free].compare <= cmd_i.amo.compare;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_credit_q <= 1'b0;
+    end else begin
+      operand_credit_q <= operand_pop;
+    end
+  end
+
+  assign operand_credit_o = operand_credit_q;
+
   // sub-banks {set[2:1], pipe}
   for (genvar index = 0; index < SubbanksPerPipe; index++) begin : g_subbank
     assign sb_cmd_valid[index]   = cmd_valid_i && (cmd_i.set[SubbankW-1:1] == LocalW'(index));
@@ -162,7 +227,7 @@ module alq_data_pipe
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .cmd_valid_i(sb_cmd_valid[index]),
-        .cmd_i(cmd_i),
+        .cmd_i(sb_cmd),
         .credit_o(credit_o[index]),
         .scrub_valid_i(sb_scrub_valid[index]),
         .scrub_set_i(scrub_req_set_q),
@@ -187,7 +252,7 @@ module alq_data_pipe
     assign is_atomic[index] = sb_issue_kind[index] == KindAtomicRmw;
     assign forward[index] = is_atomic[index] && held_valid && held_set == sb_issue_cmd[index].set
         && held_way == sb_issue_cmd[index].way
-        && held_beat == sb_issue_cmd[index].amo.offset[LineOffW-1];
+        && held_beat == sb_issue_cmd[index].amo_offset[LineOffW-1];
     assign atomic_ok[index] = !is_atomic[index]
         || (atomic_room && !(forward[index] && atomic_read_q[2]));
     assign sb_atomic_done[index] = atomic_done_valid && atomic_done_index == LocalW'(index);
@@ -269,7 +334,7 @@ module alq_data_pipe
     if (started && needs_result[start_index]) begin
       row_now.kind = sb_issue_kind[start_index];
       row_now.local_index = start_index;
-      row_now.beat = is_atomic[start_index] && sb_issue_cmd[start_index].amo.offset[LineOffW-1];
+      row_now.beat = is_atomic[start_index] && sb_issue_cmd[start_index].amo_offset[LineOffW-1];
       row_now.cmd = sb_issue_cmd[start_index];
     end
   end
@@ -445,12 +510,30 @@ module alq_data_pipe
   assign atomic_row = meta_valid && meta.kind == KindAtomicRmw;
   assign atomic_in_valid = atomic_row || (started && forward[start_index]);
   assign atomic_in_forward = !atomic_row;
-  assign atomic_in_cmd = atomic_row ? meta.cmd : sb_issue_cmd[start_index];
+  assign atomic_in_queued = atomic_row ? meta.cmd : sb_issue_cmd[start_index];
   assign atomic_in_index = atomic_row ? meta.local_index : start_index;
   assign atomic_clear = started && !is_atomic[start_index];
+  assign operand_pop = atomic_in_valid;
+  assign operand_pop_slot = atomic_in_queued.amo_slot;
+
+  always_comb begin
+    atomic_in_cmd = '0;
+    atomic_in_cmd.opcode = atomic_in_queued.opcode;
+    atomic_in_cmd.set = atomic_in_queued.set;
+    atomic_in_cmd.way = atomic_in_queued.way;
+    atomic_in_cmd.entry = atomic_in_queued.entry;
+    atomic_in_cmd.line = atomic_in_queued.line;
+    atomic_in_cmd.grant_valid = atomic_in_queued.grant_valid;
+    atomic_in_cmd.grant = atomic_in_queued.grant;
+    atomic_in_cmd.amo.op = operand_q[operand_pop_slot].op;
+    atomic_in_cmd.amo.size64 = operand_q[operand_pop_slot].size64;
+    atomic_in_cmd.amo.offset = atomic_in_queued.amo_offset;
+    atomic_in_cmd.amo.operand = operand_q[operand_pop_slot].operand;
+    atomic_in_cmd.amo.compare = operand_q[operand_pop_slot].compare;
+  end
 
   // a word written poisoned earlier is not an ecc error, but refusing the atomic is logged
-  assign atomic_word = meta.cmd.amo.offset[4:3];
+  assign atomic_word   = meta.cmd.amo_offset[4:3];
   assign atomic_poison = array_row_valid && atomic_row && poison_pattern[atomic_word];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

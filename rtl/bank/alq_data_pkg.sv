@@ -22,12 +22,36 @@ package alq_data_pkg;
     KindAtomicRmw  = 3'd6
   } row_kind_e;
 
+  // operand slots of a data pipe, each held by one atomic from P3 until the atomic unit
+  localparam int unsigned OperandSlots = 8;
+  localparam int unsigned OperandSlotW = $clog2(OperandSlots);
+
+  typedef struct packed {
+    amo_op_e          op;
+    logic             size64;
+    logic [WordW-1:0] operand;
+    logic [WordW-1:0] compare;
+  } amo_operands_t;
+
+  // a command as queued in a sub-bank, an atomic with its word offset and operand slot
+  typedef struct packed {
+    darr_op_e                opcode;
+    logic [SetW-1:0]         set;
+    logic [WayW-1:0]         way;
+    logic [EntryW-1:0]       entry;
+    line_addr_t              line;
+    logic                    grant_valid;
+    grant_hdr_t              grant;
+    logic [LineOffW-1:0]     amo_offset;
+    logic [OperandSlotW-1:0] amo_slot;
+  } queue_cmd_t;
+
   // a row in flight between a sub-bank and the ecc stage
   typedef struct packed {
     row_kind_e         kind;
     logic [LocalW-1:0] local_index;
     logic              beat;
-    darr_cmd_t         cmd;
+    queue_cmd_t        cmd;
   } row_meta_t;
 
   // a beat on its way into a tracker slot or a victim entry

@@ -10,7 +10,7 @@ module alq_subbank
 
     // commands from the owning pipe
     input logic cmd_valid_i,
-    input darr_cmd_t cmd_i,
+    input queue_cmd_t cmd_i,
     output logic credit_o,
 
     // corrected write-back of a line
@@ -21,7 +21,7 @@ module alq_subbank
     // next command, started by the pipe arbiter
     output logic issue_valid_o,
     output row_kind_e issue_kind_o,
-    output darr_cmd_t issue_cmd_o,
+    output queue_cmd_t issue_cmd_o,
     input logic start_i,
 
     // row data
@@ -67,13 +67,13 @@ module alq_subbank
     endcase
   endfunction
 
-  darr_cmd_t [Depth-1:0] queue_q;
+  queue_cmd_t [Depth-1:0] queue_q;
   logic [Depth-1:0] queue_valid_q;
   logic [PtrW-1:0] head_q;
   logic [PtrW-1:0] tail_q;
   logic push;
   logic pop;
-  darr_cmd_t head;
+  queue_cmd_t head;
   row_kind_e head_kind;
 
   logic [ScrubDepth-1:0] scrub_pending_q;
@@ -230,7 +230,7 @@ module alq_subbank
       kind_q <= issue_kind_o;
       set_q  <= issue_cmd_o.set;
       way_q  <= issue_cmd_o.way;
-      beat_q <= issue_cmd_o.amo.offset[LineOffW-1];
+      beat_q <= issue_cmd_o.amo_offset[LineOffW-1];
     end
   end
 
@@ -245,7 +245,7 @@ module alq_subbank
       sram_addr = row_of(issue_cmd_o.set, issue_cmd_o.way, 1'b0);
       if (issue_kind_o == KindAtomicRmw) begin
         sram_req  = !atomic_forward_i;
-        sram_addr = row_of(issue_cmd_o.set, issue_cmd_o.way, issue_cmd_o.amo.offset[LineOffW-1]);
+        sram_addr = row_of(issue_cmd_o.set, issue_cmd_o.way, issue_cmd_o.amo_offset[LineOffW-1]);
       end
     end else if (active_q) begin
       case (kind_q)

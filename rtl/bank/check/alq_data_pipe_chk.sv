@@ -18,7 +18,11 @@ module alq_data_pipe_chk
     input bank_dat_t lane_o,
     input logic fill_valid_o,
     input logic fill_ready_i,
-    input fill_beat_t fill_o
+    input fill_beat_t fill_o,
+    input logic operand_push,
+    input logic operand_pop,
+    input logic [OperandSlots-1:0] operand_busy_q,
+    input logic [OperandSlotW-1:0] operand_pop_slot
 );
 
   logic checking;
@@ -55,6 +59,14 @@ module alq_data_pipe_chk
       fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
       fill_o
   ));
+
+  // P3 sends an atomic only with an operand credit, and every atomic takes its own slot back
+  operand_slot_free_on_push :
+  assert property (@(posedge clk_i) disable iff (!checking) operand_push |-> operand_busy_q != '1);
+
+  operand_slot_busy_on_pop :
+  assert property (@(posedge clk_i) disable iff (!checking)
+      operand_pop |-> operand_busy_q[operand_pop_slot]);
 
   // beat 1 of a grant follows its beat 0 on the same lane
   logic expect_second_q;
@@ -101,5 +113,9 @@ bind alq_data_pipe alq_data_pipe_chk u_alq_data_pipe_chk (
     .lane_o(lane_o),
     .fill_valid_o(fill_valid_o),
     .fill_ready_i(fill_ready_i),
-    .fill_o(fill_o)
+    .fill_o(fill_o),
+    .operand_push(operand_push),
+    .operand_pop(operand_pop),
+    .operand_busy_q(operand_busy_q),
+    .operand_pop_slot(operand_pop_slot)
 );
