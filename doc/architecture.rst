@@ -1109,6 +1109,165 @@ row holds the 14-bit directory entry of each of the 16 ways and the 15
 pseudo-LRU bits of the set. A slot or victim row holds a 256-bit beat and its
 four poison bits.
 
+Flip-flops
+----------
+
+The table counts the flip-flops of the data path and the tracker of one
+bank and of one port ingress at full size, by structure. The sizes follow
+from the parameters and the packed types at full size. The counts are the
+register bits of the synthesis view as Yosys elaborates it (``read_slang``,
+``proc``, ``flatten``, ``opt_clean`` and ``memory_collect``), grouped by
+register name, so a field that no logic reads is not counted. An array of
+4,096 bits or less that Yosys infers as a memory becomes flip-flops in
+synthesis and is counted in full. The totals from ``make synth`` are
+smaller, because synthesis also removes bits that never change.
+
+.. list-table:: Flip-flops by structure, full size
+   :header-rows: 1
+   :widths: 34 18 32 16
+
+   * - Structure
+     - Kind
+     - Size
+     - Flip-flops
+   * - **Data path, one bank**
+     -
+     -
+     -
+   * - Sub-bank command queues
+     - queue
+     - 8 by 4 entries of 95 bits
+     - 3,104
+   * - Sub-bank write-back queues
+     - queue
+     - 8 by 4 entries of 13 bits
+     - 480
+   * - Atomic operand slots
+     - queue
+     - 2 by 8 slots of 133 bits
+     - 2,144
+   * - Victim write and copy queues
+     - queue
+     - 4 beats, 2 requests, 2 beats
+     - 1,709
+   * - Snoop data queue
+     - queue
+     - 2 flits of 269 bits
+     - 542
+   * - Response lane buffers
+     - buffer
+     - 2 by 6 beats of 282 bits
+     - 3,450
+   * - Fill buffers
+     - buffer
+     - 2 by 4 beats of 268 bits
+     - 2,178
+   * - Tracker slot byte masks and arrival flags
+     - buffer
+     - 48 slots of 64 mask bits and 13 flags
+     - 3,700
+   * - Victim entry state and copy beat
+     - buffer
+     - 16 entries
+     - 1,565
+   * - Sub-bank SRAM wrappers
+     - macro input and output registers
+     - 8 by 288 in, 288 out, address and control
+     - 4,736
+   * - Slot and victim register-file wrappers
+     - macro input and output registers
+     - write data, write mask and addresses
+     - 812
+   * - Atomic units
+     - pipeline registers
+     - 2 units of three stages, kept row and result queue
+     - 3,858
+   * - ECC stage, row metadata, write-back beats and sub-bank command state
+     - pipeline registers
+     -
+     - 1,979
+   * - Total, counted
+     -
+     -
+     - 30,257
+   * - **Tracker, one bank**
+     -
+     -
+     -
+   * - Line and victim line addresses
+     - entry state
+     - 48 by 2 by 42 bits
+     - 4,032
+   * - Transaction, source, opcode, mask class, way and predecessor
+     - entry state
+     - 48 by 26 bits
+     - 1,248
+   * - Phase, re-entry kind and wait cause
+     - entry state
+     - 48 by 9 bits
+     - 432
+   * - Entry flags
+     - entry state
+     - 48 by 18 bits, and 2
+     - 866
+   * - Drain count, drain timer and sub-bank
+     - entry state
+     - 48 by 10 bits
+     - 480
+   * - Free-entry offers, re-entry and read picks
+     - pipeline registers
+     -
+     - 248
+   * - I/O write request and ready
+     - pipeline registers
+     -
+     - 63
+   * - Total, counted
+     -
+     -
+     - 7,369
+   * - **Port ingress, one port**
+     -
+     -
+     -
+   * - Request entries
+     - buffer
+     - 16 entries of 89 bits
+     - 1,424
+   * - Bank and pipe index queues
+     - queue
+     - 8 by 16 entries of 4 bits
+     - 616
+   * - Operand queue
+     - queue
+     - 16 entries of 132 bits
+     - 2,125
+   * - srsp queue
+     - queue
+     - 8 flits of 273 bits
+     - 2,199
+   * - Free bits, credits and error report
+     - state
+     -
+     - 83
+   * - Total, counted
+     -
+     -
+     - 6,447
+
+``make synth`` gives 26,803 flip-flops for the data path
+(``alq_bank_data:alq_bank_data:``), 6,240 for a port ingress and 7,272 for
+the tracker, the last measured before the tracker registered its
+acknowledgments (48 flip-flops). Queue and buffer rows include their
+pointers, counts and valid bits. The
+response lane, fill and snoop data queues and the victim queues are
+``alq_fifo`` instances. No flip-flop array of these units is larger than
+4,096 bits, so none of them goes into a register-file macro. The largest
+ones would not fit a macro with one read and one write a cycle either. The
+slot byte masks (3,072 bits) are read in the cycle of every slot write and
+cleared by both pipes, and the tracker's line addresses (2,016 bits each)
+are compared by both pipes in every cycle.
+
 Budgets
 -------
 
