@@ -243,7 +243,7 @@ module alq_tracker
     assign wait_event = wait_events_i[wait_q[entry]];
 
     assign ack_error[entry] = acked[entry] && phase_q[entry] != PhaseAck;
-    assign release_held[entry] = (acked[entry] && phase_q[entry] == PhaseAck) || io_accepted_q[entry];
+    assign release_held[entry] = trk_release_o[entry] || io_accepted_q[entry];
     assign release_line[entry] = release_held[entry] || (cmd_hit != '0 && cmd.release_line);
     assign freed[entry] = valid[entry] && (
         (acked[entry] && phase_q[entry] == PhaseAck && !vlock_q[entry])
