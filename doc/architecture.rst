@@ -63,8 +63,9 @@ Units
    * - Bank arbiter (``alq_bank_arb``)
      - 8, one per pipe
      - oldest-first choice among the queue heads and eight replay slots
-   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_decide``,
-       ``alq_bank_decide_request``, ``alq_bank_decide_maint``)
+   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_lookup``,
+       ``alq_bank_decide``, ``alq_bank_decide_request``,
+       ``alq_bank_decide_maint``)
      - 8, one per pipe
      - tag and state arrays of half the sets, compare, victim choice,
        protocol decision of requests and wakes, of re-entries and of line
@@ -1625,10 +1626,10 @@ contains the victim buffer and the two atomic units.
      - +17
    * - lookup pipe
      - 2
-     - 34,964
-     - 4,591
+     - 35,055
+     - 4,595
      - 13
-     - +284
+     - +262
    * - data path
      - 1
      - 153,459

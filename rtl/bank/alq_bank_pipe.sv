@@ -104,27 +104,12 @@ module alq_bank_pipe
     output maint_op_t pipe_maint_op_o
 );
 
-  // State rows written at P3 reach reads issued four or more cycles later, and a tag
-  // write lands in the same window. P2 merges the write leaving P3 with the three kept.
-  localparam int unsigned HistDepth = 3;
-
   typedef logic [Ways-1:0][TagW-1:0] tag_row_t;
 
   typedef struct packed {
     logic [PlruW-1:0] plru;
     dir_entry_t [Ways-1:0] dir;
   } state_row_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [RowBits-1:0] row;
-    state_row_t data;
-  } state_hist_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [RowBits-1:0] row;
-  } alloc_hist_t;
 
   typedef struct packed {
     logic row_write;
@@ -183,7 +168,6 @@ module alq_bank_pipe
   logic maint_turn_q;
   bank_req_t maint_issue_req;
   logic p3_maint_request;
-  logic p2_by_way;
   line_addr_t p2_line;
   pipe_op_t p2_op_next;
 
@@ -207,32 +191,7 @@ module alq_bank_pipe
   logic [TagW-1:0] tag_write_tag_q;
   tag_row_t tag_write_old_q;
 
-  // P1
-  logic [Ways-1:0] p1_busy;
-  logic [Ways-1:0] p2_busy_q;
-
-  // P2
-  logic [Ways-1:0] p2_tag_match;
-  logic [Ways-1:0] p2_valid_ways;
-  logic [Ways-1:0] p2_allowed;
-  logic [Ways-1:0] p2_ahead_ways;
-  logic p3_may_allocate;
-  logic [Ways-1:0] p2_victim_onehot;
-  logic [WayBits-1:0] p2_victim_way;
-  logic p2_victim_none;
-  logic [PlruW-1:0] p2_plru_unused;
-  logic p2_row_ahead;
-  state_row_t p2_row;
-  logic p2_set_conflict;
-  logic [Trackers-1:0] p2_tail_match;
-  logic [Trackers-1:0] p2_vlock_match;
-  logic [EntryW-1:0] p2_tail_entry;
-  logic [Victims-1:0] p2_vb_refill_match;
-  logic [Victims-1:0] p2_vb_drain_match;
-  logic [3:0] p2_vb_refill_idx;
-  way_mask_t p2_mask;
-
-  // P3 registers
+  // lookup results
   tag_row_t p3_tag_row_q;
   state_row_t p3_row_q;
   logic p3_set_conflict_q;
@@ -251,8 +210,6 @@ module alq_bank_pipe
   logic p3_behind_maint_q;
 
   // P3 decision
-  state_hist_t [HistDepth-1:0] state_hist_q;
-  alloc_hist_t [HistDepth-1:0] alloc_hist_q;
   logic [Ways-1:0] p3_hit_ways;
   logic p3_hit;
   logic [WayBits-1:0] p3_hit_way;
@@ -276,8 +233,7 @@ module alq_bank_pipe
   logic [DrainCountW-1:0] p3_queue_used;
 
   p3_decision_t decision;
-  p3_decision_t decision_head;
-  p3_decision_t decision_chain;
+  p3_decision_t [1:0] decisions;
   logic [PlruW-1:0] plru_next;
   logic [Ways-1:0] plru_victim_unused;
   logic [WayBits-1:0] plru_way_unused;
@@ -410,155 +366,65 @@ module alq_bank_pipe
 
   assign pipe_init_done_o = init_done;
 
-  // P1: ways held by tracker entries of this set
-  always_comb begin
-    p1_busy = '0;
-    for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (trk_hold_i[entry] && set_of(trk_line_i[entry]) == set_of(p1_op_q.req.line)) begin
-        p1_busy[trk_way_i[entry][WayBits-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p1_valid_q) begin
-      p2_busy_q <= p1_busy;
-    end
-  end
-
-  // P2: an operation by set and way takes its line from the way's tag
-  assign p2_by_way = p2_op_q.kind == KindRequest && p2_op_q.req.src == SrcMaint
-      && p2_op_q.way_valid;
-  assign p2_line = p2_by_way ? line_of(
-      {tag_row[p2_op_q.way[WayBits-1:0]], set_of(p2_op_q.req.line)}, BankId
-  ) : p2_op_q.req.line;
+  // P1 and P2
+  alq_bank_lookup #(
+      .Ports   (Ports),
+      .Sets    (Sets),
+      .Ways    (Ways),
+      .Trackers(Trackers),
+      .Victims (Victims),
+      .BankId  (BankId)
+  ) u_lookup (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .p1_valid_i              (p1_valid_q),
+      .p1_line_i               (p1_op_q.req.line),
+      .p2_valid_i              (p2_valid_q),
+      .p2_op_i                 (p2_op_q),
+      .p3_valid_i              (p3_valid_q),
+      .p3_op_i                 (p3_op_q),
+      .p2_line_o               (p2_line),
+      .tag_row_i               (tag_row),
+      .state_row_i             (state_row),
+      .row_write_i             (state_write),
+      .row_write_data_i        (state_write_row),
+      .tag_write_i             (p3_valid_q && decision.tag_write),
+      .ahead_hold_valid_i      (ahead_hold_valid_q),
+      .ahead_hold_row_i        (ahead_hold_row_q),
+      .ahead_hold_way_i        (ahead_hold_way_q),
+      .trk_line_i              (trk_line_i),
+      .trk_tail_i              (trk_tail_i),
+      .trk_vlock_i             (trk_vlock_i),
+      .trk_vline_i             (trk_vline_i),
+      .trk_hold_i              (trk_hold_i),
+      .trk_way_i               (trk_way_i),
+      .trk_release_next_i      (trk_release_next_i),
+      .data_pipe_vb_valid_i    (data_pipe_vb_valid_i),
+      .data_pipe_vb_matchable_i(data_pipe_vb_matchable_i),
+      .data_pipe_vb_line_i     (data_pipe_vb_line_i),
+      .ctrl_bank_port_mask_i   (ctrl_bank_port_mask_i),
+      .ctrl_bank_io_mask_i     (ctrl_bank_io_mask_i),
+      .p3_tag_row_o            (p3_tag_row_q),
+      .p3_row_o                (p3_row_q),
+      .p3_set_conflict_o       (p3_set_conflict_q),
+      .p3_tag_match_o          (p3_tag_match_q),
+      .p3_victim_valid_o       (p3_victim_valid_q),
+      .p3_victim_ahead_o       (p3_victim_ahead_q),
+      .p3_victim_way_o         (p3_victim_way_q),
+      .p3_tail_match_o         (p3_tail_match_q),
+      .p3_tail_release_o       (p3_tail_release_q),
+      .p3_tail_entry_o         (p3_tail_entry_q),
+      .p3_vlock_o              (p3_vlock_q),
+      .p3_vb_refill_o          (p3_vb_refill_q),
+      .p3_vb_refill_idx_o      (p3_vb_refill_idx_q),
+      .p3_vb_drain_o           (p3_vb_drain_q),
+      .p3_same_line_o          (p3_same_line_q),
+      .p3_behind_maint_o       (p3_behind_maint_q)
+  );
 
   always_comb begin
     p2_op_next = p2_op_q;
     p2_op_next.req.line = p2_line;
-  end
-
-  // P2: tag compare
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      p2_tag_match[way]  = (tag_row[way] == tag_of(p2_line));
-      p2_valid_ways[way] = state_row.dir[way].valid;
-    end
-  end
-
-  // P2: victim choice, excluding ways held by the operations ahead
-  always_comb begin
-    p2_mask = ctrl_bank_io_mask_i[0];
-    if (p2_op_q.req.src < SrcW'(Ports)) begin
-      p2_mask = ctrl_bank_port_mask_i[p2_op_q.req.src[PortW-1:0]];
-    end else if (p2_op_q.req.src == SrcIo) begin
-      p2_mask = ctrl_bank_io_mask_i[p2_op_q.req.mask_index[IoClassW-1:0]];
-    end else if (p2_op_q.req.src == SrcPrefetch && 32'(p2_op_q.req.mask_index) < Ports) begin
-      p2_mask = ctrl_bank_port_mask_i[p2_op_q.req.mask_index];
-    end
-  end
-
-  // only a request or a wake can retag its victim way, so only theirs is reserved
-  assign p3_may_allocate = p3_op_q.kind inside {KindRequest, KindWake}
-      && p3_op_q.req.src != SrcMaint;
-
-  assign p2_row_ahead = p3_valid_q && row_of(p3_op_q.req.line) == row_of(p2_op_q.req.line);
-
-  always_comb begin
-    p2_ahead_ways = '0;
-    if (p2_row_ahead) begin
-      p2_ahead_ways = p3_tag_match_q;
-      if (p3_victim_valid_q && p3_may_allocate) begin
-        p2_ahead_ways[p3_victim_way_q] = 1'b1;
-      end
-      if (p3_op_q.way_valid) begin
-        p2_ahead_ways[p3_op_q.way[WayBits-1:0]] = 1'b1;
-      end
-    end
-    if (ahead_hold_valid_q && ahead_hold_row_q == row_of(p2_op_q.req.line)) begin
-      p2_ahead_ways[ahead_hold_way_q] = 1'b1;
-    end
-  end
-
-  assign p2_allowed = p2_mask[Ways-1:0] & ~p2_busy_q & ~p2_ahead_ways;
-
-  alq_plru #(
-      .WAYS(Ways)
-  ) u_victim (
-      .state_i     (state_row.plru),
-      .valid_i     (p2_valid_ways),
-      .mask_i      (p2_allowed),
-      .victim_o    (p2_victim_onehot),
-      .victim_way_o(p2_victim_way),
-      .none_o      (p2_victim_none),
-      .touch_way_i ('0),
-      .state_o     (p2_plru_unused)
-  );
-
-  // P2: line against tracker entries and victim buffer
-  always_comb begin
-    p2_tail_entry = '0;
-    for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      p2_tail_match[entry]  = trk_tail_i[entry] && trk_line_i[entry] == p2_line;
-      p2_vlock_match[entry] = trk_vlock_i[entry] && trk_vline_i[entry] == p2_line;
-      if (p2_tail_match[entry]) begin
-        p2_tail_entry = p2_tail_entry | EntryW'(entry);
-      end
-    end
-  end
-
-  always_comb begin
-    p2_vb_refill_idx = '0;
-    for (int unsigned victim = 0; victim < Victims; victim++) begin
-      p2_vb_refill_match[victim] = data_pipe_vb_valid_i[victim] && data_pipe_vb_matchable_i[victim]
-          && data_pipe_vb_line_i[victim] == p2_line;
-      p2_vb_drain_match[victim] = data_pipe_vb_valid_i[victim] && !data_pipe_vb_matchable_i[victim]
-          && data_pipe_vb_line_i[victim] == p2_line;
-      if (p2_vb_refill_match[victim]) begin
-        p2_vb_refill_idx = p2_vb_refill_idx | 4'(victim);
-      end
-    end
-  end
-
-  // P2: newest copy of the row, and whether a miss retagged a way of it
-  always_comb begin
-    p2_row = state_row;
-    p2_set_conflict = 1'b0;
-    for (int k = HistDepth - 1; k >= 0; k--) begin
-      if (state_hist_q[k].valid && state_hist_q[k].row == row_of(p2_op_q.req.line)) begin
-        p2_row = state_hist_q[k].data;
-      end
-      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == row_of(p2_op_q.req.line)) begin
-        p2_set_conflict = 1'b1;
-      end
-    end
-    if (p2_row_ahead && decision.row_write) begin
-      p2_row = state_write_row;
-    end
-    if (p2_row_ahead && decision.tag_write) begin
-      p2_set_conflict = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p2_valid_q) begin
-      p3_tag_row_q <= tag_row;
-      p3_row_q <= p2_row;
-      p3_set_conflict_q <= p2_set_conflict;
-      p3_tag_match_q <= p2_tag_match;
-      p3_victim_valid_q <= !p2_victim_none && p2_victim_onehot != '0;
-      p3_victim_ahead_q <= (p2_mask[Ways-1:0] & ~p2_busy_q) != '0;
-      p3_victim_way_q <= p2_victim_way;
-      p3_tail_match_q <= p2_tail_match;
-      p3_tail_release_q <= (p2_tail_match & trk_release_next_i) != '0;
-      p3_tail_entry_q <= p2_tail_entry;
-      p3_vlock_q <= p2_vlock_match != '0;
-      p3_vb_refill_q <= p2_vb_refill_match != '0;
-      p3_vb_refill_idx_q <= p2_vb_refill_idx;
-      p3_vb_drain_q <= p2_vb_drain_match != '0;
-      p3_same_line_q <= p3_valid_q && p3_op_q.req.line == p2_line;
-      p3_behind_maint_q <= p3_valid_q && p3_op_q.req.line == p2_line && p3_op_q.req.src == SrcMaint;
-    end
   end
 
   // atomic operands: a request reads its own from the arbiter's slot at P3, and a
@@ -673,137 +539,75 @@ module alq_bank_pipe
     p3_chain_op.kind = KindRequest;
   end
 
-  alq_bank_decide #(
-      .Ports   (Ports),
-      .Trackers(Trackers),
-      .BankId  (BankId)
-  ) u_decide (
-      .op_i              (p3_op_q),
-      .set_i             (p3_set),
-      .set_conflict_i    (p3_set_conflict_q),
-      .behind_maint_i    (p3_behind_maint_q),
-      .hit_i             (p3_hit),
-      .hit_way_i         (WayW'(p3_hit_way)),
-      .hit_dir_i         (p3_hit_dir),
-      .op_way_dir_i      (p3_op_dir),
-      .victim_valid_i    (p3_victim_valid_q),
-      .victim_ahead_i    (p3_victim_ahead_q),
-      .victim_way_i      (WayW'(p3_victim_way_q)),
-      .victim_dir_i      (p3_victim_dir),
-      .victim_line_i     (p3_victim_line),
-      .tail_valid_i      (1'b0),
-      .tail_entry_i      (p3_tail_entry),
-      .tail_prefetch_i   (p3_tail_prefetch),
-      .victim_locked_i   (p3_vlock_q),
-      .vb_refill_i       (p3_vb_refill_q),
-      .vb_refill_victim_i(p3_vb_refill_idx_q),
-      .vb_drain_i        (p3_vb_drain_q),
-      .alloc_valid_i     (trk_alloc_valid_i),
-      .alloc_entry_i     (trk_alloc_entry_i),
-      .free_count_i      (trk_free_count_i),
-      .vb_free_valid_i   (data_pipe_vb_free_valid_i),
-      .vb_free_victim_i  (data_pipe_vb_free_idx_i),
-      .credit_ok_i       (p3_credit_ok),
-      .queue_used_i      (p3_queue_used),
-      .amo_i             (p3_amo),
-      .row_write_o       (decision_head.row_write),
-      .row_way_o         (decision_head.row_way),
-      .row_dir_o         (decision_head.row_dir),
-      .plru_touch_o      (decision_head.plru_touch),
-      .tag_write_o       (decision_head.tag_write),
-      .trk_cmd_o         (decision_head.trk_cmd),
-      .snp_valid_o       (decision_head.snp_valid),
-      .snp_o             (decision_head.snp),
-      .data_valid_o      (decision_head.data_valid),
-      .data_o            (decision_head.data),
-      .vb_alloc_valid_o  (decision_head.vb_alloc_valid),
-      .vb_alloc_o        (decision_head.vb_alloc),
-      .vb_refill_valid_o (decision_head.vb_refill_valid),
-      .vb_refill_o       (decision_head.vb_refill),
-      .vb_unmatch_valid_o(decision_head.vb_unmatch_valid),
-      .vb_unmatch_o      (decision_head.vb_unmatch),
-      .slot_clear_valid_o(decision_head.slot_clear_valid),
-      .slot_clear_entry_o(decision_head.slot_clear_entry),
-      .replay_valid_o    (decision_head.replay_valid),
-      .replay_cause_o    (decision_head.replay_cause),
-      .replay_wait_o     (decision_head.replay_wait),
-      .rsp_valid_o       (decision_head.rsp_valid),
-      .rsp_o             (decision_head.rsp),
-      .lookup_o          (decision_head.lookup),
-      .hit_o             (decision_head.hit),
-      .miss_o            (decision_head.miss),
-      .writeback_o       (decision_head.writeback),
-      .back_invalidate_o (decision_head.back_invalidate),
-      .victim_hit_o      (decision_head.victim_hit),
-      .protocol_error_o  (decision_head.protocol_error)
-  );
+  // the request as head of its line and as chained behind the tail
+  for (genvar chained = 0; chained < 2; chained++) begin : g_decide
+    alq_bank_decide #(
+        .Ports   (Ports),
+        .Trackers(Trackers),
+        .BankId  (BankId)
+    ) u_decide (
+        .op_i              (chained ? p3_chain_op : p3_op_q),
+        .set_i             (p3_set),
+        .set_conflict_i    (p3_set_conflict_q),
+        .behind_maint_i    (p3_behind_maint_q),
+        .hit_i             (p3_hit),
+        .hit_way_i         (WayW'(p3_hit_way)),
+        .hit_dir_i         (p3_hit_dir),
+        .op_way_dir_i      (p3_op_dir),
+        .victim_valid_i    (p3_victim_valid_q),
+        .victim_ahead_i    (p3_victim_ahead_q),
+        .victim_way_i      (WayW'(p3_victim_way_q)),
+        .victim_dir_i      (p3_victim_dir),
+        .victim_line_i     (p3_victim_line),
+        .tail_valid_i      (1'(chained)),
+        .tail_entry_i      (p3_tail_entry),
+        .tail_prefetch_i   (p3_tail_prefetch),
+        .victim_locked_i   (p3_vlock_q),
+        .vb_refill_i       (p3_vb_refill_q),
+        .vb_refill_victim_i(p3_vb_refill_idx_q),
+        .vb_drain_i        (p3_vb_drain_q),
+        .alloc_valid_i     (trk_alloc_valid_i),
+        .alloc_entry_i     (trk_alloc_entry_i),
+        .free_count_i      (trk_free_count_i),
+        .vb_free_valid_i   (data_pipe_vb_free_valid_i),
+        .vb_free_victim_i  (data_pipe_vb_free_idx_i),
+        .credit_ok_i       (p3_credit_ok),
+        .queue_used_i      (p3_queue_used),
+        .amo_i             (p3_amo),
+        .row_write_o       (decisions[chained].row_write),
+        .row_way_o         (decisions[chained].row_way),
+        .row_dir_o         (decisions[chained].row_dir),
+        .plru_touch_o      (decisions[chained].plru_touch),
+        .tag_write_o       (decisions[chained].tag_write),
+        .trk_cmd_o         (decisions[chained].trk_cmd),
+        .snp_valid_o       (decisions[chained].snp_valid),
+        .snp_o             (decisions[chained].snp),
+        .data_valid_o      (decisions[chained].data_valid),
+        .data_o            (decisions[chained].data),
+        .vb_alloc_valid_o  (decisions[chained].vb_alloc_valid),
+        .vb_alloc_o        (decisions[chained].vb_alloc),
+        .vb_refill_valid_o (decisions[chained].vb_refill_valid),
+        .vb_refill_o       (decisions[chained].vb_refill),
+        .vb_unmatch_valid_o(decisions[chained].vb_unmatch_valid),
+        .vb_unmatch_o      (decisions[chained].vb_unmatch),
+        .slot_clear_valid_o(decisions[chained].slot_clear_valid),
+        .slot_clear_entry_o(decisions[chained].slot_clear_entry),
+        .replay_valid_o    (decisions[chained].replay_valid),
+        .replay_cause_o    (decisions[chained].replay_cause),
+        .replay_wait_o     (decisions[chained].replay_wait),
+        .rsp_valid_o       (decisions[chained].rsp_valid),
+        .rsp_o             (decisions[chained].rsp),
+        .lookup_o          (decisions[chained].lookup),
+        .hit_o             (decisions[chained].hit),
+        .miss_o            (decisions[chained].miss),
+        .writeback_o       (decisions[chained].writeback),
+        .back_invalidate_o (decisions[chained].back_invalidate),
+        .victim_hit_o      (decisions[chained].victim_hit),
+        .protocol_error_o  (decisions[chained].protocol_error)
+    );
+  end
 
-  alq_bank_decide #(
-      .Ports   (Ports),
-      .Trackers(Trackers),
-      .BankId  (BankId)
-  ) u_decide_chain (
-      .op_i              (p3_chain_op),
-      .set_i             (p3_set),
-      .set_conflict_i    (p3_set_conflict_q),
-      .behind_maint_i    (p3_behind_maint_q),
-      .hit_i             (p3_hit),
-      .hit_way_i         (WayW'(p3_hit_way)),
-      .hit_dir_i         (p3_hit_dir),
-      .op_way_dir_i      (p3_op_dir),
-      .victim_valid_i    (p3_victim_valid_q),
-      .victim_ahead_i    (p3_victim_ahead_q),
-      .victim_way_i      (WayW'(p3_victim_way_q)),
-      .victim_dir_i      (p3_victim_dir),
-      .victim_line_i     (p3_victim_line),
-      .tail_valid_i      (1'b1),
-      .tail_entry_i      (p3_tail_entry),
-      .tail_prefetch_i   (p3_tail_prefetch),
-      .victim_locked_i   (p3_vlock_q),
-      .vb_refill_i       (p3_vb_refill_q),
-      .vb_refill_victim_i(p3_vb_refill_idx_q),
-      .vb_drain_i        (p3_vb_drain_q),
-      .alloc_valid_i     (trk_alloc_valid_i),
-      .alloc_entry_i     (trk_alloc_entry_i),
-      .free_count_i      (trk_free_count_i),
-      .vb_free_valid_i   (data_pipe_vb_free_valid_i),
-      .vb_free_victim_i  (data_pipe_vb_free_idx_i),
-      .credit_ok_i       (p3_credit_ok),
-      .queue_used_i      (p3_queue_used),
-      .amo_i             (p3_amo),
-      .row_write_o       (decision_chain.row_write),
-      .row_way_o         (decision_chain.row_way),
-      .row_dir_o         (decision_chain.row_dir),
-      .plru_touch_o      (decision_chain.plru_touch),
-      .tag_write_o       (decision_chain.tag_write),
-      .trk_cmd_o         (decision_chain.trk_cmd),
-      .snp_valid_o       (decision_chain.snp_valid),
-      .snp_o             (decision_chain.snp),
-      .data_valid_o      (decision_chain.data_valid),
-      .data_o            (decision_chain.data),
-      .vb_alloc_valid_o  (decision_chain.vb_alloc_valid),
-      .vb_alloc_o        (decision_chain.vb_alloc),
-      .vb_refill_valid_o (decision_chain.vb_refill_valid),
-      .vb_refill_o       (decision_chain.vb_refill),
-      .vb_unmatch_valid_o(decision_chain.vb_unmatch_valid),
-      .vb_unmatch_o      (decision_chain.vb_unmatch),
-      .slot_clear_valid_o(decision_chain.slot_clear_valid),
-      .slot_clear_entry_o(decision_chain.slot_clear_entry),
-      .replay_valid_o    (decision_chain.replay_valid),
-      .replay_cause_o    (decision_chain.replay_cause),
-      .replay_wait_o     (decision_chain.replay_wait),
-      .rsp_valid_o       (decision_chain.rsp_valid),
-      .rsp_o             (decision_chain.rsp),
-      .lookup_o          (decision_chain.lookup),
-      .hit_o             (decision_chain.hit),
-      .miss_o            (decision_chain.miss),
-      .writeback_o       (decision_chain.writeback),
-      .back_invalidate_o (decision_chain.back_invalidate),
-      .victim_hit_o      (decision_chain.victim_hit),
-      .protocol_error_o  (decision_chain.protocol_error)
-  );
-
-  assign decision = p3_chain_select ? decision_chain : decision_head;
+  assign decision = decisions[p3_chain_select];
 
   // P3: row write with the replacement touch
   alq_plru #(
@@ -828,23 +632,6 @@ module alq_bank_pipe
   end
 
   assign state_write = p3_valid_q && decision.row_write;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_hist_q <= '0;
-      alloc_hist_q <= '0;
-    end else begin
-      state_hist_q[0].valid <= state_write;
-      state_hist_q[0].row   <= row_of(p3_op_q.req.line);
-      state_hist_q[0].data  <= state_write_row;
-      alloc_hist_q[0].valid <= p3_valid_q && decision.tag_write;
-      alloc_hist_q[0].row   <= row_of(p3_op_q.req.line);
-      for (int unsigned k = 1; k < HistDepth; k++) begin
-        state_hist_q[k] <= state_hist_q[k-1];
-        alloc_hist_q[k] <= alloc_hist_q[k-1];
-      end
-    end
-  end
 
   // tag write one cycle after P3, in the slot left empty at issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -930,8 +717,8 @@ module alq_bank_pipe
   assign pipe_maint_op_o.way = p3_op_q.way;
 
   logic unused;
-  assign unused = ^{p2_plru_unused, plru_victim_unused, plru_way_unused, plru_none_unused,
-                    p3_hit_dir.owner, data_pipe_credit_i, ctrl_bank_io_mask_i, p2_mask,
+  assign unused = ^{plru_victim_unused, plru_way_unused, plru_none_unused,
+                    p3_hit_dir.owner, data_pipe_credit_i,
                     decision.row_way, amo_stored_valid_unused, trk_release_i};
 
 endmodule
