@@ -63,8 +63,9 @@ Units
    * - Bank arbiter (``alq_bank_arb``)
      - 8, one per pipe
      - oldest-first choice among the queue heads and eight replay slots
-   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_decide``,
-       ``alq_bank_decide_request``, ``alq_bank_decide_maint``)
+   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_lookup``,
+       ``alq_bank_decide``, ``alq_bank_decide_request``,
+       ``alq_bank_decide_maint``)
      - 8, one per pipe
      - tag and state arrays of half the sets, compare, victim choice,
        protocol decision of requests and wakes, of re-entries and of line
@@ -202,6 +203,10 @@ rules. A line always maps to one pipe.
 * The tail found at P2 is checked again at P3. When it has been released
   since, or is released by an acknowledgment in the same cycle, the
   operation is decided at P3 as the head of its line instead of chaining.
+  The tracker applies an acknowledgment in the cycle after it arrives and
+  names the entry at arrival, so P2 registers whether the tail is released
+  in the cycle of P3. P3 decides the operation both as the head and as
+  chained, and that register picks one.
 * A state row written at P3 is seen only by reads issued in a later cycle,
   which reach P3 five or more cycles after the write. P3 therefore keeps the
   last four row writes of the pipe and uses the newest of them to the
@@ -345,7 +350,8 @@ active while it holds its line.
        takes over the predecessor's way (not after a failed fill) and
        re-enters its pipe as a wake, to be decided like a request.
    * - Acknowledgment
-     - ``SrspCompAck`` to an entry in Ack releases the line. The entry is
+     - ``SrspCompAck`` to an entry in Ack releases the line in the cycle
+       after it reaches the tracker. The entry is
        freed at once, or moves to Unlock while its victim lock is held. An
        acknowledgment to an entry in another phase, or to an entry number
        of 48 or more, is a protocol error.
@@ -532,6 +538,9 @@ Buffers
    * - Sub-bank command queue
      - 4
      - one per sub-bank, covered by P3 credits
+   * - Atomic operand slots
+     - 8
+     - one set per pipe, covered by P3 operand credits
    * - Response lane buffer
      - 6 beats
      - one per pipe, two beats reserved at each start
@@ -624,7 +633,16 @@ Each pipe's data path has its own atomic unit (``alq_atomic``) beside the
 ECC stage. An atomic is decided at P3 like a request, and the pipe sends the
 unit a DaAtomic command that carries the operation, the word offset, the
 operand and the compare value. A line maps to one pipe, so the atomics of one
-line always meet in one unit. A request reads its operands at P3 from the
+line always meet in one unit. The data path puts the operation, the operand
+and the compare value into the lowest free of the pipe's eight operand
+slots, and the sub-bank queue holds the command with the word offset and the
+slot number. The unit reads the slot when the atomic enters it, from the ECC
+stage or forwarded at its start, and the slot is freed in that cycle. P3
+keeps one operand credit per slot and sends an atomic only while it holds
+one, so a slot is always free when a DaAtomic arrives. An operation on an
+atomic that finds no credit is replayed with ReplaySubbankFull, and a
+returned operand credit counts as a credit event. A request reads its
+operands at P3 from the
 arbiter's operand slot (see Issue and the bank arbiter). Chained, snooped
 and missing atomics come back to P3 from the tracker without their operands,
 so each lookup pipe keeps them in a register file of 48 entries by 139 bits,
@@ -743,7 +761,7 @@ not atomics are never held by this rule.
 Snoop responses, acknowledgments and writeback data enter an eight-entry
 queue in arrival order, matching the eight srsp credits. The head goes to the
 bank named in its id, and a credit is returned when the bank takes it. In the
-bank, acknowledgments and snoop responses act one cycle later, and data flits
+bank, snoop responses act one cycle later and acknowledgments two cycles later, and data flits
 of the eight ports share the slot write path round robin.
 
 Egress
@@ -1136,6 +1154,165 @@ The block uses 272 ``fakeram7`` macros and 134 ``fakeregfile`` macros. A state
 row holds the 14-bit directory entry of each of the 16 ways and the 15
 pseudo-LRU bits of the set. A slot or victim row holds a 256-bit beat and its
 four poison bits.
+
+Flip-flops
+----------
+
+The table counts the flip-flops of the data path and the tracker of one
+bank and of one port ingress at full size, by structure. The sizes follow
+from the parameters and the packed types at full size. The counts are the
+register bits of the synthesis view as Yosys elaborates it (``read_slang``,
+``proc``, ``flatten``, ``opt_clean`` and ``memory_collect``), grouped by
+register name, so a field that no logic reads is not counted. An array of
+4,096 bits or less that Yosys infers as a memory becomes flip-flops in
+synthesis and is counted in full. The totals from ``make synth`` are
+smaller, because synthesis also removes bits that never change.
+
+.. list-table:: Flip-flops by structure, full size
+   :header-rows: 1
+   :widths: 34 18 32 16
+
+   * - Structure
+     - Kind
+     - Size
+     - Flip-flops
+   * - **Data path, one bank**
+     -
+     -
+     -
+   * - Sub-bank command queues
+     - queue
+     - 8 by 4 entries of 95 bits
+     - 3,104
+   * - Sub-bank write-back queues
+     - queue
+     - 8 by 4 entries of 13 bits
+     - 480
+   * - Atomic operand slots
+     - queue
+     - 2 by 8 slots of 133 bits
+     - 2,144
+   * - Victim write and copy queues
+     - queue
+     - 4 beats, 2 requests, 2 beats
+     - 1,709
+   * - Snoop data queue
+     - queue
+     - 2 flits of 269 bits
+     - 542
+   * - Response lane buffers
+     - buffer
+     - 2 by 6 beats of 282 bits
+     - 3,450
+   * - Fill buffers
+     - buffer
+     - 2 by 4 beats of 268 bits
+     - 2,178
+   * - Tracker slot byte masks and arrival flags
+     - buffer
+     - 48 slots of 64 mask bits and 13 flags
+     - 3,700
+   * - Victim entry state and copy beat
+     - buffer
+     - 16 entries
+     - 1,565
+   * - Sub-bank SRAM wrappers
+     - macro input and output registers
+     - 8 by 288 in, 288 out, address and control
+     - 4,736
+   * - Slot and victim register-file wrappers
+     - macro input and output registers
+     - write data, write mask and addresses
+     - 812
+   * - Atomic units
+     - pipeline registers
+     - 2 units of three stages, kept row and result queue
+     - 3,858
+   * - ECC stage, row metadata, write-back beats and sub-bank command state
+     - pipeline registers
+     -
+     - 1,979
+   * - Total, counted
+     -
+     -
+     - 30,257
+   * - **Tracker, one bank**
+     -
+     -
+     -
+   * - Line and victim line addresses
+     - entry state
+     - 48 by 2 by 42 bits
+     - 4,032
+   * - Transaction, source, opcode, mask class, way and predecessor
+     - entry state
+     - 48 by 26 bits
+     - 1,248
+   * - Phase, re-entry kind and wait cause
+     - entry state
+     - 48 by 9 bits
+     - 432
+   * - Entry flags
+     - entry state
+     - 48 by 18 bits, and 2
+     - 866
+   * - Drain count, drain timer and sub-bank
+     - entry state
+     - 48 by 10 bits
+     - 480
+   * - Free-entry offers, re-entry and read picks
+     - pipeline registers
+     -
+     - 248
+   * - I/O write request and ready
+     - pipeline registers
+     -
+     - 63
+   * - Total, counted
+     -
+     -
+     - 7,369
+   * - **Port ingress, one port**
+     -
+     -
+     -
+   * - Request entries
+     - buffer
+     - 16 entries of 89 bits
+     - 1,424
+   * - Bank and pipe index queues
+     - queue
+     - 8 by 16 entries of 4 bits
+     - 616
+   * - Operand queue
+     - queue
+     - 16 entries of 132 bits
+     - 2,125
+   * - srsp queue
+     - queue
+     - 8 flits of 273 bits
+     - 2,199
+   * - Free bits, credits and error report
+     - state
+     -
+     - 83
+   * - Total, counted
+     -
+     -
+     - 6,447
+
+``make synth`` gives 26,803 flip-flops for the data path
+(``alq_bank_data:alq_bank_data:``), 6,240 for a port ingress and 7,272 for
+the tracker, the last measured before the tracker registered its
+acknowledgments (48 flip-flops). Queue and buffer rows include their
+pointers, counts and valid bits. The
+response lane, fill and snoop data queues and the victim queues are
+``alq_fifo`` instances. No flip-flop array of these units is larger than
+4,096 bits, so none of them goes into a register-file macro. The largest
+ones would not fit a macro with one read and one write a cycle either. The
+slot byte masks (3,072 bits) are read in the cycle of every slot write and
+cleared by both pipes, and the tracker's line addresses (2,016 bits each)
+are compared by both pipes in every cycle.
 
 Budgets
 -------
@@ -1722,16 +1899,16 @@ contains the victim buffer and the two atomic units.
      - +17
    * - lookup pipe
      - 2
-     - 35,599
-     - 4,788
+     - 35,055
+     - 4,595
      - 13
-     - −148
+     - +262
    * - data path
      - 1
-     - 170,832
-     - 29,859
+     - 153,459
+     - 26,803
      - 75
-     - +181
+     - +209
    * - victim buffer
      - 1
      - 22,148
@@ -1794,12 +1971,15 @@ addresses and a combinational completion (33,497 cells, 4,279 flip-flops),
 and its row above is after the changes. The whole bank has not been
 synthesized again either, so its figure is the one measured before them.
 
-The lookup pipe alone misses by 148 ps on a path from the tracker's release
-input through the P3 decision to the tracker command output. It met the
-clock with 34 ps to spare before the maintenance decisions were added. In
-the bank the release comes from the tracker's acknowledgment logic and the
-command feeds the tracker's entry update, so this path adds to the tracker
-paths above. Every other unit and part meets 480 MHz.
+The lookup pipe used to miss the clock on a path from the tracker's release
+input through the pick between the two P3 decisions to the tracker command
+output. In the bank that path ran from the tracker's acknowledgment decode
+through the pipe into the tracker's entry update. The tracker now applies an
+acknowledgment a cycle after it arrives and shows the entry to the pipes at
+arrival, so P2 registers the release of the line's tail and no tracker input
+reaches the pick within the cycle. The pipe's worst path then runs from the
+tracker's registered free count through the decision to the command output.
+Every other unit and part meets 480 MHz.
 
 The units add up to about 1.9 million cells for the whole block before the
 four trackers and snoop engines are counted, which is why ``make synth``
@@ -1829,10 +2009,13 @@ tracker entry (2,016 bits a bank). It reads the entry's line or victim line
 from the tracker with the index of the message in flight, which saved 9,883
 cells and 2,322 flip-flops per bank, the completion registers included.
 
-One copy of this kind remains. A DaAtomic command still carries its
-operation and operands (139 bits) through the sub-bank command queues, so
-the 32 queue entries of a bank hold about 4,400 flip-flops that only atomics
-use. The bank arbiter's 153 age compares can become an age matrix once the
+A DaAtomic command used to carry its operation and operands (133 bits
+beside the word offset) through the sub-bank command queues, so the 32 queue
+entries of a bank held 4,256 flip-flops that only atomics use. They now wait
+in eight operand slots per pipe (2,128 bits a bank), and a queue entry
+carries a 3-bit slot number instead.
+
+The bank arbiter's 153 age compares can become an age matrix once the
 ingress offers the age of the entry behind each queue head, because the row
 of the next head must be known in the cycle it shows to keep the order
 exact.
