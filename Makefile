@@ -179,7 +179,7 @@ $(ELAB_STEPS): elab-%: tools
 test:
 	$(PYTHON) -m pytest $(PYTEST_ARGS) --durations=20 -o cache_dir=build/.pytest_cache dv/tests
 
-# use case 1 on a build that exposes the internal queues, with the latency breakdown in the log
+# use cases 1 and 2 on a build that exposes the internal queues, with the latency breakdowns in the log
 profile:
 	@mkdir -p build
 	ALQ_PROFILE=1 $(PYTHON) -m pytest -s -o cache_dir=build/.pytest_cache dv/tests/top/test_top.py | tee build/profile.log

@@ -35,6 +35,13 @@ PROBE_SIGNALS = {
     "alq_subbank": ["queue_valid_q"],
     "alq_top": ["bank_egr_rsp_valid", "egr_bank_rsp_ready", "bank_egr_rsp",
                 "bank_egr_dat_valid", "egr_bank_dat_ready", "bank_egr_dat"],
+    "alq_tracker": ["phase_q", "opcode_q", "mem_read_q", "read_pick", "reenter_q", "kind_q", "acked",
+                    "drain_count_q"],
+    "alq_mem_if": ["rd_cmp_valid_q", "rd_hold_valid_q", "wr_cmp_valid_q", "wr_hold_valid_q", "slot_busy_q",
+                   "r_valid_q", "r_id_q", "r_last_q", "bank_mem_rd_valid_i", "mem_bank_rd_ready_o"],
+    "alq_fifo": ["count_q"],
+    "alq_victim_buffer": ["valid_q"],
+    "alq_slot_store": ["mem_valid_i", "fill_valid_i", "copy_valid_i", "srsp_valid_i", "srsp_ready_o"],
 }
 
 
@@ -463,3 +470,303 @@ class LatencyProbe:
             mean = sum(value.mean for value in values) / len(values)
             peak = max(value.peak for value in values)
             log(f"profile: occupancy {key:<44s} mean {mean:6.2f} peak {peak}")
+
+
+TRACKERS = 48
+ENTRY_BITS = 6
+PHASES = ("free", "chained", "fill", "snoop", "ack", "wb data", "drain", "unlock")
+PHASE_FILL, PHASE_ACK, PHASE_WB_DATA, PHASE_DRAIN = 2, 4, 5, 6
+OP_READ_SHARED, OP_READ_UNIQUE, OP_WRITE_BACK, OP_EVICT = 0, 1, 3, 4
+KIND_FILL, KIND_WB_INSTALL = 3, 4
+WRITE_BACK_GO = 1
+
+
+class TrackerLife:
+    __slots__ = ("bank", "entry", "kind", "times")
+
+    def __init__(self, bank, entry, kind, cycle):
+        self.bank = bank
+        self.entry = entry
+        self.kind = kind
+        self.times = {"alloc": cycle}
+
+
+class TrackerProbe:
+    """Splits the life of every tracker entry allocated in a window at the points of its kind.
+
+    Works on the profile build only, which exposes the tracker, memory interface, victim
+    buffer and slot store signals named in PROBE_SIGNALS.
+    """
+
+    MISS = (
+        ("allocation at P3 to memory read raised", "alloc", "rd_raise"),
+        ("read raised to offered to the memory interface", "rd_raise", "rd_offer"),
+        ("offered to accepted by the memory interface", "rd_offer", "rd_accept"),
+        ("accepted to AR taken by memory", "rd_accept", "ar"),
+        ("AR to first R beat at the bank", "ar", "r_first"),
+        ("first to last R beat", "r_first", "r_last"),
+        ("last R beat to fill event", "r_last", "fill"),
+        ("fill event to re-entry issue", "fill", "reenter"),
+        ("re-entry issue to grant at P3", "reenter", "grant"),
+        ("grant to last dat beat taken by the egress", "grant", "dat_last"),
+        ("last dat beat to CompAck taken", "dat_last", "ack"),
+        ("CompAck to entry freed", "ack", "free"),
+    )
+    WRITE_BACK = (
+        ("allocation at P3 to WriteBackGo taken by the egress", "alloc", "wbgo"),
+        ("WriteBackGo to data in the slot", "wbgo", "wb_data"),
+        ("data in to re-entry issue", "wb_data", "reenter"),
+        ("re-entry issue to install at P3", "reenter", "install"),
+        ("install to sub-bank command started", "install", "drain_cmd"),
+        ("command started to entry freed", "drain_cmd", "free"),
+    )
+    OTHER = (
+        ("allocation at P3 to grant at P3", "alloc", "grant"),
+        ("grant to last dat beat taken by the egress", "grant", "dat_last"),
+        ("last dat beat to CompAck taken", "dat_last", "ack"),
+        ("CompAck to entry freed", "ack", "free"),
+    )
+    KINDS = ("read miss", "WriteBack", "Evict", "other")
+
+    def __init__(self, env):
+        self.env = env
+        dut = env.dut
+        try:
+            self.top = {name: _reader(getattr(dut, name)) for name in PROBE_SIGNALS["alq_top"]}
+            self.trackers = []
+            self.replays = []
+            self.victims = []
+            self.slots = []
+            for bank in range(NUM_BANKS):
+                unit = _scope(dut, "g_bank", bank).u_bank
+                tracker = unit.u_tracker
+                self.trackers.append({name: _reader(getattr(tracker, name)) for name in PROBE_SIGNALS["alq_tracker"]})
+                self.replays.append({
+                    "slots": [_reader(_scope(unit, "g_pipe", pipe).u_arb.replay_valid_q) for pipe in range(NUM_PIPES)],
+                    "valid": _reader(unit.pipe_arb_replay_valid),
+                    "entry": _reader(unit.pipe_arb_replay),
+                })
+                self.victims.append(_reader(unit.u_data.u_victims.valid_q))
+                slots = unit.u_data.u_slots
+                self.slots.append({name: _reader(getattr(slots, name)) for name in PROBE_SIGNALS["alq_slot_store"]})
+            self.memory = []
+            for index in range(2):
+                unit = getattr(dut, f"u_mem_if{index}")
+                readers = {name: _reader(getattr(unit, name)) for name in PROBE_SIGNALS["alq_mem_if"]}
+                readers["ar_fifo"] = _reader(unit.u_ar_fifo.count_q)
+                self.memory.append(readers)
+        except (AttributeError, KeyError, TypeError) as missing:
+            raise RuntimeError(f"tracker probe: internal signal not visible ({missing})") from None
+        self.active = False
+        self.live = [[None] * TRACKERS for _ in range(NUM_BANKS)]
+        self.done = []
+        self.previous = [None] * NUM_BANKS
+        self.reads_open = [0, 0]
+        self.occupancy = defaultdict(Occupancy)
+        self.cycles = 0
+        env.memory_hooks.append(self._memory)
+        env.cycle_hooks.append(self._sample)
+
+    def start(self):
+        self.active = True
+
+    def stop(self):
+        self.active = False
+
+    def pending(self):
+        return sum(life is not None for lives in self.live for life in lives)
+
+    def detach(self):
+        self.env.memory_hooks.remove(self._memory)
+        self.env.cycle_hooks.remove(self._sample)
+
+    def _memory(self, cycle, sampled):
+        for master, values in enumerate(sampled):
+            if "ar" in values:
+                self.reads_open[master] += 1
+                ident = values["ar"]["id"]
+                bank = master * 2 + (ident >> ENTRY_BITS & 1)
+                entry = ident & ((1 << ENTRY_BITS) - 1)
+                life = self.live[bank][entry] if entry < TRACKERS else None
+                if life is not None:
+                    life.times.setdefault("ar", cycle)
+
+    def _kind(self, opcode, phase):
+        if opcode in (OP_READ_SHARED, OP_READ_UNIQUE) and phase == PHASE_FILL:
+            return "read miss"
+        if opcode == OP_WRITE_BACK:
+            return "WriteBack"
+        if opcode == OP_EVICT:
+            return "Evict"
+        return "other"
+
+    def _sample(self, cycle):
+        occupancy = self.occupancy if self.active else defaultdict(Occupancy)
+        if self.active:
+            self.cycles += 1
+        for bank, readers in enumerate(self.trackers):
+            state = {name: read() for name, read in readers.items()}
+            previous = self.previous[bank]
+            self.previous[bank] = state
+            phases = state["phase_q"]
+            counts = [0] * len(PHASES)
+            for entry in range(TRACKERS):
+                counts[phases >> (3 * entry) & 7] += 1
+            for index, name in enumerate(PHASES[1:], start=1):
+                occupancy[f"tracker entries in {name} (of 48) b{bank}"].add(counts[index])
+            occupancy[f"tracker entries waiting to re-enter b{bank}"].add(bin(state["reenter_q"]).count("1"))
+            occupancy[f"tracker memory reads waiting b{bank}"].add(bin(state["mem_read_q"]).count("1"))
+            occupancy[f"victim buffer entries (of 16) b{bank}"].add(bin(self.victims[bank]()).count("1"))
+            replays = self.replays[bank]
+            for pipe, read in enumerate(replays["slots"]):
+                occupancy[f"replay slots (of 8) b{bank}p{pipe}"].add(bin(read()).count("1"))
+            replayed = replays["valid"]()
+            entries = replays["entry"]() if replayed else 0
+            for pipe in range(NUM_PIPES):
+                cause = REPLAY_CAUSES[(_slice(entries, pipe, REPLAY_W) >> 3) & 7] if replayed >> pipe & 1 else None
+                for name in REPLAY_CAUSES:
+                    occupancy[f"replays a cycle, {name} b{bank}p{pipe}"].add(int(cause == name))
+            slot = {name: read() for name, read in self.slots[bank].items()}
+            occupancy[f"slot store write port: memory beat b{bank}"].add(slot["mem_valid_i"])
+            occupancy[f"slot store write port: array and copy beats offered b{bank}"].add(
+                bin(slot["fill_valid_i"]).count("1") + slot["copy_valid_i"])
+            occupancy[f"slot store write port: snoop or writeback beat held b{bank}"].add(
+                int(slot["srsp_valid_i"] and not slot["srsp_ready_o"]))
+            if previous is None:
+                continue
+            lives = self.live[bank]
+            # entries allocated or freed
+            changed = phases ^ previous["phase_q"]
+            entry = 0
+            while changed:
+                if changed & 7:
+                    old = previous["phase_q"] >> (3 * entry) & 7
+                    new = phases >> (3 * entry) & 7
+                    life = lives[entry]
+                    if old == 0 and self.active:
+                        opcode = state["opcode_q"] >> (4 * entry) & 15
+                        lives[entry] = TrackerLife(bank, entry, self._kind(opcode, new), cycle - 1)
+                    elif life is not None:
+                        if new == 0:
+                            life.times["free"] = cycle
+                            self.done.append(life)
+                            lives[entry] = None
+                        elif new == PHASE_ACK:
+                            life.times.setdefault("grant", cycle - 1)
+                        elif new == PHASE_DRAIN:
+                            life.times.setdefault("install", cycle - 1)
+                changed >>= 3
+                entry += 1
+            for name in ("mem_read_q", "reenter_q"):
+                changed = state[name] ^ previous[name]
+                while changed:
+                    low = changed & -changed
+                    entry = low.bit_length() - 1
+                    changed ^= low
+                    life = lives[entry]
+                    if life is None:
+                        continue
+                    rising = bool(state[name] & low)
+                    if name == "mem_read_q":
+                        life.times.setdefault("rd_raise" if rising else "rd_accept", cycle if rising else cycle - 1)
+                    else:
+                        kind = state["kind_q"] >> (3 * entry) & 7
+                        if rising and kind == KIND_FILL:
+                            life.times.setdefault("fill", cycle)
+                        elif rising and kind == KIND_WB_INSTALL:
+                            life.times.setdefault("wb_data", cycle)
+                        elif not rising and ("fill" in life.times or "wb_data" in life.times):
+                            life.times.setdefault("reenter", cycle - 1)
+            pick = state["read_pick"]
+            if pick:
+                life = lives[pick.bit_length() - 1]
+                if life is not None:
+                    life.times.setdefault("rd_offer", cycle)
+            if state["acked"]:
+                acked = state["acked"]
+                while acked:
+                    low = acked & -acked
+                    acked ^= low
+                    life = lives[low.bit_length() - 1]
+                    if life is not None:
+                        life.times.setdefault("ack", cycle)
+            for entry, life in enumerate(lives):
+                if life is not None and "install" in life.times and "drain_cmd" not in life.times:
+                    if state["drain_count_q"] >> (3 * entry) & 7 == 0:
+                        life.times["drain_cmd"] = cycle
+
+        # memory interfaces
+        for master, readers in enumerate(self.memory):
+            state = {name: read() for name, read in readers.items()}
+            occupancy[f"memory interface read compare stage (of 1 per bank) m{master}"].add(bin(state["rd_cmp_valid_q"]).count("1"))
+            occupancy[f"memory interface read hold stage (of 2 per bank) m{master}"].add(bin(state["rd_hold_valid_q"]).count("1"))
+            occupancy[f"memory interface AR queue (of 2) m{master}"].add(state["ar_fifo"])
+            occupancy[f"memory interface bank read offered and not taken m{master}"].add(
+                bin(state["bank_mem_rd_valid_i"] & ~state["mem_bank_rd_ready_o"] & 3).count("1"))
+            occupancy[f"memory interface write compare and hold stages m{master}"].add(
+                bin(state["wr_cmp_valid_q"]).count("1") + bin(state["wr_hold_valid_q"]).count("1"))
+            occupancy[f"memory writes outstanding (of 96) m{master}"].add(bin(state["slot_busy_q"]).count("1"))
+            occupancy[f"AXI reads outstanding (of 96) m{master}"].add(self.reads_open[master])
+            if state["r_valid_q"]:
+                ident = state["r_id_q"]
+                bank = master * 2 + (ident >> ENTRY_BITS & 1)
+                entry = ident & ((1 << ENTRY_BITS) - 1)
+                if state["r_last_q"]:
+                    self.reads_open[master] -= 1
+                life = self.live[bank][entry] if entry < TRACKERS else None
+                if life is not None:
+                    life.times.setdefault("r_first", cycle)
+                    if state["r_last_q"]:
+                        life.times.setdefault("r_last", cycle)
+
+        # grant beats and WriteBackGo taken by the egresses, named by their grant id
+        top = self.top
+        valid = top["bank_egr_dat_valid"]()
+        if valid:
+            ready = top["egr_bank_dat_ready"]() & valid
+            if ready:
+                beats = top["bank_egr_dat"]()
+                for lane in range(NUM_BANKS * NUM_PIPES):
+                    if ready >> lane & 1:
+                        beat = _slice(beats, lane, BANK_DAT_W)
+                        if _get(beat, BANK_DAT, "beat") == 1 and not _get(beat, BANK_DAT, "to_io"):
+                            self._mark(_get(beat, BANK_DAT, "id"), "dat_last", cycle)
+        valid = top["bank_egr_rsp_valid"]()
+        if valid:
+            ready = top["egr_bank_rsp_ready"]() & valid
+            if ready:
+                messages = top["bank_egr_rsp"]()
+                for output in range(NUM_BANKS * NUM_PIPES):
+                    if ready >> output & 1:
+                        message = _slice(messages, output, BANK_RSP_W)
+                        if _get(message, BANK_RSP, "opcode") == WRITE_BACK_GO:
+                            self._mark(_get(message, BANK_RSP, "id"), "wbgo", cycle)
+
+    def _mark(self, grant_id, point, cycle):
+        entry = grant_id & ((1 << ENTRY_BITS) - 1)
+        if entry < TRACKERS:
+            life = self.live[grant_id >> ENTRY_BITS & 3][entry]
+            if life is not None:
+                life.times.setdefault(point, cycle)
+
+    def report(self, log):
+        for kind in self.KINDS:
+            lives = [life for life in self.done if life.kind == kind]
+            if not lives:
+                continue
+            total = sum(life.times["free"] - life.times["alloc"] for life in lives) / len(lives)
+            held = sum(life.times["free"] - life.times["alloc"] for life in lives) / max(self.cycles, 1) / NUM_BANKS
+            log(f"tracker: {kind}, {len(lives)} entries, held {total:.1f} cycles, {held:.1f} entries a bank")
+            segments = self.MISS if kind == "read miss" else self.WRITE_BACK if kind == "WriteBack" else self.OTHER
+            for label, first, last in segments:
+                values = [life.times[last] - life.times[first] for life in lives
+                          if first in life.times and last in life.times]
+                if values:
+                    log(f"tracker:   {label:<52s} {sum(values) / len(values):7.2f} cycles ({len(values)})")
+        grouped = defaultdict(list)
+        for name, value in self.occupancy.items():
+            grouped[name.rsplit(" ", 1)[0]].append(value)
+        for key, values in sorted(grouped.items()):
+            mean = sum(value.mean for value in values) / len(values)
+            peak = max(value.peak for value in values)
+            log(f"tracker: occupancy {key:<64s} mean {mean:6.2f} peak {peak}")

@@ -25,6 +25,10 @@ GROUPS = {
         "modules": ["tb_top_use_case2"],
         "seed": 13,
     },
+    "use_case2_prefetch": {
+        "modules": ["tb_top_use_case2_prefetch"],
+        "seed": 13,
+    },
     "use_case3": {
         "modules": ["tb_top_use_case3"],
         "seed": 14,
@@ -40,12 +44,13 @@ GROUPS = {
     },
 }
 
-# The use case 1 profile runs the bandwidth test on a second build that exposes the
-# internal signals read by the latency probe. It takes a build of its own, so it runs
-# only when ALQ_PROFILE is set (make profile).
+# The profiles of use cases 1 and 2 run their throughput tests on a second build that
+# exposes the internal signals read by the latency probe. It takes a build of its own,
+# so they run only when ALQ_PROFILE is set (make profile).
 PROFILE = bool(os.environ.get("ALQ_PROFILE"))
 if PROFILE:
     GROUPS["use_case1_profile"] = {"modules": ["tb_top_use_case1"], "seed": 12, "build": "profile"}
+    GROUPS["use_case2_profile"] = {"modules": ["tb_top_use_case2"], "seed": 13, "build": "profile"}
 
 CASES = {
     "directed": [
@@ -77,6 +82,8 @@ CASES = {
     ],
     "use_case2": [
         "use_case2_streaming",
+    ],
+    "use_case2_prefetch": [
         "use_case2_streaming_prefetch",
     ],
     "use_case3": [
@@ -188,7 +195,7 @@ CASES["stress"] = [
 ]
 
 if PROFILE:
-    CASES = {"use_case1_profile": ["use_case1_bandwidth"]}
+    CASES = {"use_case1_profile": ["use_case1_bandwidth"], "use_case2_profile": ["use_case2_streaming"]}
 
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
