@@ -363,8 +363,13 @@ active while it holds its line.
    * - Drain
      - After a prefetch fill, a writeback install or the DaAtomic of an
        atomic the line is released at once, but the entry is kept until its
-       sub-bank command has started and eight cycles more, so that its slot
-       has been read before reuse.
+       sub-bank command has started, so that its slot has been read before
+       reuse. The entry counts the commands queued ahead of its own in that
+       sub-bank and is freed in the cycle after the credit of its own
+       command comes back. The sub-bank returns that credit in the cycle in
+       which the data path reads the second slot beat. A drain that sent no
+       sub-bank command, and an I/O write accepted by memory, are kept eight
+       cycles instead.
    * - Prefetch
      - A prefetch entry fills with no L1 holder and is released from Drain.
        A demand takes it over only before its data has arrived.

@@ -67,8 +67,9 @@ module alq_tracker
     output logic trk_maint_busy_o
 );
 
-  // the data path reads a slot a few cycles after the command leaves its
-  // sub-bank queue, so a drained entry is kept this long before reuse.
+  // A drain whose command was counted is freed once the count is zero, because the sub-bank
+  // returns the credit in the cycle the data path reads the slot's second beat. A drain with
+  // no command counted, and an i/o write accepted by memory, wait this long instead.
   localparam int unsigned DrainDelay = 8;
   localparam int unsigned DelayW = $clog2(DrainDelay + 1);
   localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1;
@@ -443,7 +444,7 @@ module alq_tracker
         drain_timer_q[entry] <= '0;
       end else if (cmd_hit != '0 && cmd.release_line) begin
         drain_count_q[entry] <= cmd.drain_count;
-        drain_timer_q[entry] <= DelayW'(DrainDelay);
+        drain_timer_q[entry] <= (cmd.drain_count == '0) ? DelayW'(DrainDelay) : '0;
       end else if (io_accepted_q[entry]) begin
         drain_count_q[entry] <= '0;
         drain_timer_q[entry] <= DelayW'(DrainDelay);

@@ -73,6 +73,20 @@ module alq_tracker_chk
       !(pipe_trk_cmd_i[0].valid && pipe_trk_cmd_i[0].alloc && pipe_trk_cmd_i[1].valid
         && pipe_trk_cmd_i[1].alloc && pipe_trk_cmd_i[0].entry == pipe_trk_cmd_i[1].entry));
 
+  // A counted drain is freed when its sub-bank's credits run out, which needs one queue per
+  // pipe, so every sub-bank takes commands from the pipe of its set bit 0 only.
+  logic [NumPipes-1:0] drain_foreign;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      drain_foreign[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].release_line
+          && pipe_trk_cmd_i[pipe].drain_count != '0 && pipe_trk_cmd_i[pipe].subbank[0] != 1'(pipe);
+    end
+  end
+
+  drain_on_own_subbank :
+  assert property (@(posedge clk_i) disable iff (idle) drain_foreign == '0);
+
   free_only_valid_entries :
   assert property (@(posedge clk_i) disable iff (idle) (freed & ~valid) == '0);
 
