@@ -837,7 +837,8 @@ Memory interface
 
 Each memory interface serves two banks. Reads and writes keep one stream per
 bank up to the AXI channels, where the two banks are chosen round robin into
-two-entry AR and AW queues. Bursts are line-aligned INCR of two 256-bit
+two-entry AR and AW queues. A read issued into an empty AR queue is offered
+on AR in the same cycle. Bursts are line-aligned INCR of two 256-bit
 beats. WSTRB is all ones, and WUSER and RUSER carry the per-word poison.
 RREADY and BREADY are high from the cycle after reset, and R and B are
 registered once on the way in.
