@@ -1368,6 +1368,130 @@ margin is small. The uncontended hit still returns its first beat 11 cycles
 after acceptance. Use case 2, which is bound by the trackers, reads 0.839
 lines a cycle from memory with these changes against 0.840 before.
 
+Use case 2 is bound by the trackers instead. Every port streams stores past
+the capacity, so each line costs a ReadUnique miss with a dirty victim and a
+WriteBack from the L1, and both take a tracker entry. At the target a bank
+reads 0.2125 lines a cycle, so its 48 entries allow about 226 cycles of
+tracker time per line, miss and WriteBack together, against a memory
+latency of 150 cycles.
+
+``make profile`` also runs ``use_case2_streaming`` (group
+``use_case2_profile``) on the profile build. The tracker probe of the
+testbench follows every entry allocated in the 20,000-cycle window from its
+allocation at P3 until it is free again, and samples the tracker phases, the
+memory interfaces, the victim buffers, the slot stores and the replay slots
+every cycle. R beats are seen at the bank, one register after the AXI port.
+The run below was made before the changes described after the tables, and
+it read 0.830 lines a cycle. Its window held 16,596 ReadUnique misses and
+16,605 WriteBacks, and no Evict or other entry was allocated. The replay
+slots were not yet sampled in that run.
+
+.. list-table:: Tracker entry of a ReadUnique miss, mean cycles
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Segment
+     - Cycles
+   * - allocation at P3 to the memory read raised
+     - 1.00
+   * - raised to accepted by the memory interface
+     - 0.06
+   * - accepted to AR taken by memory
+     - 3.17
+   * - AR to the first R beat at the bank
+     - 154.51
+   * - first to last R beat
+     - 1.00
+   * - last R beat to the fill event
+     - 2.00
+   * - fill event to re-entry issue
+     - 0.14
+   * - re-entry issue to the grant at P3
+     - 4.00
+   * - grant to the last dat beat taken by the egress
+     - 8.48
+   * - last dat beat to ``SrspCompAck`` taken by the tracker
+     - 12.83
+   * - ``SrspCompAck`` to the entry free
+     - 1.00
+   * - entry held, total
+     - 188.2
+
+.. list-table:: Tracker entry of a WriteBack, mean cycles
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Segment
+     - Cycles
+   * - allocation at P3 to ``RspWriteBackGo`` taken by the egress
+     - 1.05
+   * - ``RspWriteBackGo`` to both data beats in the slot
+     - 19.71
+   * - data in the slot to re-entry issue
+     - 0.14
+   * - re-entry issue to the install at P3
+     - 4.00
+   * - install to the sub-bank command started
+     - 6.13
+   * - command started to the entry free
+     - 9.00
+   * - entry held, total
+     - 40.0
+
+.. list-table:: Use case 2 occupancy, mean and peak
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Queue
+     - Mean, peak
+   * - tracker entries per bank held by misses and by WriteBacks (of 48)
+     - 39.0 and 8.3
+   * - tracker entries per bank in Fill, Ack, WbData and Drain
+     - 34.4, 4.4, 5.2, 2.9
+   * - tracker entries waiting to re-enter, per bank
+     - 0.48, 4
+   * - tracker memory reads waiting for the memory interface, per bank
+     - 0.22, 3
+   * - memory interface read compare stage, per interface
+     - 0.42, 2
+   * - memory interface read hold stage, per interface (of 4)
+     - 0.49, 4
+   * - memory interface AR queue (of 2)
+     - 0.41, 1
+   * - AXI reads outstanding per master (of 96)
+     - 65.0, 78
+   * - memory writes outstanding per master (of 96)
+     - 13.4, 19
+   * - victim buffer entries per bank (of 16)
+     - 4.7, 14
+   * - slot store write port taken by a memory beat, fraction of cycles
+     - 0.42
+   * - snoop or writeback beat held at the slot store write port, fraction of cycles
+     - 0.30
+
+A miss holds its entry for the memory round trip (about 160 cycles) and
+then 27 cycles more, and a WriteBack holds its own for 40 cycles, so a line
+costs 228 cycles of tracker time where the target allows 226. Apart from the
+memory itself, the largest parts are the two waits on the L1 (the
+``SrspCompAck`` after the grant and the WriteBack data after
+``RspWriteBackGo``), the fixed wait of a drained entry and the queue of the
+sub-bank command. The L1 waits are long for a reason inside the bank. The
+slot store has one write port, memory data takes it first (in 42% of all
+cycles), and a WriteBack beat waits for it in 30% of all cycles. While the
+two-flit snoop data queue of the data path is full, the head of a port's
+in-order srsp queue waits, and with it every ``SrspCompAck`` and WriteBack
+beat behind it, for any bank.
+
+Two changes followed. A drained entry is now freed in the cycle after its
+own sub-bank credit returns instead of eight cycles later (see Tracker),
+which takes about seven cycles off every WriteBack, and a read that finds
+the AR queue empty is offered on AR in the same cycle, which takes one
+cycle off every miss. With both, ``make test`` measures 0.841 lines a cycle
+with the prefetcher off and 0.846 with it on, against 0.834 and 0.837
+before, and the target of 0.85 is still missed. The gain is smaller than
+the hold time saved, because the shorter hold lets more misses in flight
+meet the same slot store ports and R channels, each near 85% busy.
+
 Synthesis
 ---------
 
