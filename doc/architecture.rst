@@ -1483,10 +1483,10 @@ in-order srsp queue waits, and with it every ``SrspCompAck`` and WriteBack
 beat behind it, for any bank.
 
 Two changes followed. A drained entry is now freed in the cycle after its
-own sub-bank credit returns instead of eight cycles later (see Tracker),
-which takes about seven cycles off every WriteBack, and a read that finds
-the AR queue empty is offered on AR in the same cycle, which takes one
-cycle off every miss. With both, ``make test`` measures 0.841 lines a cycle
+own sub-bank credit returns instead of eight cycles later (see Tracker), so
+a WriteBack is free two cycles after its command starts instead of nine,
+and a read that finds the AR queue empty is offered on AR in the same
+cycle, one cycle earlier. Neither has been profiled yet. With both, ``make test`` measures 0.841 lines a cycle
 with the prefetcher off and 0.846 with it on, against 0.834 and 0.837
 before, and the target of 0.85 is still missed. The gain is smaller than
 the hold time saved, because the shorter hold lets more misses in flight
