@@ -543,8 +543,9 @@ Buffers
      - 4 beats
      - one per pipe, array beats toward slots and victim entries
    * - Snoop data queue
-     - 2 flits
-     - srsp data toward slots and victim entries
+     - 8 flits
+     - srsp data toward slots and victim entries, deep enough for a run of
+       memory beats at the slot write port
    * - Tracker slot store
      - 48 lines
      - one slot per tracker entry, register file of 96 rows
@@ -1491,6 +1492,18 @@ with the prefetcher off and 0.846 with it on, against 0.834 and 0.837
 before, and the target of 0.85 is still missed. The gain is smaller than
 the hold time saved, because the shorter hold lets more misses in flight
 meet the same slot store ports and R channels, each near 85% busy.
+
+The snoop data queue of the data path then went from two flits to eight, so
+that a WriteBack beat that waits for the slot write port no longer holds up
+the srsp queue of its port. ``make test`` then measures 0.908 lines a cycle
+with the prefetcher off, and the test with the prefetcher on meets 0.85 as
+well. In that run the window started at cycle 32,275, earlier than before
+because the cache filled sooner, and memory took only 0.738 writes a cycle
+in it. Part of the window therefore ran before every miss evicted a dirty
+line, and 0.908 is above the rate that a cache full of dirty lines would
+give. That rate and the profile of this version have not been measured.
+Use case 1 gives 3.241 line transfers a cycle with it, and the uncontended
+hit still returns its first beat after 11 cycles.
 
 Synthesis
 ---------

@@ -114,7 +114,7 @@ module alq_bank_data
   srsp_flit_t srsp_flit;
   srsp_flit_t srsp_head;
   logic srsp_pop;
-  logic [1:0] srsp_count;
+  logic [SrspCountW-1:0] srsp_count;
   logic [EntryW-1:0] srsp_entry;
   logic srsp_to_victim;
   logic srsp_has_data;
@@ -182,7 +182,7 @@ module alq_bank_data
   assign srsp_flit.payload = srsp_data_i.data;
 
   alq_fifo #(
-      .DEPTH(2),
+      .DEPTH(SrspDepth),
       .WIDTH($bits(srsp_flit_t))
   ) u_srsp (
       .clk_i(clk_i),

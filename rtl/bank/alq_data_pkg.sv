@@ -12,6 +12,12 @@ package alq_data_pkg;
   localparam int unsigned FillDepth = 4;
   localparam int unsigned RefillDepth = 2;
 
+  // Snoop and writeback data waits here for the slot write port, which memory data takes
+  // first. The depth covers a run of memory beats, so that the flits behind it in a port's
+  // srsp queue (acknowledgments, data for other banks) are not held up.
+  localparam int unsigned SrspDepth = 8;
+  localparam int unsigned SrspCountW = $clog2(SrspDepth + 1);
+
   typedef enum logic [2:0] {
     KindReadGrant  = 3'd0,
     KindReadVictim = 3'd1,

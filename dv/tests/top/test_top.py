@@ -111,10 +111,9 @@ CASES = {
 
 # design faults and features not yet built, each with the case that shows it
 EXPECTED_FAILURES = {
-    "use_case2_streaming": "memory reads reach 0.841 lines per cycle against a target of 0.85",
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
-    "reach 0.846 lines per cycle against a target of 0.85, and the throttle drops every prefetch chosen in the "
-    "window, because demand misses keep nearly all 48 trackers of each bank busy",
+    "meet 0.85 lines per cycle, but the throttle drops every prefetch chosen in the window, because demand "
+    "misses keep nearly all 48 trackers of each bank busy, so no prefetch is issued and used in the window",
 }
 
 # I/O-coherent port and use case 4

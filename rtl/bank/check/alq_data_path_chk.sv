@@ -1,5 +1,6 @@
 module alq_data_path_chk
   import alq_pkg::*;
+  import alq_data_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -10,7 +11,7 @@ module alq_data_path_chk
     input srsp_op_e srsp_opcode,
     input logic srsp_keep_shared,
     input logic data_srsp_ready_o,
-    input logic [1:0] srsp_count,
+    input logic [SrspCountW-1:0] srsp_count,
     input logic [NumPipes-1:0] slot_read,
     input logic [NumPipes-1:0] bank_egr_dat_valid_o,
     input logic [NumPipes-1:0] egr_bank_dat_ready_i,
@@ -83,7 +84,7 @@ module alq_data_path_chk
 
   srsp_ready_while_room :
   assert property (@(posedge clk_i) disable iff (!checking)
-      data_srsp_ready_o == (srsp_count < 2'd2));
+      data_srsp_ready_o == (srsp_count < SrspCountW'(SrspDepth)));
 
 endmodule
 
