@@ -10,5 +10,5 @@ coverage_off -file "*rtl/common/syn/alq_rf_1r1w.sv" -lines 28-41
 // Functions called only from continuous assignments are counted once per call site at start-up
 // and their case arms never. next_beat_addr is checked on every burst type by dma_random_bursts,
 // and last_phase by the bank data tests through the sub-bank queue timing.
-coverage_off -file "*rtl/top/alq_io_pkg.sv" -lines 48-65
+coverage_off -file "*rtl/top/alq_io_pkg.sv" -lines 51-68
 coverage_off -file "*rtl/bank/alq_subbank.sv" -lines 62-68
