@@ -383,11 +383,9 @@ module alq_mem_if
   assign ar_push.id = {ar_grant[1], rd_hold_q[ar_grant[1]][rd_hold_pick[ar_grant[1]]].entry};
   assign ar_push.line = rd_hold_q[ar_grant[1]][rd_hold_pick[ar_grant[1]]].line;
 
-  // an issue into the empty queue is offered on AR in the same cycle, to save a cycle of every miss
   alq_fifo #(
       .DEPTH(2),
-      .WIDTH($bits(axi_addr_t)),
-      .FALL_THROUGH(1'b1)
+      .WIDTH($bits(axi_addr_t))
   ) u_ar_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
