@@ -898,8 +898,7 @@ Memory interface
 
 Each memory interface serves two banks. Reads and writes keep one stream per
 bank up to the AXI channels, where the two banks are chosen round robin into
-two-entry AR and AW queues. A read issued into an empty AR queue is offered
-on AR in the same cycle. Bursts are line-aligned INCR of two 256-bit
+two-entry AR and AW queues. Bursts are line-aligned INCR of two 256-bit
 beats. WSTRB is all ones, and WUSER and RUSER carry the per-word poison.
 RREADY and BREADY are high from the cycle after reset, and R and B are
 registered once on the way in.
@@ -1708,7 +1707,7 @@ beat behind it, for any bank.
 Two changes followed. A drained entry is now freed in the cycle after its
 own sub-bank credit returns instead of eight cycles later (see Tracker), so
 a WriteBack is free two cycles after its command starts instead of nine,
-and a read that finds the AR queue empty is offered on AR in the same
+and a read that finds the AR queue empty was offered on AR in the same
 cycle, one cycle earlier. Neither has been profiled yet. With both, ``make test`` measures 0.841 lines a cycle
 with the prefetcher off and 0.846 with it on, against 0.834 and 0.837
 before, and the target of 0.85 is still missed. The gain is smaller than
@@ -1717,7 +1716,10 @@ meet the same slot store ports and R channels, each near 85% busy.
 
 The snoop data queue of the data path then went from two flits to eight, so
 that a WriteBack beat that waits for the slot write port no longer holds up
-the srsp queue of its port. ``make test`` then measures 0.908 lines a cycle
+the srsp queue of its port. The AR pass-through was later withdrawn, because
+with it ``counters_replays_and_victims`` found no victim entry after 16
+evictions with W held, and its cause was not analysed, so the figures below
+include it. ``make test`` then measures 0.908 lines a cycle
 with the prefetcher off, and the test with the prefetcher on meets 0.85 as
 well. In that run the window started at cycle 32,275, earlier than before
 because the cache filled sooner, and memory took only 0.738 writes a cycle

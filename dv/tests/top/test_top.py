@@ -115,24 +115,11 @@ EXPECTED_FAILURES = {
     "use_case2_streaming_prefetch": "with the prefetcher on at its reset distance and threshold, memory reads "
     "meet 0.85 lines per cycle, but the throttle drops every prefetch chosen in the window, because demand "
     "misses keep nearly all 48 trackers of each bank busy, so no prefetch is issued and used in the window",
-    "victim_hit_after_write_eviction": "a load sent 1 to 32 cycles after the AW of a dirty victim's write, with writes "
-    "answered 400 cycles later, waits for the B and reads memory instead of refilling from the victim entry",
-    "victim_hit_after_write_back_invalidation": "a load sent 1 to 32 cycles after the AW of the write of a victim "
-    "modified in an L1 waits for the B and reads memory instead of refilling from the victim entry",
-    "victim_hit_after_write_clean_invalidate": "a load sent 1 to 32 cycles after the AW of a clean-and-invalidate's "
-    "write waits for the B and reads memory, where the maintenance table says it refills from the victim entry",
-    "io_fast_id_passes_miss": "an I/O read and write of one ID that hit in the L2 are answered only after the read "
-    "and partial write of another ID sent 8 cycles earlier, which miss with a 400-cycle memory read",
-    "io_fast_id_passes_modified_line": "an I/O read and write of one ID that hit in the L2 are not answered while "
-    "the snoop responses for another ID's read and write of lines modified in an L1 are held",
-    "io_random_ids_independent": "over 360 random bursts of five IDs on hit and missing lines, no B or R is "
-    "answered ahead of an older burst of another ID, because the slave completes bursts in arrival order",
-    "io_throughput_read_miss": "full-line I/O reads of lines missing in the L2 move 0.648 R beats a cycle from one "
-    "ID and from eight, against 1.0, because the 32 read lines cover 128 cycles and a miss takes about 175",
-    "fill_evicts_nothing": "stores from eight ports to 16 new lines in each of 128 sets of every bank evict 7 "
-    "lines to memory, although a miss must take an invalid way first and no set holds more than 16 lines",
-    "atomic_forwards_counted": "BANK_ATOMIC_FORWARDS (0x0438 + 0x40 per bank) is not built, and its read is "
-    "answered with PSLVERR, where 64 back-to-back fetch-and-adds on one word must count 63",
+    "io_throughput_read_miss": "full-line I/O reads of lines missing in the L2 move 0.999 R beats a cycle from one "
+    "ID and 0.998 from eight, against 1.0, with the memory latency jitter of the top-level test",
+    "fill_evicts_nothing": "stores from eight ports to 16 new lines in each of 128 sets of every bank evict "
+    "some of them to memory (7 to 22 in the runs made), although a miss must take an invalid way first and no "
+    "set holds more than 16 lines",
 }
 
 # I/O-coherent port and use case 4
