@@ -43,13 +43,15 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
 - Per bank: oldest-first arbitration with replay, two lookup pipes, one active
   transaction per line with chaining, back-invalidation on inclusive eviction,
   tree pseudo-LRU under per-port and per-I/O-class way masks, victim refill
-  from the victim buffer.
+  from the victim buffer, also while the victim's memory write is open.
 - Far atomics in every bank: 32- and 64-bit swap, add, and, or, xor, signed
   and unsigned min and max, and compare-and-swap under exclusive ownership,
-  with back-to-back forwarding of the last written row.
+  with back-to-back forwarding of the last written row, counted per bank.
 - The I/O-coherent AXI4 slave: INCR, WRAP and FIXED bursts of any size and
   strobe, full and partial line writes with snoop-invalidate before commit,
-  per-ID write commit order, reads of modified lines from the owning L1, and
+  B and R of each AXI ID independent of other IDs (writes of one ID commit in
+  AW order, R bursts of different IDs interleave at line boundaries), 64 read
+  lines for read misses, reads of modified lines from the owning L1, and
   writes that go to memory without allocating when no way is free.
 - A stride prefetcher with 16 streams, throttled by tracker occupancy (off at
   reset).
@@ -92,9 +94,10 @@ one per worker, because it waits for the top build, the longest in the suite.
 
 Outside CI: `make formal-mutants` runs the equivalence proofs of mutants 12
 and 31, `make model` runs the rumur models of the protocol (the message
-model in four configurations and the pipeline model), `make model-full` the
-longer message-model runs, `make profile` the use case 1 latency breakdown on
-a build with the internal queues visible, and `make mutants` every mutant.
+model in seven configurations and the pipeline model), `make model-full` the
+longer message-model runs, `make profile` the use case 1 latency breakdown and
+the use case 2 tracker life on a build with the internal queues visible, and
+`make mutants` every mutant.
 
 `make synth` synthesizes and times the units one by one on ASAP7 with the
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
@@ -104,7 +107,12 @@ the whole top, more than 1.9 million cells by the sum of the units, is too
 large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and
 `alq_bank` at 64 sets, 4 ways, 8 trackers and 4 victims, from one config and
-SDC in `syn/`. File lists are `rtl/alq.f` for
+SDC in `syn/`, runs one case of the unit's own testbench on each routed
+netlist, and checks every report with `syn/check_reports.py`. Every signal
+between units has a budget in `syn/budgets.tcl`, from which the SDC sets each
+port's input and output delays, so that two unit runs that pass mean the path
+between them fits the cycle (architecture chapter, Synthesis, Budgets between
+units). File lists are `rtl/alq.f` for
 simulation and `rtl/alq_syn.f` for synthesis.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
@@ -116,28 +124,33 @@ requirements.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.242 | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
+| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.241 on the tracker and data path changes alone, and passed on the merged design | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.834 (missed) | `make test` (`use_case2_streaming`) |
-| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.837 (missed), no prefetch placed in the window | `make test` (`use_case2_streaming_prefetch`) |
+| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.908 on the tracker and data path changes alone, and passed on the merged design, but with memory writes at 0.738 a cycle in the window (see the known issues) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
+| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | rate met, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
+| I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 0.999 and 0.998 (missed) | `make test` (`io_throughput_read_miss`) |
+| I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
-| Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,791 cycles | `make test` (`flush_time_full_cache`) |
+| Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,769 cycles before this release's bank changes, and passed on the merged design, with the lines written equal to the lines dirty in the model | `make test` (`flush_time_full_cache`) |
 | Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,473 cycles | `make test` (`flush_time_full_cache`) |
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -759 ps (missed), 402,341, 57,508, 101 | `make synth` (`alq_bank:alq_bank:`; bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations, the operand shrink and the tracker pipelining) |
-| Worst setup slack of every other unit after synthesis at full size, slow corner | 0 ps or more | +17 ps or more, except the lookup pipe at -112 ps (missed) | `make synth`, see the table below |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -203 ps (missed) from the ingress request inputs to the arbiter's pop outputs, +474 ps from register to register; 387,154 cells, 54,111 flip-flops, 101 macros, on the design before this release's bank changes | `make synth` (`alq_bank:alq_bank:`) |
+| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more, except the port ingress at -375 ps and the I/O port at -549 ps (missed) | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
 | Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
+| Message model, one L1, atomics, victim entries matched while their memory write is open, two victim entries | completes | 323,138 states, no error | `make model` |
+| Message model, one L1, I/O writes with fill errors, victim entries matched while their memory write is open | completes | 334,285 states, no error | `make model` |
+| Message model, one L1 with one request, I/O writes on two AXI IDs, a flag never read ahead of its data | completes | 2,151,383 states, no error | `make model` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
-| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it | `make formal` (`alq_tracker`) |
-| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims: answers, directory rules and exclusive ownership at the ports | proved | no failure in 11 cycles from reset, which covers the first decisions and memory reads but not the first fill (cycle 17), grant (cycle 22) or snoop (cycle 32) | `make formal` (`alq_bank`) |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset, which covers the first decisions and memory reads but not the first fill (cycle 17), grant (22), snoop (32) or its answer (33) | `make formal` (`alq_bank:bmc`); cover cycles by `make formal FORMAL_TASKS=alq_bank:cover`, outside CI |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 | Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,435 of 3,439) and 99.7% of branch arms (3,379 of 3,389), every bin hit but the two listed gaps | `make coverage` (168 runs) |
 
@@ -145,76 +158,69 @@ requirements.
 
 Each row is one `make synth SYNTH_BUILDS="ENTRY" SYN_CORES=1` run of the build
 entry named, at full size on ASAP7, timed at the slow corner before
-placement. Cells exclude macros. The rows marked "operands in every entry" were
-measured on the version in which `bank_req_t` still carried the 128-bit atomic
-operand and compare value.
+placement. Cells exclude macros. The top-level units are timed under the
+budgets between units of `syn/budgets.tcl`, and the bank's parts keep a
+quarter of the period at each port, because their paths between one another
+are timed in the whole bank. Rows marked "earlier" are kept for comparison.
 
 | Unit | Build entry | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|---|
-| Port ingress | `alq_port_ingress:alq_port_ingress:` | 49,955 | 6,240 | 0 | +589 ps |
-| Port ingress, operands in every entry | `alq_port_ingress:alq_port_ingress:` | 66,829 | 6,163 | 0 | +675 ps |
-| Port egress | `alq_port_egress:alq_port_egress:` | 26,277 | 3,536 | 0 | +471 ps |
-| I/O port | `alq_io_port:alq_io_port:` | 56,655 | 9,518 | 10 | +528 ps |
-| Memory interface | `alq_mem_if:alq_mem_if:` | 49,195 | 7,002 | 1 | +847 ps |
-| Control | `alq_ctrl:alq_ctrl:` | 19,448 | 3,194 | 0 | +599 ps |
-| Maintenance engine | `alq_maint:alq_maint:` | 10,740 | 1,924 | 0 | +881 ps |
-| Prefetcher | `alq_prefetch:alq_prefetch:` | 25,925 | 3,589 | 0 | +528 ps |
+| Port ingress | `alq_port_ingress:alq_port_ingress:` | 50,511 | 6,240 | 0 | -375 ps (missed) |
+| Port egress | `alq_port_egress:alq_port_egress:` | 25,861 | 3,548 | 0 | +78 ps |
+| I/O port, in-order completion | `alq_io_port:alq_io_port:` | 54,798 | 9,518 | 10 | -549 ps (missed) |
+| I/O port, per-ID completion, quarter-period ports | `alq_io_port:alq_io_port:` | 81,994 | 13,844 | 10 | -62 ps (missed) |
+| Memory interface | `alq_mem_if:alq_mem_if:` | 49,217 | 7,002 | 1 | +108 ps |
+| Control | `alq_ctrl:alq_ctrl:` | 20,413 | 3,343 | 0 | +145 ps |
+| Maintenance engine | `alq_maint:alq_maint:` | 14,635 | 2,757 | 0 | +24 ps |
+| Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +5 ps |
 | Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
-| Bank arbiter, operands in every entry | `alq_bank_arb:alq_bank_arb:` | 18,108 | 1,762 | 0 | +41 ps |
-| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 34,952 | 4,590 | 13 | -112 ps (missed) |
-| Lookup pipe, row merge at P3 and one decision | `alq_bank_pipe:alq_bank_pipe:` | 35,711 | 4,791 | 13 | -210 ps (missed) |
-| Lookup pipe, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 33,456 | 4,788 | 13 | +34 ps |
-| Lookup pipe, operands in every entry, before the maintenance operations | `alq_bank_pipe:alq_bank_pipe:` | 35,488 | 5,288 | 13 | +47 ps |
-| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 170,832 | 29,859 | 75 | +181 ps |
+| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,055 | 4,595 | 13 | +262 ps |
+| Lookup pipe, earlier, release taken at P3 | `alq_bank_pipe:alq_bank_pipe:` | 34,952 | 4,590 | 13 | -112 ps (missed) |
+| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 153,459 | 26,803 | 75 | +209 ps |
+| Bank data path, earlier, DaAtomic operands in every sub-bank queue entry | `alq_bank_data:alq_bank_data:` | 170,832 | 29,859 | 75 | +181 ps |
 | Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 22,148 | 3,544 | 6 | +202 ps |
 | Atomic unit | `alq_atomic:alq_atomic:` | 10,608 | 1,867 | 0 | +1,111 ps |
-| Tracker with its I/O logic, free-entry and re-entry choices driving its outputs | `alq_tracker:alq_tracker:` | 85,791 | 7,168 | 0 | -73 ps (missed) |
+| Tracker with its I/O logic | `alq_tracker:alq_tracker:` | 95,853 | 7,272 | 0 | +214 ps |
 | Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 23,614 | 1,957 | 0 | +231 ps |
-| Snoop engine, own copy of every line address | `alq_snoop_engine:alq_snoop_engine:` | 33,497 | 4,279 | 0 | +226 ps |
 
-The tracker row was measured before the tracker offered its free entries
-from registers. With them it measured +214 ps, 95,853 cells and 7,272
-flip-flops with the same build entry, before the I/O bypass search was moved
-off the late command. The second snoop engine row was measured before the
-snoop engine read the line from the tracker and registered its completions.
-The data path,
-victim buffer and atomic unit do not carry the operand fields of `bank_req_t`,
-so one run of each stands for both versions. In the first lookup pipe row the
-state row merge and the set conflict check are made at P2, and a request is
-decided both as the head of its line and as chained behind the tail, with the
-tail's release picking one at P3. Its paths from registers to outputs have
-+160 ps. The pipe still misses 480 MHz by 112 ps on a path from the tracker's
-release input to the tracker command output, with a quarter cycle of external
-delay at each end, because ABC is given no input delays and folds the pick
-back into the decision logic. With both decisions kept as nets (`keep`) the
-run gave -114 ps and 36,634 cells. Both runs were made before a prefetch
-without a tracker entry was dropped at P3 instead of replayed.
+Each figure was measured on the unit as its own change left it, before the
+changes of this release were merged into one design. The control row
+predates its split into three modules and the forwarded-atomic counter. The
+per-ID I/O port was measured before its lowest open read tag was picked from
+registers, with the old quarter-period port delays, and the I/O port has not
+been timed under the budgets since. The victim buffer, atomic unit, tracker
+and snoop engine rows predate the hits on victims in flight, the
+forwarded-atomic count, the free of a drained entry at its credit and the
+registered acknowledgment, and the snoop engine's and-or encoder. In the
+lookup pipe the tail's release is registered at P2, so no tracker input
+reaches the pick between the head and chained decisions at P3. Its worst
+path now runs from the registered free count to the tracker command.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Use case 2 reaches 0.834 memory lines per cycle against 0.85, and 0.837 with the prefetcher on | The 48 trackers of each bank are nearly all busy for the round trip of a miss (47.4 on average), so the trackers bound the stream. The streams are twice the capacity, so that they outlast the window that follows the filling of the cache. With streams of 1.5 times the capacity, a cache that filled late put their end inside the window, which read 0.816 with prefetch off after the maintenance operations were merged. Earlier figures were 0.831, 0.840 and 0.839 with prefetch off, and 0.836 (threshold 36) and 0.786 (threshold 48, distance 16) with prefetch on. Both tests are expected failures. |
+| The use case 2 figure is optimistic | `use_case2_streaming` reads 0.908 lines a cycle and passes, but in its window memory took only 0.738 writes a cycle, so part of the window ran before every miss evicted a dirty line. The rate of a cache full of dirty lines has not been measured, and the test does not yet check that writes match reads in its window. Before the snoop data queue of the data path went from two flits to eight, the figures were 0.841 with the prefetcher off and 0.846 with it on, and 0.834 and 0.837 before the drained entry was freed at its sub-bank credit. The architecture chapter's Performance section has the tracker-life breakdown. |
+| The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so `use_case2_streaming_prefetch` meets the rate but fails its check of used prefetches, and is an expected failure. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
+| The slot store's write port and the in-order srsp queue of a port are the next limits of use case 2 | Memory data takes the single slot write port in 42% of cycles and a WriteBack beat waits for it in 30% (`make profile`, before the last two changes). |
+| A miss can evict a line while its set still has a free way | `fill_evicts_nothing` (expected failure) writes 7 of 8,192 lines to memory during a fill of 16 new lines into each of 128 sets of every bank, and the fill of `flush_time_full_cache` wrote 58 of 32,768, so the dirty flush then writes 32,710 lines. The small `set_fill_evicts_nothing` passes, so the fault needs tracker pressure. The likely cause is that P2 excludes the victim way of the operation at P3 also when that operation hits or is replayed. Not fixed. |
+| A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. The bank marks the line dirty when it decides the atomic, before the atomic unit finds the poison, and the unit has no path to the state array. `atomic_refused_keeps_state` (`dv/tests/bank`) is an expected failure at both sizes. ECC injection applies to slot writes only, never to an atomic's row write. |
+| A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
-| The full-size bank misses 480 MHz by 759 ps after synthesis | The whole bank with the atomic unit, the I/O handling and the prefetch source, before the maintenance operations and the operand shrink, gave 402,341 cells, 57,508 flip-flops, 101 macros and a worst slack of -759 ps (`make synth`, `alq_bank:alq_bank:`, 1 h 34 min). Its worst paths all run from the tracker's entry phase into its wait and way-valid state. Before the atomic, I/O and arbiter changes the bank had -465 ps, with the worst paths from the tracker's entry phase through its free-entry and wake logic (-465 ps), the snoop engine (-292 ps) and the replay wait history (-277 ps). Registers now cut these paths into the tracker, and the snoop engine reads its lines from the tracker; the tracker alone went from -73 ps to +214 ps. A whole-bank run of the version with these registers (and with the maintenance operations and the operand shrink) was still in Yosys after four hours beside the test runs and gave no figure, so the -759 ps stands. An age matrix for the arbiter was tried and withdrawn, because the next head of a popped queue is known only a cycle later, so an exact oldest-first order needs the next-head age from the ingress. No block has been routed, and `make pnr` has not passed. |
-| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues, which saved about 157,000 cells. A DaAtomic command still carries its 139-bit operation and operands through the 32 sub-bank queue entries of a bank (about 4,400 flip-flops a bank). The snoop engine now reads each entry's line address from the tracker instead of keeping a copy, which saved about 9,900 cells a bank. |
-| `alq_tracker.sv` is past the 600-line split guide | It holds the entry phases of every request kind. |
-| The I/O slave commits writes and returns reads in arrival order across IDs | The specification promises only per-ID order, so this is legal, but a slow fill for one ID holds back the B and R responses of every other ID. |
-| I/O read misses stream at about 0.7 beats a cycle | The 32 read lines of the I/O slave cover a 128-cycle round trip, and a read miss takes about 175 cycles. |
+| The full-size bank misses 480 MHz by 203 ps after synthesis | The whole bank gave 387,154 cells, 54,111 flip-flops, 101 macros and a worst slack of -203 ps (`make synth`, `alq_bank:alq_bank:`, 2 h 34 min beside the tests), on the design before the hits on victims in flight, the free of a drained entry at its credit, the registered acknowledgment and release at P2, and the operand slots of the data path. Its ten worst paths all run from the request inputs from the port ingress (`ing_bank_req_i`) through the bank arbiter's oldest-first choice to its pop outputs (`bank_ing_req_pop_o`), with a quarter of the period outside at each end, so about 1,230 ps of logic. Under the budgets between units this path has less room still. From register to register the worst slack is +474 ps, in the tracker's wait state. Earlier runs stalled in the state machine extraction of Yosys on the snoop engine's register of the completed entry, which a priority mux of constant indices made look like a state machine. It is now an and-or encoder, and the extraction takes seconds. The previous complete run gave -759 ps on a design before the maintenance operations, the operand shrink and the tracker pipelining. |
+| Two units miss their budgets between units | Under the budget rule of the architecture chapter (Synthesis, Budgets between units), the port ingress misses by 375 ps, because each queue head reaches its output through the index FIFO and a 16-entry select, and needs a head register per queue. The I/O port misses by 549 ps on its request to the banks (`make synth`). The whole bank has not been timed under the budgets. Bank parts synthesized alone keep a quarter cycle at each port. |
+| `make pnr` has not passed | In its first attempt `alq_ctrl` was still in detailed routing when the figures were taken, and the memory interface at reduced size (`alq_mem_if_t16`) stopped in clock tree synthesis, because hold repair reached the resizer's buffer limit (`RSZ-0060`) under the 100 ps minimum delay of every port. The reduced bank was not started, because its layout needs about 18 GB beside the whole-bank synthesis. No block has been routed. The testbench case of each netlist has run only on the synthesized `alq_ctrl` netlist (`way_masks`, passed). |
+| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 45% with its per-line and per-ID state. |
+| `alq_tracker.sv` and `alq_bank_pipe.sv` are past the 600-line split guide | The tracker holds the entry phases of every request kind. The lookup pipe keeps 626 lines of logic after P1 and P2 moved into `alq_bank_lookup`. |
+| I/O read misses stream at 0.995 beats a cycle from one ID and 0.999 from eight | With the memory latency jitter of the top-level test, one ID reads 0.999 and eight IDs 0.998 R beats a cycle (`io_throughput_read_miss`, expected failure). The I/O slave alone streams at 1.000 with the banks answering after a fixed 165 cycles. The gap has not been analysed, and the eight I/O dat credits are the first suspect. |
+| A write of the I/O slave that waits for an older write of its line holds back the sending of every later write | Writes are sent to the banks in the order of their last W beats, one at a time, which keeps the deadlock rules of the interface specification. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
-| There is no event for a forwarded atomic | Tests can only show that same-line atomics were issued close together at the bank's ports. The atomic unit's own test counts forwarding inside the unit. |
-| A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. ECC injection applies to slot writes only, never to an atomic's row write. |
-| The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The architecture chapter lists the configurations that finished and what each leaves out. |
+| The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
-| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them, and both pass. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. |
-| The lookup pipe alone misses 480 MHz by 112 ps | The path runs from the tracker's release and tail vectors through the pick between the two P3 decisions into the tracker command (`make synth`, `alq_bank_pipe`). ABC maps without the input delays and moves the pick deep into the decision logic, so the two decision instances would have to be kept as separate hierarchy to hold the structure. In the bank both ends are tracker logic, so the whole-bank run decides whether it is real. Both runs came before the drain count of a P3 release took the sub-bank credit returned in the same cycle and before a prefetch was dropped for want of a tracker, so neither late input is in the figure. |
-| The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window (17,238). The eight or nine placed in the first cycles meet lines that the L1s have already requested. The design before the maintenance operations behaves the same. Its test passed the prefetch check only while `PF_USED` counted every confirmation of a stream with a prefetch chosen ahead, placed or not. With the threshold at 48, nearly every prefetch is dropped at P3 for want of a tracker, and the rate is unchanged. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
-| The whole-bank answer checker runs only in the bank tests | `alq_bank_answer_chk` is bound in `dv/tests/bank`, not in the bank unit or top-level builds. Its first bound runs failed in `io_random_traffic` and `atomic_random` because its record kept a port as a sharer after the port's Evict or WriteBack crossed a SnpDown; the record now drops such a port, as the bank does. |
-| A miss on a line whose victim entry has sent its memory write waits for that write and then reads memory | With a 400-cycle write latency, a load sent four cycles after the AW of a clean-and-invalidate's victim write waited for the B and then read memory. The data was right, but the interface specification's table of maintenance meetings says the miss refills from the victim entry. An ordinary eviction behaves the same, which bears on the hits on victims in flight. |
-| The memory interface checker's `read_after_write` compares a read with every open write of its line | `write_after_write` now compares only with older writes. A read issued while a younger write of its line is open would fire `read_after_write` although memory order is kept. No run has shown it. |
-| The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. |
-| The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 11 cycles from reset, and each further cycle costs minutes. The first fill is decided at cycle 17, the first grant leaves at cycle 22 and the first snoop at cycle 32 with the stimulus of `alq_bank:cover` (by hand, 13 minutes with bitwuzla), so exclusive ownership at the ports and the answers to grants and snoops are checked in the bank tests only. A run of `alq_bank:bmc` at depth 30 by hand found no failure in 16 cycles from reset, which took 26 minutes, and was stopped during the next cycle after 40 minutes. |
-| `make pnr` is not part of CI and has not passed | Coverage and the formal proofs joined `make ci` once every unit ran at the top level. No block has been routed. |
+| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The proof of row 31 was redone for the I/O send queue and passes by k-induction. |
+| The whole-bank answer checker runs only in the bank tests | `alq_bank_answer_chk` is bound in `dv/tests/bank` and in the whole-bank proof, not in the bank unit or top-level builds. |
+| The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. Its cover run reaches a chained request at step 3 and its wake at step 5. |
+| The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 14 cycles from reset, with the L1s, the egress and memory answering at once and zero data, which covers the first decisions and memory reads. The cover run reaches the first fill at cycle 17, grant at 22, snoop at 32 and its answer at 33 (`alq_bank:cover`, 32 minutes by hand, outside CI). A run with every port requesting whenever it has none open (`alq_bank:prompt`, depth 40, outside CI) fails `exclusive_grant_to_sole_holder` at cycle 24, where the answer checker counts requests to two lines as requests of its one watched line. The watched line is a register without reset that the proof flow may not hold constant, so the failure is thought to come from the harness, but this is not confirmed. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes about twenty minutes | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=8` and nothing else running, `.ci/run` on a fresh clone took 18 minutes, and the parts took: lint 109 s, elaboration 433 s, proofs 473 s, mutants 707 s, and the suite with coverage 1,065 s, most of it behind the top build. Coverage costs about a third more processor time than `make test`. |
+| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=8`, beside a whole-bank synthesis and two layouts, it took 51 minutes on the merged design: lint 250 s, elaboration 1,151 s, proofs 799 s (the whole-bank proof 650 s of it), mutants 1,850 s, and the suite with coverage 3,085 s, most of it behind the top build and the longest top-level groups (`maint`, `stress`). On an idle machine the previous release took 18 minutes. |
