@@ -224,4 +224,4 @@ path now runs from the registered free count to the tracker command.
 | The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. Its cover run reaches a chained request at step 3 and its wake at step 5. |
 | The whole-bank proof reaches no fill, grant or snoop | `alq_bank:bmc` checks 14 cycles from reset, with the L1s, the egress and memory answering at once and zero data, which covers the first decisions and memory reads. The cover run reaches the first fill at cycle 17, grant at 22, snoop at 32 and its answer at 33 (`alq_bank:cover`, 32 minutes by hand, outside CI). A run with every port requesting whenever it has none open (`alq_bank:prompt`, depth 40, outside CI) fails `exclusive_grant_to_sole_holder` at cycle 24, where the answer checker counts requests to two lines as requests of its one watched line. The watched line is a register without reset that the proof flow may not hold constant, so the failure is thought to come from the harness, but this is not confirmed. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=8`, beside a whole-bank synthesis and two layouts, it took 51 minutes on the merged design: lint 250 s, elaboration 1,151 s, proofs 799 s (the whole-bank proof 650 s of it), mutants 1,850 s, and the suite with coverage 3,085 s, most of it behind the top build and the longest top-level groups (`maint`, `stress`). On an idle machine the previous release took 18 minutes. |
+| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=8`, beside a whole-bank synthesis and two layouts, it took 51 minutes on the merged design: lint 250 s, elaboration 1,151 s, proofs 799 s (the whole-bank proof 650 s of it), mutants 1,850 s, and the suite with coverage 3,085 s, most of it behind the top build and the longest top-level groups (`maint`, `stress`). `.ci/run` on a fresh clone with an empty HOME then took 34 minutes with nothing else heavy running: lint 162 s, elaboration 731 s, proofs 493 s, mutants 1,292 s, and the suite with coverage 2,004 s (286 passed, 6 expected failures). |
