@@ -175,6 +175,15 @@ CASES["atomics"] = [
     "atomic_forwards_counted",
 ]
 
+# a backlog of atomics at one pipe against a single port's fetch-and-adds
+GROUPS["atomic_fairness"] = {
+    "modules": ["tb_top_atomic_fairness"],
+    "seed": 29,
+}
+CASES["atomic_fairness"] = [
+    "atomic_backlog_fairness",
+]
+
 # event counters against the testbench's own count
 GROUPS["counters"] = {
     "modules": ["tb_top_counters"],
