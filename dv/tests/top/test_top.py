@@ -184,6 +184,18 @@ CASES["atomic_fairness"] = [
     "atomic_backlog_fairness",
 ]
 
+# atomics refused for an uncorrectable error, and the flush after them
+GROUPS["atomic_refused"] = {
+    "modules": ["tb_top_atomic_refused"],
+    "seed": 31,
+}
+CASES["atomic_refused"] = [
+    "atomic_refused_state_top",
+]
+EXPECTED_FAILURES["atomic_refused_state_top"] = (
+    "an atomic refused for a double-bit error on a clean line marks the line dirty, so the flush writes it to "
+    "memory with the word poisoned, where memory held the good copy")
+
 # event counters against the testbench's own count
 GROUPS["counters"] = {
     "modules": ["tb_top_counters"],
