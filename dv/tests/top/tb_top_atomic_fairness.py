@@ -98,7 +98,6 @@ class AtomicLog:
     """Send and answer cycles of every atomic, and the atomics of other ports open at the pipe."""
 
     def __init__(self, env):
-        self.env = env
         self.open = {}
         self.done = []
         self.others_open = 0
