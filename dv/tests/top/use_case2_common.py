@@ -9,11 +9,18 @@ from top_common import finish, start_env
 
 STREAM_BASE = 0x4000_0000
 CAPACITY_LINES = (2 << 20) // LINE_BYTES
-# Twice the capacity, so that the streams outlast the window however late the cache
-# fills. The programs are cut after the window.
+# Twice the capacity, so that the streams outlast the window. The programs are cut after it.
 LINES_PER_PORT = CAPACITY_LINES * 2 // NUM_PORTS
+# The first capacity share of each port's aligned stream puts two lines in every set, so once
+# every port is past it the cache is full and each miss evicts a line that was stored to. The
+# margin covers the misses an L1 keeps open ahead of its program.
+WARM_LINES = CAPACITY_LINES // NUM_PORTS + 512
 WINDOW = 20_000
 READ_TARGET = 0.85
+# In the steady state each line read evicts one dirty line, so the counts in a window differ
+# only by the change in lines in flight between its ends. That is at most 192 misses and 64
+# victim entries, 1.5% of the 17,000 lines of a window at the target.
+WRITE_TOLERANCE = 0.02
 STREAM_L1 = L1Config(sets=64, ways=2, misses=24, writebacks=8, rsp_credits=8, dat_credits=15, snp_credits=8)
 RAM = MemoryConfig(read_latency=150, read_jitter=0)
 
@@ -70,27 +77,30 @@ async def stream(dut, prefetch):
     for port, l1 in enumerate(env.l1s):
         l1.run(stream_program(port, progress))
 
-    # measure once the cache is full and every miss evicts a dirty line
-    while sum(model.write_bursts for model in env.axi) < 64:
+    # measure once the cache is full of dirty lines
+    while min(progress) < WARM_LINES:
         await env.cycles(500)
-        assert env.cycle < 200_000, "no dirty victim reached memory"
+        assert env.cycle < 200_000, f"the streams did not fill the cache, progress {progress}"
     before = await prefetch_counts(env)
     reads_ahead = ahead.reads
     beats = sum(model.read_beats for model in env.axi)
     writes = sum(model.write_bursts for model in env.axi)
     start = env.cycle
+    start_progress = list(progress)
     if probe is not None:
         probe.start()
     await env.cycles(WINDOW)
     if probe is not None:
         probe.stop()
+    end_progress = list(progress)
     lines = (sum(model.read_beats for model in env.axi) - beats) / 2
     written = sum(model.write_bursts for model in env.axi) - writes
-    assert max(progress) < LINES_PER_PORT, f"a stream ended inside the window, which started at cycle {start}"
     after = await prefetch_counts(env)
     reads_ahead = ahead.reads - reads_ahead
     rate = lines / WINDOW
-    dut._log.info(f"window from cycle {start}, memory writes per cycle in it: {written / WINDOW:.3f}")
+    dut._log.info(f"window from cycle {start}, stream lines at its start {start_progress} and end {end_progress}")
+    dut._log.info(f"memory in the window: {lines:.0f} lines read, {written} lines written, "
+                  f"{written / WINDOW:.3f} writes per cycle")
     dut._log.info(f"most reads open on one master: {max(model.max_reads_open for model in env.axi)}")
     name = "with prefetch" if prefetch else "without prefetch"
     met = env.report(f"use case 2 memory read lines per cycle {name}", rate, READ_TARGET)
@@ -110,6 +120,11 @@ async def stream(dut, prefetch):
     await finish(env, limit=40_000)
 
     problems = []
+    if max(end_progress) >= LINES_PER_PORT:
+        problems.append(f"a stream ended inside the window, stream lines at its end {end_progress}")
+    if abs(written - lines) > WRITE_TOLERANCE * lines:
+        problems.append(f"memory writes in the window ({written}) differ from memory reads ({lines:.0f}) "
+                        f"by more than {WRITE_TOLERANCE:.0%}, so the window is not in the steady state")
     if not met:
         problems.append(f"{rate:.3f} memory read lines per cycle {name}, target {READ_TARGET}")
     if prefetch and not (issued > 0 and used > 0 and reads_ahead > 0):
