@@ -991,19 +991,26 @@ first, set when the prefetch was placed. A confirming request is for the
 oldest line ahead, so it takes the oldest flag and counts in ``PF_USED`` only
 when that flag is set.
 
-In use case 2 the demand misses keep every bank at 43 to 48 of its 48
-trackers busy, 47.4 on average over the measured window. At the reset
-threshold of 36 every prefetch chosen in the window is therefore dropped by
-the throttle, and the few placed in the first cycles meet lines that the L1s
-have already requested. With the threshold at 48 about 3,700 prefetches reach
-the banks in the window and nearly all are dropped at P3 for want of a
-tracker, while the read rate stays within 0.001 lines a cycle. A prefetch
-cannot shorten the time that a line holds a tracker entry, because its own
-entry lasts from allocation to fill and the hit or takeover of the demand
-then holds one until the acknowledgment, so a stream bound by the trackers
-gains nothing from prefetching. These figures come from one run at each
-threshold on a build with the prefetcher and decision signals visible to the
-testbench.
+In the use case 2 window, at the reset distance of 8 and threshold of 36,
+the throttle dropped all 18,732 prefetches chosen and placed none, and
+memory reads ran at 0.899 lines a cycle as with the prefetcher off
+(``use_case2_streaming_prefetch``, ``make test``). The throttle cannot open
+while the streams meet the target. A bank that reads r lines a cycle keeps
+r times the tracker time of a line busy, so fewer than 36 busy entries at
+the target of 0.2125 lines a cycle per bank need less than 169 cycles per
+line, miss and WriteBack together. The miss alone holds its entry for the
+memory round trip of about 158 cycles, and the WriteBack data takes 13.8
+cycles to arrive after ``RspWriteBackGo`` (Performance), so a shorter hold
+after the fill cannot bring a line under 169 cycles. At the reset threshold
+the prefetcher therefore places prefetches only while a stream runs below
+about 0.8 lines a cycle. A prefetch also cannot shorten the time that a line
+holds a tracker entry, because its own entry lasts from allocation to fill
+and the hit or takeover of the demand then holds one until the
+acknowledgment, so a stream bound by the trackers gains nothing from
+prefetching. On an earlier design, with the threshold at 48, about 3,700
+prefetches reached the banks in the window and nearly all were dropped at
+P3 for want of a tracker, while the read rate stayed within 0.001 lines a
+cycle.
 
 Maintenance
 -----------
@@ -1597,137 +1604,191 @@ reads 0.2125 lines a cycle, so its 48 entries allow about 226 cycles of
 tracker time per line, miss and WriteBack together, against a memory
 latency of 150 cycles.
 
+The 20,000-cycle window of ``use_case2_streaming`` starts once every port
+has stored 512 lines past its share of the capacity (4,096 lines). The
+streams are aligned, so the first 4,096 lines of each port put two lines
+into every set, and from then on the cache is full and every miss evicts a
+line that has been stored to. The test fails if memory writes in the window
+differ from memory reads by more than 2%, or if a stream has ended by the
+end of the window. In the steady state the two counts can differ only by
+the change in lines in flight between the two ends of the window, which is
+at most 192 misses and 64 victim entries, or 1.5% of a window at the
+target. An earlier window opened at the 64th memory write and read 0.908
+lines a cycle while memory took only 0.738 writes a cycle, so it was partly
+measured before the cache was full.
+
+.. list-table:: Use case 2 window, measured by ``make test``
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Window start (cycle)
+     - Lines read a cycle
+     - Lines written a cycle
+   * - ``use_case2_streaming``, prefetcher off
+     - 41,275
+     - 0.899
+     - 0.897
+   * - ``use_case2_streaming_prefetch``, reset settings
+     - 41,277
+     - 0.899
+     - 0.898
+
 ``make profile`` also runs ``use_case2_streaming`` (group
 ``use_case2_profile``) on the profile build. The tracker probe of the
-testbench follows every entry allocated in the 20,000-cycle window from its
-allocation at P3 until it is free again, and samples the tracker phases, the
-memory interfaces, the victim buffers, the slot stores and the replay slots
-every cycle. R beats are seen at the bank, one register after the AXI port.
-The run below was made before the changes described after the tables, and
-it read 0.830 lines a cycle. Its window held 16,596 ReadUnique misses and
-16,605 WriteBacks, and no Evict or other entry was allocated. The replay
-slots were not yet sampled in that run.
+testbench follows every entry allocated in the window from its allocation
+at P3 until it is free again, and samples the tracker phases, the memory
+interfaces, the victim buffers, the slot stores and the replay slots every
+cycle. R beats are seen at the bank, one register after the AXI port. The
+profile build reads the same 0.899 lines a cycle in the same window as the
+normal build, with 17,990 ReadUnique misses and 17,988 WriteBacks and no
+other entry. The earlier column is a run of the design before the drained
+entry was freed at its sub-bank credit and before the snoop data queue of
+the data path went from two flits to eight, with the earlier window. It
+read 0.830 lines a cycle.
 
 .. list-table:: Tracker entry of a ReadUnique miss, mean cycles
    :header-rows: 1
-   :widths: 75 25
+   :widths: 60 20 20
 
    * - Segment
-     - Cycles
+     - Earlier
+     - As built
    * - allocation at P3 to the memory read raised
+     - 1.00
      - 1.00
    * - raised to accepted by the memory interface
      - 0.06
+     - 0.07
    * - accepted to AR taken by memory
      - 3.17
+     - 3.19
    * - AR to the first R beat at the bank
      - 154.51
+     - 154.77
    * - first to last R beat
+     - 1.00
      - 1.00
    * - last R beat to the fill event
      - 2.00
+     - 2.00
    * - fill event to re-entry issue
      - 0.14
+     - 0.15
    * - re-entry issue to the grant at P3
+     - 4.00
      - 4.00
    * - grant to the last dat beat taken by the egress
      - 8.48
+     - 9.44
    * - last dat beat to ``SrspCompAck`` taken by the tracker
      - 12.83
+     - 6.25
    * - ``SrspCompAck`` to the entry free
+     - 1.00
      - 1.00
    * - entry held, total
      - 188.2
+     - 182.9
 
 .. list-table:: Tracker entry of a WriteBack, mean cycles
    :header-rows: 1
-   :widths: 75 25
+   :widths: 60 20 20
 
    * - Segment
-     - Cycles
+     - Earlier
+     - As built
    * - allocation at P3 to ``RspWriteBackGo`` taken by the egress
      - 1.05
+     - 1.06
    * - ``RspWriteBackGo`` to both data beats in the slot
      - 19.71
+     - 13.80
    * - data in the slot to re-entry issue
      - 0.14
+     - 0.16
    * - re-entry issue to the install at P3
      - 4.00
+     - 4.01
    * - install to the sub-bank command started
      - 6.13
+     - 7.03
    * - command started to the entry free
      - 9.00
+     - 1.00
    * - entry held, total
      - 40.0
+     - 27.0
 
 .. list-table:: Use case 2 occupancy, mean and peak
    :header-rows: 1
-   :widths: 70 30
+   :widths: 60 20 20
 
    * - Queue
-     - Mean, peak
+     - Earlier
+     - As built
    * - tracker entries per bank held by misses and by WriteBacks (of 48)
      - 39.0 and 8.3
+     - 41.1 and 6.1
    * - tracker entries per bank in Fill, Ack, WbData and Drain
      - 34.4, 4.4, 5.2, 2.9
+     - 37.4, 3.5, 4.3, 1.6
+   * - replays for want of a tracker, per pipe and cycle
+     - not sampled
+     - 0.35
    * - tracker entries waiting to re-enter, per bank
      - 0.48, 4
+     - 0.52, 4
    * - tracker memory reads waiting for the memory interface, per bank
      - 0.22, 3
+     - 0.24, 3
    * - memory interface read compare stage, per interface
      - 0.42, 2
+     - 0.45, 2
    * - memory interface read hold stage, per interface (of 4)
      - 0.49, 4
+     - 0.53, 4
    * - memory interface AR queue (of 2)
      - 0.41, 1
+     - 0.45, 1
    * - AXI reads outstanding per master (of 96)
      - 65.0, 78
+     - 70.5, 80
    * - memory writes outstanding per master (of 96)
      - 13.4, 19
+     - 14.7, 19
    * - victim buffer entries per bank (of 16)
      - 4.7, 14
+     - 11.9, 16
    * - slot store write port taken by a memory beat, fraction of cycles
      - 0.42
+     - 0.45
    * - snoop or writeback beat held at the slot store write port, fraction of cycles
      - 0.30
+     - 0.37
 
-A miss holds its entry for the memory round trip (about 160 cycles) and
-then 27 cycles more, and a WriteBack holds its own for 40 cycles, so a line
-costs 228 cycles of tracker time where the target allows 226. Apart from the
-memory itself, the largest parts are the two waits on the L1 (the
-``SrspCompAck`` after the grant and the WriteBack data after
-``RspWriteBackGo``), the fixed wait of a drained entry and the queue of the
-sub-bank command. The L1 waits are long for a reason inside the bank. The
-slot store has one write port, memory data takes it first (in 42% of all
-cycles), and a WriteBack beat waits for it in 30% of all cycles. While the
-two-flit snoop data queue of the data path is full, the head of a port's
-in-order srsp queue waits, and with it every ``SrspCompAck`` and WriteBack
-beat behind it, for any bank.
+A line now costs 210 cycles of tracker time, 182.9 for the miss and 27.0 for
+the WriteBack, so the 48 entries of a bank carry 0.229 lines a cycle and the
+block 0.91. The window reads 0.899, with 47.2 entries of every bank busy on
+average and a request replayed for want of a tracker in a third of the
+cycles of each pipe, so the trackers are still the limit, now with a margin
+of 6% over the target. Of the miss's hold, 158 cycles are the memory round
+trip from the accepted read to the first R beat and 25 cycles the
+allocation, fill, grant and acknowledgment. The gain over the earlier run comes from the two
+L1 waits. The ``SrspCompAck`` after the last grant beat came down from 12.8
+to 6.3 cycles and the WriteBack data from 19.7 to 13.8, because a WriteBack
+beat that waits for the slot write port no longer holds the in-order srsp
+queue of its port. The drained WriteBack entry is freed 8 cycles sooner. The
+slot write port is the next limit inside the bank. Memory beats take it in
+45% of all cycles and a snoop or WriteBack beat waits for it in 37%. With
+every victim dirty the victim buffer holds 11.9 of its 16 entries on
+average and is full at times, but a request was replayed for want of a
+victim entry in fewer than 0.5% of the cycles of a pipe.
 
-Two changes followed. A drained entry is now freed in the cycle after its
-own sub-bank credit returns instead of eight cycles later (see Tracker), so
-a WriteBack is free two cycles after its command starts instead of nine,
-and a read that finds the AR queue empty was offered on AR in the same
-cycle, one cycle earlier. Neither has been profiled yet. With both, ``make test`` measures 0.841 lines a cycle
-with the prefetcher off and 0.846 with it on, against 0.834 and 0.837
-before, and the target of 0.85 is still missed. The gain is smaller than
-the hold time saved, because the shorter hold lets more misses in flight
-meet the same slot store ports and R channels, each near 85% busy.
-
-The snoop data queue of the data path then went from two flits to eight, so
-that a WriteBack beat that waits for the slot write port no longer holds up
-the srsp queue of its port. The AR pass-through was later withdrawn, because
-with it ``counters_replays_and_victims`` found no victim entry after 16
-evictions with W held, and its cause was not analysed, so the figures below
-include it. ``make test`` then measures 0.908 lines a cycle
-with the prefetcher off, and the test with the prefetcher on meets 0.85 as
-well. In that run the window started at cycle 32,275, earlier than before
-because the cache filled sooner, and memory took only 0.738 writes a cycle
-in it. Part of the window therefore ran before every miss evicted a dirty
-line, and 0.908 is above the rate that a cache full of dirty lines would
-give. That rate and the profile of this version have not been measured.
-Use case 1 gives 3.241 line transfers a cycle with it, and the uncontended
-hit still returns its first beat after 11 cycles.
+The AR queue of the memory interface does not pass an issue through when it
+is empty, so a read waits 3.2 cycles from its acceptance to AR. Passing an
+issue through would save one of them, under 0.5% of the tracker time of a
+line.
 
 Synthesis
 ---------

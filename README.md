@@ -126,8 +126,8 @@ requirements.
 |---|---|---|---|
 | Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.241 on the tracker and data path changes alone, and passed on the merged design | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.908 on the tracker and data path changes alone, and passed on the merged design, but with memory writes at 0.738 a cycle in the window (see the known issues) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
-| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | rate met, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
+| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.899, in a window where every miss evicts a dirty line (memory writes 0.897 a cycle) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
+| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.899, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
 | I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 0.999 and 0.998 (missed) | `make test` (`io_throughput_read_miss`) |
@@ -201,9 +201,8 @@ path now runs from the registered free count to the tracker command.
 
 | Issue | Reason |
 |---|---|
-| The use case 2 figure is optimistic | `use_case2_streaming` reads 0.908 lines a cycle and passes, but in its window memory took only 0.738 writes a cycle, so part of the window ran before every miss evicted a dirty line. The rate of a cache full of dirty lines has not been measured, and the test does not yet check that writes match reads in its window. Before the snoop data queue of the data path went from two flits to eight, the figures were 0.841 with the prefetcher off and 0.846 with it on, and 0.834 and 0.837 before the drained entry was freed at its sub-bank credit. The architecture chapter's Performance section has the tracker-life breakdown. |
-| The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so `use_case2_streaming_prefetch` meets the rate but fails its check of used prefetches, and is an expected failure. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
-| The slot store's write port and the in-order srsp queue of a port are the next limits of use case 2 | Memory data takes the single slot write port in 42% of cycles and a WriteBack beat waits for it in 30% (`make profile`, before the last two changes). |
+| The prefetcher places no prefetch in the use case 2 window | With about 47 of the 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so `use_case2_streaming_prefetch` meets the rate but fails its check of used prefetches, and is an expected failure. At the target rate fewer than 36 busy trackers would need less than 169 cycles of tracker time per line, below the memory round trip and the WriteBack together (architecture chapter, Prefetcher). |
+| The trackers and then the slot store's write port limit use case 2 | A line holds trackers for 210 cycles (183 for the miss, 27 for the WriteBack), so a bank carries 0.229 lines a cycle at most. Memory data takes the single slot write port in 45% of cycles and a snoop or WriteBack beat waits for it in 37% (`make profile`). |
 | A miss can evict a line while its set still has a free way | `fill_evicts_nothing` (expected failure) writes 7 of 8,192 lines to memory during a fill of 16 new lines into each of 128 sets of every bank, and the fill of `flush_time_full_cache` wrote 58 of 32,768, so the dirty flush then writes 32,710 lines. The small `set_fill_evicts_nothing` passes, so the fault needs tracker pressure. The likely cause is that P2 excludes the victim way of the operation at P3 also when that operation hits or is replayed. Not fixed. |
 | A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. The bank marks the line dirty when it decides the atomic, before the atomic unit finds the poison, and the unit has no path to the state array. `atomic_refused_keeps_state` (`dv/tests/bank`) is an expected failure at both sizes. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
