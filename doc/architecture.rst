@@ -1788,7 +1788,13 @@ victim entry in fewer than 0.5% of the cycles of a pipe.
 The AR queue of the memory interface does not pass an issue through when it
 is empty, so a read waits 3.2 cycles from its acceptance to AR. Passing an
 issue through would save one of them, under 0.5% of the tracker time of a
-line.
+line. It is not used, because with it ``counters_replays_and_victims``
+finds no victim entry for its 17th eviction with W held, where the design
+without it finds one. The pass-through moves each miss of that test one
+cycle earlier, and a single free victim entry is offered to the two pipes
+in turn, so the likely cause is a miss that meets the last free entry
+offered to the other pipe and then waits for an entry to be freed, which
+never happens while W is held. This has not been confirmed by a trace.
 
 Synthesis
 ---------
