@@ -25,6 +25,10 @@ rtl/bank/alq_bank_decide.sv
 rtl/bank/alq_bank_lookup.sv
 rtl/bank/alq_bank_pipe.sv
 rtl/bank/alq_tracker_io.sv
+rtl/bank/alq_tracker_bypass.sv
+rtl/bank/alq_tracker_offer.sv
+rtl/bank/alq_tracker_pick.sv
+rtl/bank/alq_tracker_read.sv
 rtl/bank/alq_tracker.sv
 rtl/bank/alq_snoop_engine.sv
 rtl/bank/alq_bank_srsp.sv

@@ -114,25 +114,7 @@ module alq_tracker
   logic [Trackers-1:0] freed;
   logic [Trackers-1:0] eligible;
   logic [NumPipes-1:0][Trackers-1:0] pick;
-  logic [NumPipes-1:0][EntryW-1:0] pick_entry;
-  logic [Trackers-1:0] read_request;
   logic [Trackers-1:0] read_pick;
-  logic [Trackers-1:0] read_held_q;
-  logic read_hold_q;
-  logic [EntryW-1:0] read_entry;
-  logic [Trackers-1:0] free_now;
-  logic [NumPipes-1:0] alloc_taken;
-  logic [3:0][Trackers-1:0] free_left;
-  logic [3:0][Trackers-1:0] lowest_free;
-  logic [3:0][Trackers-1:0] highest_free;
-  logic [1:0] offer_case;
-  logic [Trackers-1:0] next_lowest;
-  logic [Trackers-1:0] next_highest;
-  logic [FreeCountW-1:0] free_count;
-  logic last_free_turn_q;
-  logic [NumPipes-1:0] offer_valid_q;
-  logic [NumPipes-1:0][Trackers-1:0] offer_q;
-  logic [FreeCountW-1:0] free_count_q;
 
   // i/o requests
   logic [Trackers-1:0][PortW-1:0] mask_index_q;
@@ -143,8 +125,6 @@ module alq_tracker
   logic io_chain;
 
   // an i/o write chained on a woken line that found no way moves to the head
-  logic [NumPipes-1:0] bypass_request;
-  logic [NumPipes-1:0][Trackers-1:0] bypass_match;
   logic [NumPipes-1:0][Trackers-1:0] bypass_hit;
   logic [NumPipes-1:0] bypass_any;
   logic [NumPipes-1:0][EntryW-1:0] bypass_entry;
@@ -511,34 +491,25 @@ module alq_tracker
   end
 
   // bypass search, at most one i/o write per line is in the bank
-  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_bypass
-    assign bypass_request[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].repost
-        && pipe_trk_cmd_i[pipe].io_bypass;
+  alq_tracker_bypass #(
+      .Trackers(Trackers)
+  ) u_bypass (
+      .pipe_trk_cmd_i              (pipe_trk_cmd_i),
+      .phase_i                     (phase_q),
+      .head_i                      (head_q),
+      .opcode_i                    (opcode_q),
+      .line_i                      (line_q),
+      .prev_i                      (prev_q),
+      .has_next_i                  (has_next_q),
+      .bypass_hit_o                (bypass_hit),
+      .bypass_any_o                (bypass_any),
+      .bypass_entry_o              (bypass_entry),
+      .bypass_prev_o               (bypass_prev),
+      .bypass_has_next_o           (bypass_has_next),
+      .trk_pipe_bypass_tail_valid_o(trk_pipe_bypass_tail_valid_o),
+      .trk_pipe_bypass_tail_o      (trk_pipe_bypass_tail_o)
+  );
 
-    // the command's line comes straight from its p3 register, so the search runs early and the
-    // late request only gates its result
-    always_comb begin
-      bypass_entry[pipe] = '0;
-      bypass_prev[pipe] = '0;
-      bypass_has_next[pipe] = 1'b0;
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        bypass_match[pipe][entry] = phase_q[entry] == PhaseChained && !head_q[entry]
-            && opcode_q[entry] == OpIoWrite && line_q[entry] == pipe_trk_cmd_i[pipe].line;
-        if (bypass_match[pipe][entry]) begin
-          bypass_entry[pipe] = bypass_entry[pipe] | EntryW'(entry);
-          bypass_prev[pipe] = bypass_prev[pipe] | prev_q[entry];
-          bypass_has_next[pipe] = bypass_has_next[pipe] | has_next_q[entry];
-        end
-      end
-    end
-
-    assign bypass_hit[pipe] = bypass_request[pipe] ? bypass_match[pipe] : '0;
-    assign bypass_any[pipe] = bypass_request[pipe] && bypass_match[pipe] != '0;
-
-    // the write's predecessor becomes the tail when the write was the tail
-    assign trk_pipe_bypass_tail_valid_o[pipe] = bypass_any[pipe] && !bypass_has_next[pipe];
-    assign trk_pipe_bypass_tail_o[pipe] = bypass_prev[pipe];
-  end
 
   always_comb begin
     io_chain = 1'b0;
@@ -550,179 +521,60 @@ module alq_tracker
     end
   end
 
-  // Free entries are offered from registers, lowest to pipe 0 and highest to pipe 1. The offer
-  // for the next cycle is taken from this cycle's free entries less those the pipes allocate
-  // now, so an entry freed now is first offered two cycles later.
-  always_comb begin
-    free_now = ~valid;
-    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      alloc_taken[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].alloc;
-    end
-    for (int unsigned taken = 0; taken < 4; taken++) begin
-      free_left[taken] = free_now;
-      if (taken[0]) begin
-        free_left[taken] = free_left[taken] & ~offer_q[0];
-      end
-      if (taken[1]) begin
-        free_left[taken] = free_left[taken] & ~offer_q[1];
-      end
-    end
-  end
-
-  for (genvar taken = 0; taken < 4; taken++) begin : g_free_case
-    always_comb begin
-      lowest_free[taken]  = '0;
-      highest_free[taken] = '0;
-      for (int entry = Trackers - 1; entry >= 0; entry--) begin
-        if (free_left[taken][entry]) begin
-          lowest_free[taken] = '0;
-          lowest_free[taken][entry] = 1'b1;
-        end
-      end
-      for (int entry = 0; entry < Trackers; entry++) begin
-        if (free_left[taken][entry]) begin
-          highest_free[taken] = '0;
-          highest_free[taken][entry] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    free_count = '0;
-    for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      free_count = free_count + FreeCountW'(free_now[entry]);
-    end
-  end
-
-  // the last free entry goes to the pipes in turn, to avoid leaving it unused while one pipe
-  // has nothing to allocate and the other replays for want of a tracker
-  assign offer_case   = {alloc_taken[1] && offer_valid_q[1], alloc_taken[0] && offer_valid_q[0]};
-  assign next_lowest  = lowest_free[offer_case];
-  assign next_highest = highest_free[offer_case];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_free_turn_q <= 1'b0;
-      offer_valid_q <= '0;
-      offer_q <= '0;
-      free_count_q <= '0;
-    end else begin
-      last_free_turn_q <= !last_free_turn_q;
-      offer_valid_q[0] <= next_lowest != '0 && (next_highest != next_lowest || last_free_turn_q);
-      offer_valid_q[1] <= next_highest != '0 && (next_highest != next_lowest || !last_free_turn_q);
-      offer_q[0] <= next_lowest;
-      offer_q[1] <= next_highest;
-      free_count_q <= free_count - FreeCountW'(offer_case[0]) - FreeCountW'(offer_case[1]);
-    end
-  end
-
-  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_offer
-    always_comb begin
-      trk_alloc_entry_o[pipe] = '0;
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (offer_q[pipe][entry]) begin
-          trk_alloc_entry_o[pipe] = trk_alloc_entry_o[pipe] | EntryW'(entry);
-        end
-      end
-    end
-  end
-
-  assign trk_alloc_valid_o = offer_valid_q;
-  assign trk_free_count_o  = free_count_q;
-
-  // re-entry pick per pipe
-  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pick
-    logic [Trackers-1:0] request;
-
-    always_comb begin
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        request[entry] = eligible[entry] && line_q[entry][2] == 1'(pipe);
-      end
-    end
-
-    alq_arb_rr #(
-        .N(Trackers)
-    ) u_pick (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .request_i(request),
-        .grant_o  (pick[pipe]),
-        .accept_i (pipe_trk_take_i[pipe])
-    );
-
-    always_comb begin
-      pick_entry[pipe] = '0;
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (pick[pipe][entry]) begin
-          pick_entry[pipe] = pick_entry[pipe] | EntryW'(entry);
-        end
-      end
-    end
-
-    always_comb begin
-      trk_pipe_op_o[pipe] = '0;
-      for (int unsigned entry = 0; entry < Trackers; entry++) begin
-        if (pick[pipe][entry]) begin
-          trk_pipe_op_o[pipe].kind = kind_q[entry];
-          trk_pipe_op_o[pipe].req.opcode = opcode_q[entry];
-          trk_pipe_op_o[pipe].req.src = src_q[entry];
-          trk_pipe_op_o[pipe].req.line = line_q[entry];
-          trk_pipe_op_o[pipe].req.txn = txn_q[entry];
-          trk_pipe_op_o[pipe].req.mask_index = mask_index_q[entry];
-          trk_pipe_op_o[pipe].req.io_full = io_full_q[entry];
-          trk_pipe_op_o[pipe].way_valid = way_valid_q[entry];
-          trk_pipe_op_o[pipe].way = way_q[entry];
-          trk_pipe_op_o[pipe].fill_error = fill_error_q[entry];
-          trk_pipe_op_o[pipe].snoop_data = snp_trk_result_i[entry].data;
-          trk_pipe_op_o[pipe].snoop_dirty = snp_trk_result_i[entry].dirty;
-          trk_pipe_op_o[pipe].snoop_keep = snp_trk_result_i[entry].keep;
-          trk_pipe_op_o[pipe].snoop_targets = snp_trk_targets_i[entry];
-        end
-      end
-      trk_pipe_op_o[pipe].entry = pick_entry[pipe];
-    end
-
-    assign trk_pipe_valid_o[pipe] = request != '0;
-  end
-
-  // a memory read held off by memory stays the only requester until it is accepted, so the arbiter
-  // moves on past it like past any other accepted read
-  assign read_request = read_hold_q ? (mem_read_q & read_held_q) : mem_read_q;
-
-  alq_arb_rr #(
-      .N(Trackers)
-  ) u_read_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(read_request),
-      .grant_o  (read_pick),
-      .accept_i (mem_bank_rd_ready_i)
+  // allocation offer
+  alq_tracker_offer #(
+      .Trackers(Trackers)
+  ) u_offer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pipe_trk_cmd_i   (pipe_trk_cmd_i),
+      .valid_i          (valid),
+      .trk_alloc_valid_o(trk_alloc_valid_o),
+      .trk_alloc_entry_o(trk_alloc_entry_o),
+      .trk_free_count_o (trk_free_count_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_hold_q <= 1'b0;
-      read_held_q <= '0;
-    end else begin
-      read_hold_q <= bank_mem_rd_valid_o && !mem_bank_rd_ready_i;
-      read_held_q <= read_pick;
-    end
-  end
 
-  always_comb begin
-    read_entry = '0;
-    bank_mem_rd_o = '0;
-    for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (read_pick[entry]) begin
-        read_entry = read_entry | EntryW'(entry);
-        bank_mem_rd_o.line = line_q[entry];
-      end
-    end
-    bank_mem_rd_o.entry = read_entry;
-  end
+  // re-entry pick per pipe
+  alq_tracker_pick #(
+      .Trackers(Trackers)
+  ) u_pick (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .eligible_i       (eligible),
+      .line_i           (line_q),
+      .kind_i           (kind_q),
+      .opcode_i         (opcode_q),
+      .src_i            (src_q),
+      .txn_i            (txn_q),
+      .mask_index_i     (mask_index_q),
+      .io_full_i        (io_full_q),
+      .way_valid_i      (way_valid_q),
+      .way_i            (way_q),
+      .fill_error_i     (fill_error_q),
+      .snp_trk_result_i (snp_trk_result_i),
+      .snp_trk_targets_i(snp_trk_targets_i),
+      .pick_o           (pick),
+      .trk_pipe_valid_o (trk_pipe_valid_o),
+      .trk_pipe_op_o    (trk_pipe_op_o),
+      .pipe_trk_take_i  (pipe_trk_take_i)
+  );
 
-  assign bank_mem_rd_valid_o = mem_read_q != '0;
+
+  // memory read offer
+  alq_tracker_read #(
+      .Trackers(Trackers)
+  ) u_read (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .mem_read_i         (mem_read_q),
+      .line_i             (line_q),
+      .read_pick_o        (read_pick),
+      .bank_mem_rd_valid_o(bank_mem_rd_valid_o),
+      .bank_mem_rd_o      (bank_mem_rd_o),
+      .mem_bank_rd_ready_i(mem_bank_rd_ready_i)
+  );
+
 
   // view
   for (genvar entry = 0; entry < Trackers; entry++) begin : g_view
