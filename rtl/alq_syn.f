@@ -36,6 +36,7 @@ rtl/bank/alq_subbank.sv
 rtl/bank/alq_slot_store.sv
 rtl/bank/alq_victim_buffer.sv
 rtl/bank/alq_atomic.sv
+rtl/bank/alq_atomic_refusal.sv
 rtl/bank/alq_data_pipe.sv
 rtl/bank/alq_bank_data.sv
 rtl/bank/alq_bank.sv

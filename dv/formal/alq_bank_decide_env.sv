@@ -33,7 +33,8 @@ module alq_bank_decide_env
     input logic [3:0] vb_free_victim,
     input logic credit_ok,
     input logic [DrainCountW-1:0] queue_used,
-    input amo_args_t amo
+    input amo_args_t amo,
+    input logic refused_clean
 );
 
   logic row_write;
@@ -66,6 +67,7 @@ module alq_bank_decide_env
   logic back_invalidate;
   logic victim_hit;
   logic protocol_error;
+  logic atomic_clean;
 
   // the state row as the pipe reads it
   dir_entry_t hit_dir;
@@ -106,6 +108,7 @@ module alq_bank_decide_env
       .credit_ok_i       (credit_ok),
       .queue_used_i      (queue_used),
       .amo_i             (amo),
+      .refused_clean_i   (refused_clean),
       .row_write_o       (row_write),
       .row_way_o         (row_way),
       .row_dir_o         (row_dir),
@@ -135,7 +138,8 @@ module alq_bank_decide_env
       .writeback_o       (writeback),
       .back_invalidate_o (back_invalidate),
       .victim_hit_o      (victim_hit),
-      .protocol_error_o  (protocol_error)
+      .protocol_error_o  (protocol_error),
+      .atomic_clean_o    (atomic_clean)
   );
 
   alq_bank_dir_chk #(
@@ -221,6 +225,6 @@ module alq_bank_decide_env
   assign unused = ^{plru_touch, tag_write, trk_cmd, vb_alloc_valid, vb_alloc, vb_refill_valid,
                     vb_refill_out, vb_unmatch_valid, vb_unmatch, slot_clear_valid,
                     slot_clear_entry, replay_valid, replay_cause, replay_wait, lookup, hit_event,
-                    miss, writeback, back_invalidate, victim_hit, protocol_error};
+                    miss, writeback, back_invalidate, victim_hit, protocol_error, atomic_clean};
 
 endmodule

@@ -18,6 +18,7 @@ module alq_atomic
     input logic [LocalW-1:0] in_index_i,
     input logic [BeatW-1:0] in_data_i,
     input beat_poison_t in_poison_i,
+    input logic in_watch_i,
 
     // held row, and other commands of the pipe that clear it
     output logic held_valid_o,
@@ -33,6 +34,7 @@ module alq_atomic
     output logic [LocalW-1:0] done_index_o,
     output logic done_write_o,
     output logic [RowW-1:0] done_row_o,
+    output logic done_watch_o,
 
     // old value toward the pipe's rsp queue
     output logic rsp_valid_o,
@@ -56,6 +58,7 @@ module alq_atomic
     logic [LocalW-1:0]   index;
     logic [PortW-1:0]    dst;
     txn_t                txn;
+    logic                watch;
   } op_info_t;
 
   // held row
@@ -151,6 +154,7 @@ module alq_atomic
       s1_info_q.index <= in_index_i;
       s1_info_q.dst <= in_cmd_i.grant.dst;
       s1_info_q.txn <= in_cmd_i.grant.txn;
+      s1_info_q.watch <= in_watch_i;
       s1_operand_q <= in_cmd_i.amo.operand;
       s1_compare_q <= in_cmd_i.amo.compare;
       s1_data_q <= in_forward_i ? held_data_q : in_data_i;
@@ -272,6 +276,7 @@ module alq_atomic
   assign done_valid_o = s3_valid_q;
   assign done_index_o = s3_info_q.index;
   assign done_write_o = s3_perform_q;
+  assign done_watch_o = s3_info_q.watch;
 
   // a poisoned word leaves the line as it was
   always_comb begin

@@ -116,6 +116,16 @@ module alq_bank
   logic [NumPipes-1:0] trk_pipe_valid;
   pipe_op_t [NumPipes-1:0] trk_pipe_op;
   logic [NumPipes-1:0] pipe_trk_take;
+
+  // cleaning pass of a refused atomic's line, ahead of the tracker's re-entries
+  logic [NumPipes-1:0] data_pipe_refused_valid;
+  line_addr_t [NumPipes-1:0] data_pipe_refused_line;
+  logic [NumPipes-1:0][WayW-1:0] data_pipe_refused_way;
+  logic [NumPipes-1:0] pipe_data_refused_take;
+  logic [NumPipes-1:0] data_pipe_refused_clean;
+  logic [NumPipes-1:0] reentry_valid;
+  pipe_op_t [NumPipes-1:0] reentry_op;
+  logic [NumPipes-1:0] pipe_reentry_take;
   trk_cmd_t [NumPipes-1:0] pipe_trk_cmd;
   line_addr_t [Trackers-1:0] trk_line;
   logic [Trackers-1:0] trk_tail;
@@ -158,6 +168,7 @@ module alq_bank
   darr_cmd_t [NumPipes-1:0] pipe_data_cmd;
   logic [NumSubbanks-1:0] data_pipe_credit;
   logic [NumPipes-1:0] data_pipe_operand_credit;
+  logic [NumPipes-1:0] pipe_data_atomic_clean;
   logic [NumPipes-1:0] pipe_data_slot_clear_valid;
   logic [NumPipes-1:0][EntryW-1:0] pipe_data_slot_clear_entry;
   logic [2:0] data_trk_event_valid;
@@ -322,6 +333,22 @@ module alq_bank
         .pipe_arb_amo_release_i (pipe_arb_amo_release[pipe])
     );
 
+    always_comb begin
+      reentry_op[pipe] = trk_pipe_op[pipe];
+      if (data_pipe_refused_valid[pipe]) begin
+        reentry_op[pipe] = '0;
+        reentry_op[pipe].kind = KindRefused;
+        reentry_op[pipe].req.opcode = OpAtomic;
+        reentry_op[pipe].req.line = data_pipe_refused_line[pipe];
+        reentry_op[pipe].way_valid = 1'b1;
+        reentry_op[pipe].way = data_pipe_refused_way[pipe];
+      end
+    end
+
+    assign reentry_valid[pipe] = data_pipe_refused_valid[pipe] || trk_pipe_valid[pipe];
+    assign pipe_trk_take[pipe] = pipe_reentry_take[pipe] && !data_pipe_refused_valid[pipe];
+    assign pipe_data_refused_take[pipe] = pipe_reentry_take[pipe] && data_pipe_refused_valid[pipe];
+
     alq_bank_pipe #(
         .Ports   (Ports),
         .Sets    (Sets),
@@ -337,9 +364,9 @@ module alq_bank
         .arb_pipe_valid_i            (arb_pipe_valid[pipe]),
         .arb_pipe_req_i              (arb_pipe_req[pipe]),
         .pipe_arb_take_o             (pipe_arb_take[pipe]),
-        .trk_pipe_valid_i            (trk_pipe_valid[pipe]),
-        .trk_pipe_op_i               (trk_pipe_op[pipe]),
-        .pipe_trk_take_o             (pipe_trk_take[pipe]),
+        .trk_pipe_valid_i            (reentry_valid[pipe]),
+        .trk_pipe_op_i               (reentry_op[pipe]),
+        .pipe_trk_take_o             (pipe_reentry_take[pipe]),
         .issue_allow_i               (issue_allow[pipe]),
         .pipe_request_count_o        (pipe_request_count[pipe]),
         .pipe_op_count_o             (pipe_op_count[pipe]),
@@ -364,6 +391,7 @@ module alq_bank
         .data_pipe_vb_free_idx_i     (data_pipe_vb_free_idx[pipe]),
         .data_pipe_credit_i          (data_pipe_credit),
         .data_pipe_operand_credit_i  (data_pipe_operand_credit[pipe]),
+        .data_pipe_refused_clean_i   (data_pipe_refused_clean[pipe]),
         .ctrl_bank_port_mask_i       (ctrl_bank_port_mask_i),
         .ctrl_bank_io_mask_i         (ctrl_bank_io_mask_i),
         .pipe_trk_cmd_o              (pipe_trk_cmd[pipe]),
@@ -371,6 +399,7 @@ module alq_bank
         .pipe_snp_o                  (pipe_snp[pipe]),
         .pipe_data_cmd_valid_o       (pipe_data_cmd_valid[pipe]),
         .pipe_data_cmd_o             (pipe_data_cmd[pipe]),
+        .pipe_data_atomic_clean_o    (pipe_data_atomic_clean[pipe]),
         .pipe_data_vb_alloc_valid_o  (pipe_data_vb_alloc_valid[pipe]),
         .pipe_data_vb_alloc_o        (pipe_data_vb_alloc[pipe]),
         .pipe_data_vb_refill_valid_o (pipe_data_vb_refill_valid[pipe]),
@@ -537,6 +566,7 @@ module alq_bank
       .rst_ni                     (rst_ni),
       .pipe_data_cmd_valid_i      (pipe_data_cmd_valid),
       .pipe_data_cmd_i            (pipe_data_cmd),
+      .pipe_data_atomic_clean_i   (pipe_data_atomic_clean),
       .data_pipe_credit_o         (data_pipe_credit),
       .data_pipe_operand_credit_o (data_pipe_operand_credit),
       .trk_data_slot_clear_valid_i(pipe_data_slot_clear_valid),
@@ -592,6 +622,11 @@ module alq_bank
       .data_pipe_amo_rsp_valid_o  (data_atomic_rsp_valid),
       .data_pipe_amo_rsp_o        (data_atomic_rsp),
       .pipe_data_amo_rsp_ready_i  (atomic_rsp_take),
+      .data_pipe_refused_valid_o  (data_pipe_refused_valid),
+      .data_pipe_refused_line_o   (data_pipe_refused_line),
+      .data_pipe_refused_way_o    (data_pipe_refused_way),
+      .pipe_data_refused_take_i   (pipe_data_refused_take),
+      .data_pipe_refused_clean_o  (data_pipe_refused_clean),
       .maint_data_drain_i         (maint_bank_drain_i),
       .data_maint_busy_o          (data_maint_busy),
       .data_maint_released_o      (data_maint_released)

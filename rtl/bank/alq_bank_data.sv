@@ -14,6 +14,7 @@ module alq_bank_data
     // sub-bank commands from each pipe's P3, one credit per queue entry
     input logic [NumPipes-1:0] pipe_data_cmd_valid_i,
     input darr_cmd_t [NumPipes-1:0] pipe_data_cmd_i,
+    input logic [NumPipes-1:0] pipe_data_atomic_clean_i,
     output logic [NumSubbanks-1:0] data_pipe_credit_o,
     output logic [NumPipes-1:0] data_pipe_operand_credit_o,
 
@@ -83,6 +84,13 @@ module alq_bank_data
     output logic [NumPipes-1:0] data_pipe_amo_rsp_valid_o,
     output bank_rsp_t [NumPipes-1:0] data_pipe_amo_rsp_o,
     input logic [NumPipes-1:0] pipe_data_amo_rsp_ready_i,
+
+    // cleaning pass of a refused atomic's line, one per pipe
+    output logic [NumPipes-1:0] data_pipe_refused_valid_o,
+    output line_addr_t [NumPipes-1:0] data_pipe_refused_line_o,
+    output logic [NumPipes-1:0][WayW-1:0] data_pipe_refused_way_o,
+    input logic [NumPipes-1:0] pipe_data_refused_take_i,
+    output logic [NumPipes-1:0] data_pipe_refused_clean_o,
 
     // maintenance
     input  logic maint_data_drain_i,
@@ -226,6 +234,7 @@ module alq_bank_data
         .rst_ni(rst_ni),
         .cmd_valid_i(pipe_data_cmd_valid_i[pipe]),
         .cmd_i(pipe_data_cmd_i[pipe]),
+        .cmd_atomic_clean_i(pipe_data_atomic_clean_i[pipe]),
         .credit_o(pipe_credit[pipe]),
         .operand_credit_o(data_pipe_operand_credit_o[pipe]),
         .slot_want_o(slot_want[pipe]),
@@ -249,7 +258,12 @@ module alq_bank_data
         .err_o(pipe_err[pipe]),
         .atomic_rsp_valid_o(data_pipe_amo_rsp_valid_o[pipe]),
         .atomic_rsp_o(data_pipe_amo_rsp_o[pipe]),
-        .atomic_rsp_ready_i(pipe_data_amo_rsp_ready_i[pipe])
+        .atomic_rsp_ready_i(pipe_data_amo_rsp_ready_i[pipe]),
+        .refused_valid_o(data_pipe_refused_valid_o[pipe]),
+        .refused_line_o(data_pipe_refused_line_o[pipe]),
+        .refused_way_o(data_pipe_refused_way_o[pipe]),
+        .refused_take_i(pipe_data_refused_take_i[pipe]),
+        .refused_clean_o(data_pipe_refused_clean_o[pipe])
     );
 
     for (genvar index = 0; index < SubbanksPerPipe; index++) begin : g_credit

@@ -42,6 +42,7 @@ module alq_bank_decide
     input logic credit_ok_i,
     input logic [DrainCountW-1:0] queue_used_i,
     input amo_args_t amo_i,
+    input logic refused_clean_i,
 
     // directory row update
     output logic row_write_o,
@@ -75,7 +76,8 @@ module alq_bank_decide
     output logic writeback_o,
     output logic back_invalidate_o,
     output logic victim_hit_o,
-    output logic protocol_error_o
+    output logic protocol_error_o,
+    output logic atomic_clean_o
 );
 
   logic from_port;
@@ -321,11 +323,10 @@ module alq_bank_decide
             decision.trk_cmd.phase = PhaseDrain;
             decision.trk_cmd.release_line = 1'b1;
           end else if (opcode == OpAtomic && credit_ok_i) begin
-            // the fill is installed dirty and the atomic follows from the array
+            // the fill is installed clean and the atomic follows from the array
             decision.row_write = 1'b1;
             decision.row_dir = '0;
             decision.row_dir.valid = 1'b1;
-            decision.row_dir.dirty = 1'b1;
             decision.data_valid = 1'b1;
             decision.data.opcode = DaWriteSlot;
             decision.data.way = op_i.way;
@@ -430,6 +431,8 @@ module alq_bank_decide
           if (!credit_ok_i) begin
             decision = replayed(decision, ReplaySubbankFull, WaitCredit);
           end else begin
+            decision.row_write = 1'b1;
+            decision.row_dir.dirty = 1'b1;
             decision.data_valid = 1'b1;
             decision.data.opcode = DaAtomic;
             decision.data.way = op_i.way;
@@ -437,6 +440,16 @@ module alq_bank_decide
             decision.trk_cmd.phase = PhaseDrain;
             decision.trk_cmd.release_line = 1'b1;
             decision.trk_cmd.drain_count = queue_used_i + 1'b1;
+          end
+        end
+
+        // The data path clears the flag when any command on the row follows the refused
+        // atomic, because that command may have made the line dirty.
+        KindRefused: begin
+          if (refused_clean_i && hit_i && hit_way_i == op_i.way && op_way_dir_i.dirty
+              && op_way_dir_i.sharers == '0 && !op_way_dir_i.owner_valid) begin
+            decision.row_write = 1'b1;
+            decision.row_dir.dirty = 1'b0;
           end
         end
 
@@ -521,6 +534,10 @@ module alq_bank_decide
   assign back_invalidate_o = decision.back_invalidate;
   assign victim_hit_o = decision.victim_hit;
   assign protocol_error_o = decision.protocol_error;
+
+  // an atomic that finds its line clean, which the data path restores if the atomic is refused
+  assign atomic_clean_o = decision.data_valid && decision.data.opcode == DaAtomic
+      && !((op_i.kind inside {KindRequest, KindWake}) ? hit_dir_i.dirty : op_way_dir_i.dirty);
 
   logic unused;
   assign unused = ^{op_i.snoop_data, victim_dir_i.owner};

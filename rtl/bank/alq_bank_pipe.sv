@@ -58,6 +58,7 @@ module alq_bank_pipe
     input logic [3:0] data_pipe_vb_free_idx_i,
     input logic [NumSubbanks-1:0] data_pipe_credit_i,
     input logic data_pipe_operand_credit_i,
+    input logic data_pipe_refused_clean_i,
 
     input way_mask_t [Ports-1:0] ctrl_bank_port_mask_i,
     input way_mask_t [NumIoClasses-1:0] ctrl_bank_io_mask_i,
@@ -68,6 +69,7 @@ module alq_bank_pipe
     output snp_req_t pipe_snp_o,
     output logic pipe_data_cmd_valid_o,
     output darr_cmd_t pipe_data_cmd_o,
+    output logic pipe_data_atomic_clean_o,
     output logic pipe_data_vb_alloc_valid_o,
     output vb_alloc_t pipe_data_vb_alloc_o,
     output logic pipe_data_vb_refill_valid_o,
@@ -122,6 +124,7 @@ module alq_bank_pipe
     snp_req_t snp;
     logic data_valid;
     darr_cmd_t data;
+    logic atomic_clean;
     logic vb_alloc_valid;
     vb_alloc_t vb_alloc;
     logic vb_refill_valid;
@@ -574,6 +577,7 @@ module alq_bank_pipe
         .credit_ok_i       (p3_credit_ok),
         .queue_used_i      (p3_queue_used),
         .amo_i             (p3_amo),
+        .refused_clean_i   (data_pipe_refused_clean_i),
         .row_write_o       (decisions[chained].row_write),
         .row_way_o         (decisions[chained].row_way),
         .row_dir_o         (decisions[chained].row_dir),
@@ -603,7 +607,8 @@ module alq_bank_pipe
         .writeback_o       (decisions[chained].writeback),
         .back_invalidate_o (decisions[chained].back_invalidate),
         .victim_hit_o      (decisions[chained].victim_hit),
-        .protocol_error_o  (decisions[chained].protocol_error)
+        .protocol_error_o  (decisions[chained].protocol_error),
+        .atomic_clean_o    (decisions[chained].atomic_clean)
     );
   end
 
@@ -693,6 +698,7 @@ module alq_bank_pipe
   assign pipe_err_valid_o = p3_valid_q && decision.protocol_error;
   assign pipe_snp_valid_o = p3_valid_q && decision.snp_valid;
   assign pipe_data_cmd_valid_o = p3_valid_q && decision.data_valid;
+  assign pipe_data_atomic_clean_o = p3_valid_q && decision.atomic_clean;
   assign pipe_data_vb_alloc_valid_o = p3_valid_q && decision.vb_alloc_valid;
   assign pipe_data_vb_refill_valid_o = p3_valid_q && decision.vb_refill_valid;
   assign pipe_data_unmatch_valid_o = p3_valid_q && decision.vb_unmatch_valid;

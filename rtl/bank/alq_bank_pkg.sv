@@ -9,6 +9,7 @@ package alq_bank_pkg;
     KindResume    = 3'd2,
     KindFill      = 3'd3,
     KindWbInstall = 3'd4,
+    KindRefused   = 3'd5,
     KindAtomic    = 3'd6
   } op_kind_e;
 

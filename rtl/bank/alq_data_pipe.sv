@@ -11,6 +11,7 @@ module alq_data_pipe
     // commands from the lookup pipe's P3
     input logic cmd_valid_i,
     input darr_cmd_t cmd_i,
+    input logic cmd_atomic_clean_i,
     output logic [SubbanksPerPipe-1:0] credit_o,
     output logic operand_credit_o,
 
@@ -44,7 +45,14 @@ module alq_data_pipe
     // atomic results
     output logic atomic_rsp_valid_o,
     output bank_rsp_t atomic_rsp_o,
-    input logic atomic_rsp_ready_i
+    input logic atomic_rsp_ready_i,
+
+    // cleaning pass of a refused atomic's line
+    output logic refused_valid_o,
+    output line_addr_t refused_line_o,
+    output logic [WayW-1:0] refused_way_o,
+    input logic refused_take_i,
+    output logic refused_clean_o
 );
 
   localparam int unsigned StageCount = 3;
@@ -154,6 +162,8 @@ module alq_data_pipe
   logic [LocalW-1:0] atomic_done_index;
   logic atomic_done_write;
   logic [RowW-1:0] atomic_done_row;
+  logic atomic_in_watch;
+  logic atomic_done_watch;
   logic atomic_poison;
   logic [1:0] atomic_word;
 
@@ -558,6 +568,7 @@ module alq_data_pipe
       .in_index_i   (atomic_in_index),
       .in_data_i    (corrected),
       .in_poison_i  (double_error | poison_pattern),
+      .in_watch_i   (atomic_in_watch),
       .held_valid_o (held_valid),
       .held_set_o   (held_set),
       .held_way_o   (held_way),
@@ -569,10 +580,33 @@ module alq_data_pipe
       .done_index_o (atomic_done_index),
       .done_write_o (atomic_done_write),
       .done_row_o   (atomic_done_row),
+      .done_watch_o (atomic_done_watch),
       .rsp_valid_o  (atomic_rsp_valid_o),
       .rsp_o        (atomic_rsp_o),
       .rsp_ready_i  (atomic_rsp_ready_i),
       .forward_o    (atomic_forward_o)
+  );
+
+  // A refused atomic leaves its line as it found it. The line was marked dirty at P3, before the
+  // poison was known, so a line found clean is cleaned again by a pass through the lookup pipe.
+  alq_atomic_refusal u_refusal (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_i          (cmd_i),
+      .cmd_clean_i    (cmd_atomic_clean_i),
+      .cmd_slot_i     (operand_free),
+      .in_valid_i     (atomic_in_valid),
+      .in_slot_i      (operand_pop_slot),
+      .in_watch_o     (atomic_in_watch),
+      .done_valid_i   (atomic_done_valid),
+      .done_write_i   (atomic_done_write),
+      .done_watch_i   (atomic_done_watch),
+      .refused_valid_o(refused_valid_o),
+      .refused_line_o (refused_line_o),
+      .refused_way_o  (refused_way_o),
+      .refused_take_i (refused_take_i),
+      .refused_clean_o(refused_clean_o)
   );
 
   // counters and error report

@@ -370,32 +370,78 @@ async def atomic_poisoned_word(dut):
     await env.finish()
 
 
+def poison_in_memory(env, line, word):
+    words = list(env.check.value(line)[0])
+    env.memory.lines[line] = (list(words), 1 << word)
+    env.check.write(line, words, poison=1 << word)
+
+
+async def refuse(env, line, word):
+    request = issue_atomic(env, 1, line, 8 * word, AmoOp.ADD, 1)
+    await env.run(request)
+    assert request.status == Status.POISONED, f"atomic on a poisoned word answered {Status(request.status).name}"
+
+
+async def evicted_writes(env, set_index, line):
+    """Fresh lines fill the line's set; returns the line's memory writes since, once a read finds it gone."""
+    writes = len([entry for entry in env.memory.write_log if entry[1] == line])
+    fillers = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
+    await env.run(*[env.agents[2].issue(RS, filler) for filler in fillers])
+    await env.drain()
+    written = [entry for entry in env.memory.write_log if entry[1] == line][writes:]
+    for filler in fillers:
+        await env.release(filler)
+    reads = len(env.memory.read_log)
+    await env.access(3, RS, line)
+    await env.release(line)
+    assert any(entry[1] == line for entry in env.memory.read_log[reads:]), f"line {line:#x} was not evicted"
+    return written
+
+
 @cocotb.test()
 async def atomic_refused_keeps_state(dut):
     """An atomic refused for a poisoned word leaves a clean line clean, so its eviction writes nothing."""
     env = await started(dut)
     set_index = 2
     line = env.fresh_line(set_index)
-    bad = 3
-    words = list(env.check.value(line)[0])
-    env.memory.lines[line] = (list(words), 1 << bad)
-    env.check.write(line, words, poison=1 << bad)
+    poison_in_memory(env, line, 3)
     await env.access(0, RS, line)
     await env.release(line)
-
-    request = issue_atomic(env, 1, line, 8 * bad, AmoOp.ADD, 1)
-    await env.run(request)
-    assert request.status == Status.POISONED, f"atomic on a poisoned word answered {Status(request.status).name}"
-    writes = len([entry for entry in env.memory.write_log if entry[1] == line])
-    fillers = [env.fresh_line(set_index) for _ in range(env.adapter.ways)]
-    await env.run(*[env.agents[2].issue(RS, filler) for filler in fillers])
-    await env.drain()
-    written = [entry for entry in env.memory.write_log if entry[1] == line][writes:]
+    await refuse(env, line, 3)
+    written = await evicted_writes(env, set_index, line)
     assert not written, f"the clean line was written to memory {len(written)} times after a refused atomic"
-    for filler in fillers:
-        await env.release(filler)
-    await env.access(3, RS, line)
+    await env.finish()
+
+
+@cocotb.test()
+async def atomic_refused_keeps_dirty(dut):
+    """An atomic refused for a poisoned word leaves a dirty line dirty, so its eviction writes it once."""
+    env = await started(dut)
+    set_index = 1
+    line = env.fresh_line(set_index)
+    await env.access(0, RU, line)
+    words = env.agents[0].store(line)
+    await env.cycles(20)
+    env.adapter.inject = {"enable": 1, "double_bit": 1, "word": 6}
     await env.release(line)
+    env.check.write(line, words, poison=1 << 6)
+    await refuse(env, line, 6)
+    written = await evicted_writes(env, set_index, line)
+    assert len(written) == 1, f"the dirty line was written to memory {len(written)} times after a refused atomic"
+    await env.finish()
+
+
+@cocotb.test()
+async def atomic_refused_after_miss(dut):
+    """An atomic that misses and is refused for a word poisoned in memory leaves the filled line clean."""
+    env = await started(dut)
+    set_index = 3
+    line = env.fresh_line(set_index)
+    poison_in_memory(env, line, 1)
+    await refuse(env, line, 1)
+    assert any(entry[1] == line for entry in env.memory.read_log), "the atomic did not miss"
+    written = await evicted_writes(env, set_index, line)
+    assert not written, f"the clean line was written to memory {len(written)} times after a refused atomic"
     await env.finish()
 
 

@@ -171,6 +171,8 @@ ATOMIC = [
     "atomic_meets_writeback",
     "atomic_poisoned_word",
     "atomic_refused_keeps_state",
+    "atomic_refused_keeps_dirty",
+    "atomic_refused_after_miss",
     "atomic_errors",
     "atomic_memory_read_error",
     "atomic_forward_count",
@@ -180,12 +182,7 @@ ATOMIC = [
 ]
 
 # known failures of the atomic tests, by case and size, each with its reason
-REFUSED_DIRTY = ("a refused atomic marks its line dirty at its decision, before the poison is known, so the "
-                 "clean line is written back on eviction")
-ATOMIC_FAILURES = {
-    ("atomic_refused_keeps_state", "small4"): REFUSED_DIRTY,
-    ("atomic_refused_keeps_state", "full"): REFUSED_DIRTY,
-}
+ATOMIC_FAILURES = {}
 
 
 @pytest.mark.parametrize("size", ["small4", "full"])

@@ -7,6 +7,7 @@ SOURCES = [
     "rtl/bank/alq_data_pkg.sv",
     "rtl/bank/alq_subbank.sv",
     "rtl/bank/alq_atomic.sv",
+    "rtl/bank/alq_atomic_refusal.sv",
     "rtl/bank/alq_data_pipe.sv",
     "rtl/bank/alq_slot_store.sv",
     "rtl/bank/alq_victim_buffer.sv",
