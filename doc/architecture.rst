@@ -70,7 +70,9 @@ Units
      - tag and state arrays of half the sets, compare, victim choice,
        protocol decision of requests and wakes, of re-entries and of line
        operations
-   * - Tracker (``alq_tracker``, ``alq_tracker_io``)
+   * - Tracker (``alq_tracker``, ``alq_tracker_offer``,
+       ``alq_tracker_pick``, ``alq_tracker_read``, ``alq_tracker_bypass``,
+       ``alq_tracker_io``)
      - 4
      - 48 entries for both pipes, chaining, wake, acknowledgments, victim
        lock, memory reads, I/O write ready and non-allocating memory writes
@@ -323,7 +325,12 @@ Tracker
 
 The tracker has 48 entries for both pipes. Each entry is in one of the phases
 Free, Chained, Fill, Snoop, Ack, WbData, Drain and Unlock, and an entry is
-active while it holds its line.
+active while it holds its line. The entries, their chains and their wakes are
+kept in ``alq_tracker``. The allocation offer (``alq_tracker_offer``), the
+re-entry pick of each pipe (``alq_tracker_pick``), the memory read offer
+(``alq_tracker_read``), the search for an I/O write that moves ahead of a
+wake (``alq_tracker_bypass``) and the I/O write logic (``alq_tracker_io``)
+are modules of their own.
 
 .. list-table::
    :header-rows: 1
@@ -672,7 +679,8 @@ entry and read at issue, and returns the operands in P2 like the state row.
        dirty data followed by a re-entry (``KindAtomic``) that sends DaAtomic
    * - miss
      - as a ReadUnique miss; at the fill install the row is written valid and
-       dirty with no holder, DaWriteSlot, then the re-entry sends DaAtomic
+       clean with no holder, DaWriteSlot, then the re-entry marks the row
+       dirty and sends DaAtomic
    * - failed fill
      - ``StatusBusError`` on rsp at P3, nothing installed, entry drained
    * - misaligned address, unknown operation
@@ -735,6 +743,34 @@ atomics to one row is bound by its sub-bank, which each forwarded atomic keeps
 for four cycles, because a request at the head of its line is decided at P3
 without chaining. Atomics to different lines are bound by the bank's single
 rsp output.
+
+Refused atomic
+~~~~~~~~~~~~~~
+
+An atomic marks its row dirty at the P3 that sends DaAtomic, long before the
+unit finds the poison. A refused atomic must leave the line clean when it
+found it clean, so the data path of each pipe (``alq_atomic_refusal``)
+watches one such atomic at a time.
+
+#. P3 flags a DaAtomic whose row was clean before the decision. When the
+   pipe watches no atomic, it starts to watch this one by its operand slot,
+   set and way, and sets the watch's clean mark.
+#. Every later command of the pipe's P3 on the same set and way clears the
+   mark, because it can be a write that made the line dirty (a fill, a
+   WriteBack, an I/O write or another atomic) or a read that takes the line
+   away.
+#. The unit marks the watched atomic when it takes its operands and reports
+   its outcome three cycles later. A performed atomic ends the watch.
+#. A refused atomic whose mark is still set is offered to its lookup pipe as
+   a cleaning pass (``KindRefused``), ahead of the tracker's re-entries. At
+   its P3, four cycles after issue, the pass clears the dirty bit when the
+   mark is still set, the line still hits in the watched way and the row has
+   no holder. The pass sends nothing else, and the watch ends at that P3.
+
+A refused atomic on a dirty line leaves it dirty. A line stays dirty after a
+refusal also when a second atomic on a clean line of the pipe came while the
+first was watched, or when another command on the row came before the pass,
+so the cost of these cases is one extra memory write on eviction.
 
 Ports
 -----

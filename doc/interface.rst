@@ -573,6 +573,13 @@ removes that copy first, so the outcome is always that of the array.
      - address not aligned to the size, or ``amo_op`` above 9
      - not performed, no snoop, ``data`` zero, logged as a protocol error
 
+An atomic that is not performed leaves the line clean or dirty as it found
+it, so the eviction of a clean line writes nothing to memory. The L1 copies
+that a ``StatusPoisoned`` atomic invalidated stay invalid. When other
+requests to the line, or another atomic to a clean line of the same bank,
+reach the bank before the poison is found, the line can be left dirty and is
+then written to memory once on eviction.
+
 .. list-table:: Atomic rates of one bank, measured by ``make test`` in
    ``dv/tests/bank_unit/test_bank_atomic.py`` (``atomic_rates``), 2,000 cycles each
    :header-rows: 1

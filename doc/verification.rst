@@ -423,9 +423,17 @@ and every later grant of the line is compared with them by the line checker.
        read finds the word still poisoned.
    * - ``atomic_refused_keeps_state``
      - An atomic on a word that memory returned poisoned, on a clean line
-       with no holder, gets ``StatusPoisoned``. The line is then evicted, and
-       no memory write of it may follow. This is an expected failure, because
-       the atomic marks the line dirty when it is decided.
+       with no holder, gets ``StatusPoisoned``. The line is then evicted,
+       which a later read from memory must show, and no memory write of it
+       may follow.
+   * - ``atomic_refused_keeps_dirty``
+     - An atomic on a word with an injected double-bit error, on a dirty
+       line with no holder, gets ``StatusPoisoned``. The line is then
+       evicted and must be written to memory exactly once.
+   * - ``atomic_refused_after_miss``
+     - An atomic that misses on a line whose word memory returns poisoned
+       gets ``StatusPoisoned``. The fill must have read memory, and the
+       eviction that follows must write nothing.
    * - ``atomic_errors``
      - Misaligned 64-bit and 32-bit atomics and the operations 10 and 15
        against a line held in M. Each gets ``StatusUnsupported`` with zero

@@ -205,7 +205,7 @@ path now runs from the registered free count to the tracker command.
 | The prefetcher places no prefetch in the use case 2 window | With 43 to 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so `use_case2_streaming_prefetch` meets the rate but fails its check of used prefetches, and is an expected failure. A prefetch cannot shorten the time that a line holds a tracker, so a stream bound by the trackers gains nothing from it. |
 | The slot store's write port and the in-order srsp queue of a port are the next limits of use case 2 | Memory data takes the single slot write port in 42% of cycles and a WriteBack beat waits for it in 30% (`make profile`, before the last two changes). |
 | A miss can evict a line while its set still has a free way | `fill_evicts_nothing` (expected failure) writes 7 of 8,192 lines to memory during a fill of 16 new lines into each of 128 sets of every bank, and the fill of `flush_time_full_cache` wrote 58 of 32,768, so the dirty flush then writes 32,710 lines. The small `set_fill_evicts_nothing` passes, so the fault needs tracker pressure. The likely cause is that P2 excludes the victim way of the operation at P3 also when that operation hits or is replayed. Not fixed. |
-| A refused (poisoned) atomic still marks its line dirty | The line is written back once more than needed. The bank marks the line dirty when it decides the atomic, before the atomic unit finds the poison, and the unit has no path to the state array. `atomic_refused_keeps_state` (`dv/tests/bank`) is an expected failure at both sizes. ECC injection applies to slot writes only, never to an atomic's row write. |
+| A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 203 ps after synthesis | The whole bank gave 387,154 cells, 54,111 flip-flops, 101 macros and a worst slack of -203 ps (`make synth`, `alq_bank:alq_bank:`, 2 h 34 min beside the tests), on the design before the hits on victims in flight, the free of a drained entry at its credit, the registered acknowledgment and release at P2, and the operand slots of the data path. Its ten worst paths all run from the request inputs from the port ingress (`ing_bank_req_i`) through the bank arbiter's oldest-first choice to its pop outputs (`bank_ing_req_pop_o`), with a quarter of the period outside at each end, so about 1,230 ps of logic. Under the budgets between units this path has less room still. From register to register the worst slack is +474 ps, in the tracker's wait state. Earlier runs stalled in the state machine extraction of Yosys on the snoop engine's register of the completed entry, which a priority mux of constant indices made look like a state machine. It is now an and-or encoder, and the extraction takes seconds. The previous complete run gave -759 ps on a design before the maintenance operations, the operand shrink and the tracker pipelining. |
