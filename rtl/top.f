@@ -2,6 +2,7 @@ rtl/top/alq_port_ingress.sv
 rtl/top/alq_port_egress.sv
 rtl/top/alq_io_pkg.sv
 rtl/top/alq_io_line_buffer.sv
+rtl/top/alq_io_id_chain.sv
 rtl/top/alq_io_write.sv
 rtl/top/alq_io_read.sv
 rtl/top/alq_io_port.sv
@@ -15,6 +16,7 @@ rtl/top/alq_prefetch.sv
 rtl/top/alq_top.sv
 rtl/top/check/alq_port_ingress_chk.sv
 rtl/top/check/alq_port_egress_chk.sv
+rtl/top/check/alq_io_id_chain_chk.sv
 rtl/top/check/alq_io_write_chk.sv
 rtl/top/check/alq_io_read_chk.sv
 rtl/top/check/alq_io_port_chk.sv

@@ -37,7 +37,6 @@ module alq_io_read
   localparam int unsigned RDepth = 8;
   localparam int unsigned RCountW = $clog2(RDepth + 1);
   localparam int unsigned RowW = BeatW + WordsPerBeat + 1;
-  localparam int unsigned IoIds = 1 << IoIdW;
 
   typedef logic [IoReadTagW-1:0] rd_tag_t;
 
@@ -308,54 +307,24 @@ module alq_io_read
 
   // order within an id: a line waits until the previous line of its id has
   // been taken for return, and lines are returned in the order taken
-  rd_tag_t [     IoIds-1:0] tail_tag_q;
-  logic    [     IoIds-1:0] tail_open_q;
-  rd_tag_t [IoReadTags-1:0] prev_q;
-  logic    [IoReadTags-1:0] wait_q;
+  logic    [IoReadTags-1:0] id_wait;
   logic                     take;
   rd_tag_t                  take_tag;
-  logic    [     IoIdW-1:0] take_id;
-  logic    [     IoIdW-1:0] request_id;
-  logic                     tail_taken;
 
-  assign request_id = split_head.id;
-  assign take_id = record_q[take_tag].id;
-  assign tail_taken = take && tail_open_q[request_id] && (tail_tag_q[request_id] == take_tag);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_open_q <= '0;
-    end else begin
-      for (int id = 0; id < IoIds; id++) begin
-        if (request && (request_id == IoIdW'(id))) begin
-          tail_open_q[id] <= 1'b1;
-        end else if (take && (take_id == IoIdW'(id)) && (tail_tag_q[id] == take_tag)) begin
-          tail_open_q[id] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (request) begin
-      tail_tag_q[request_id] <= free_tag;
-      prev_q[free_tag]       <= tail_tag_q[request_id];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int tag = 0; tag < IoReadTags; tag++) begin
-        if (request && (free_tag == IoReadTagW'(tag))) begin
-          wait_q[tag] <= tail_open_q[request_id] && !tail_taken;
-        end else if (take && (prev_q[tag] == take_tag)) begin
-          wait_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
+  alq_io_id_chain #(
+      .Tags(IoReadTags),
+      .TagW(IoReadTagW)
+  ) u_id_chain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .record_i     (request),
+      .record_tag_i (free_tag),
+      .record_id_i  (split_head.id),
+      .release_i    (take),
+      .release_tag_i(take_tag),
+      .release_id_i (record_q[take_tag].id),
+      .wait_o       (id_wait)
+  );
 
   // next line, round robin over the lines that have arrived and are free to go
   logic    [IoReadTags-1:0] taken_q;
@@ -367,7 +336,7 @@ module alq_io_read
 
   always_comb begin
     for (int tag = 0; tag < IoReadTags; tag++) begin
-      take_request[tag] = !free_q[tag] && !taken_q[tag] && !wait_q[tag] && (arrived_q[tag] == '1);
+      take_request[tag] = !free_q[tag] && !taken_q[tag] && !id_wait[tag] && (arrived_q[tag] == '1);
     end
   end
 

@@ -385,54 +385,24 @@ module alq_io_write
 
   // order within an id: a line waits until the previous line of its id has
   // started its commit read, and the commit queue keeps that order
-  txn_t [ IoIds-1:0] tail_tag_q;
-  logic [ IoIds-1:0] tail_open_q;
-  txn_t [IoTags-1:0] prev_q;
-  logic [IoTags-1:0] wait_q;
+  logic [IoTags-1:0] id_wait;
   logic              issue;
   txn_t              issue_tag;
-  logic [ IoIdW-1:0] issue_id;
-  logic [ IoIdW-1:0] record_id;
-  logic              tail_issued;
 
-  assign record_id   = aw_head.id;
-  assign issue_id    = record_q[issue_tag].id;
-  assign tail_issued = issue && tail_open_q[record_id] && (tail_tag_q[record_id] == issue_tag);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_open_q <= '0;
-    end else begin
-      for (int id = 0; id < IoIds; id++) begin
-        if (line_record && (record_id == IoIdW'(id))) begin
-          tail_open_q[id] <= 1'b1;
-        end else if (issue && (issue_id == IoIdW'(id)) && (tail_tag_q[id] == issue_tag)) begin
-          tail_open_q[id] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (line_record) begin
-      tail_tag_q[record_id] <= beat_tag;
-      prev_q[beat_tag]      <= tail_tag_q[record_id];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int tag = 0; tag < IoTags; tag++) begin
-        if (line_record && (beat_tag == TxnW'(tag))) begin
-          wait_q[tag] <= tail_open_q[record_id] && !tail_issued;
-        end else if (issue && (prev_q[tag] == issue_tag)) begin
-          wait_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
+  alq_io_id_chain #(
+      .Tags(IoTags),
+      .TagW(TxnW)
+  ) u_id_chain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .record_i     (line_record),
+      .record_tag_i (beat_tag),
+      .record_id_i  (aw_head.id),
+      .release_i    (issue),
+      .release_tag_i(issue_tag),
+      .release_id_i (record_q[issue_tag].id),
+      .wait_o       (id_wait)
+  );
 
   // commit reads, two rows a line, round robin over the lines free to go
   logic [IoTags-1:0] issued_q;
@@ -442,7 +412,7 @@ module alq_io_write
   txn_t              read_tag_q;
   txn_t              read_tag;
 
-  assign issue_request = sent_q & ready_q & ~wait_q & ~issued_q;
+  assign issue_request = sent_q & ready_q & ~id_wait & ~issued_q;
 
   alq_arb_rr #(
       .N(IoTags)

@@ -429,10 +429,10 @@ async def chain_meets_issue(dut):
     async def watch():
         while True:
             await FallingEdge(dut.clk_i)
-            if dut.u_write.line_record.value and dut.u_write.tail_issued.value:
-                seen["write"] += 1
-            if dut.u_read.request.value and dut.u_read.tail_taken.value:
-                seen["read"] += 1
+            for half in ("write", "read"):
+                chain = getattr(dut, f"u_{half}").u_id_chain
+                if chain.record_i.value and chain.tail_released.value:
+                    seen[half] += 1
 
     cocotb.start_soon(watch())
     for gap in range(40):

@@ -5,21 +5,18 @@ module alq_io_read_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [IoReadTags-1:0]                 free_q,
-    input logic [IoReadTags-1:0][           1:0] arrived_q,
-    input logic [IoReadTags-1:0]                 taken_q,
-    input logic [IoReadTags-1:0]                 wait_q,
-    input logic [IoReadTags-1:0][IoReadTagW-1:0] prev_q,
-    input logic                                  next_valid_q,
-    input logic [IoReadTagW-1:0]                 next_tag_q,
-    input logic                                  cur_valid_q,
-    input logic [IoReadTagW-1:0]                 cur_tag_q,
+    input logic [IoReadTags-1:0]      free_q,
+    input logic [IoReadTags-1:0][1:0] arrived_q,
+    input logic [IoReadTags-1:0]      taken_q,
+    input logic                       next_valid_q,
+    input logic [IoReadTagW-1:0]      next_tag_q,
+    input logic                       cur_valid_q,
+    input logic [IoReadTagW-1:0]      cur_tag_q,
 
     input logic                  rd_req_valid_o,
     input logic                  rd_req_ready_i,
     input logic                  request,
-    input logic [IoReadTagW-1:0] free_tag,
-    input logic [     IoIdW-1:0] request_id,
+    input txn_t                  free_txn,
     input logic [     BankW-1:0] request_bank,
     input logic                  egr_io_dat_valid_i,
     input logic [IoReadTagW-1:0] arrive_tag,
@@ -43,8 +40,7 @@ module alq_io_read_chk
       .armed_o(armed)
   );
 
-  // line states: a taken line is held, and a line waits only for a live
-  // predecessor not yet taken
+  // line states
   a_taken_held :
   assert property (@(posedge clk_i) disable iff (!armed) (taken_q & free_q) == '0);
   a_next_taken :
@@ -57,48 +53,13 @@ module alq_io_read_chk
   a_request_room :
   assert property (@(posedge clk_i) disable iff (!armed) rd_req_valid_o |-> free_q != '0);
 
-  for (genvar tag = 0; tag < IoReadTags; tag++) begin : g_tag
-    a_wait_live :
-    assert property (@(posedge clk_i) disable iff (!armed)
-        wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !taken_q[prev_q[tag]]);
-  end
-
-  // at most one line of an id free to be taken: each requested line not
-  // yet taken other than the id's oldest waits
-  logic [IoReadTags-1:0][IoIdW-1:0] id_q;
-  logic [IoReadTags-1:0]            head;
-  logic [IoReadTags-1:0]            head_twin;
-
-  always_ff @(posedge clk_i) begin
-    if (request) begin
-      id_q[free_tag] <= request_id;
-    end
-  end
-
-  always_comb begin
-    for (int tag = 0; tag < IoReadTags; tag++) begin
-      head[tag] = !free_q[tag] && !taken_q[tag] && !wait_q[tag];
-    end
-    for (int tag = 0; tag < IoReadTags; tag++) begin
-      head_twin[tag] = 1'b0;
-      for (int other = 0; other < IoReadTags; other++) begin
-        if (other != tag && head[tag] && head[other] && id_q[other] == id_q[tag]) begin
-          head_twin[tag] = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_one_head :
-  assert property (@(posedge clk_i) disable iff (!armed) head_twin == '0);
-
   // a txn is requested in a bank only while no line of that bank holds it
   logic txn_reused;
 
   always_comb begin
     txn_reused = 1'b0;
     for (int tag = 0; tag < IoReadTags; tag++) begin
-      if (!free_q[tag] && tag_bank_q[tag] == request_bank && TxnW'(tag) == free_tag[TxnW-1:0]) begin
+      if (!free_q[tag] && tag_bank_q[tag] == request_bank && TxnW'(tag) == free_txn) begin
         txn_reused = 1'b1;
       end
     end
@@ -149,8 +110,6 @@ bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .free_q             (free_q),
     .arrived_q          (arrived_q),
     .taken_q            (taken_q),
-    .wait_q             (wait_q),
-    .prev_q             (prev_q),
     .next_valid_q       (next_valid_q),
     .next_tag_q         (next_tag_q),
     .cur_valid_q        (cur_valid_q),
@@ -158,8 +117,7 @@ bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .rd_req_valid_o     (rd_req_valid_o),
     .rd_req_ready_i     (rd_req_ready_i),
     .request            (request),
-    .free_tag           (free_tag),
-    .request_id         (request_id),
+    .free_txn           (free_tag[TxnW-1:0]),
     .request_bank       (request_bank),
     .egr_io_dat_valid_i (egr_io_dat_valid_i),
     .arrive_tag         (arrive_tag),

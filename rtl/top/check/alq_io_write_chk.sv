@@ -9,23 +9,19 @@ module alq_io_write_chk
     input logic [IoTags-1:0] sent_q,
     input logic [IoTags-1:0] ready_q,
     input logic [IoTags-1:0] issued_q,
-    input logic [IoTags-1:0] wait_q,
-    input txn_t [IoTags-1:0] prev_q,
 
-    input logic             wr_req_valid_o,
-    input logic             wr_req_pop_i,
-    input logic             w_fire,
-    input logic             line_record,
-    input txn_t             beat_tag,
-    input logic [IoIdW-1:0] record_id,
-    input logic             issue,
-    input txn_t             issue_tag,
-    input logic             data_rvalid,
-    input logic             commit_accept,
-    input logic             commit_done,
-    input txn_t             commit_head_tag,
-    input logic             commit_head_beat,
-    input logic [      2:0] commit_count,
+    input logic       wr_req_valid_o,
+    input logic       wr_req_pop_i,
+    input logic       w_fire,
+    input logic       line_record,
+    input logic       issue,
+    input txn_t       issue_tag,
+    input logic       data_rvalid,
+    input logic       commit_accept,
+    input logic       commit_done,
+    input txn_t       commit_head_tag,
+    input logic       commit_head_beat,
+    input logic [2:0] commit_count,
 
     input logic       [NumBanks-1:0] bank_io_ready_valid_i,
     input io_ready_t  [NumBanks-1:0] bank_io_ready_i,
@@ -44,62 +40,11 @@ module alq_io_write_chk
       .armed_o(armed)
   );
 
-  // tag states: a sent line is held, an issued line is sent, and a line waits
-  // only for a live predecessor not yet issued
+  // tag states: a sent line is held, and an issued line is sent
   a_sent_held :
   assert property (@(posedge clk_i) disable iff (!armed) (sent_q & free_q) == '0);
   a_issued_sent :
   assert property (@(posedge clk_i) disable iff (!armed) (issued_q & ~sent_q) == '0);
-
-  for (genvar tag = 0; tag < IoTags; tag++) begin : g_tag
-    a_wait_live :
-    assert property (@(posedge clk_i) disable iff (!armed)
-        wait_q[tag] |-> !free_q[tag] && !free_q[prev_q[tag]] && !issued_q[prev_q[tag]]);
-  end
-
-  // at most one line of an id free to commit: each recorded, unissued line
-  // other than the id's oldest waits
-  logic [IoTags-1:0]            recorded_q;
-  logic [IoTags-1:0][IoIdW-1:0] id_q;
-  logic [IoTags-1:0]            head;
-  logic [IoTags-1:0]            head_twin;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recorded_q <= '0;
-    end else begin
-      for (int tag = 0; tag < IoTags; tag++) begin
-        if (line_record && beat_tag == TxnW'(tag)) begin
-          recorded_q[tag] <= 1'b1;
-        end else if (commit_done && commit_head_tag == TxnW'(tag)) begin
-          recorded_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (line_record) begin
-      id_q[beat_tag] <= record_id;
-    end
-  end
-
-  always_comb begin
-    for (int tag = 0; tag < IoTags; tag++) begin
-      head[tag] = recorded_q[tag] && !issued_q[tag] && !wait_q[tag];
-    end
-    for (int tag = 0; tag < IoTags; tag++) begin
-      head_twin[tag] = 1'b0;
-      for (int other = 0; other < IoTags; other++) begin
-        if (other != tag && head[tag] && head[other] && id_q[other] == id_q[tag]) begin
-          head_twin[tag] = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_one_head :
-  assert property (@(posedge clk_i) disable iff (!armed) head_twin == '0);
 
   // requests and readies
   a_pop_shown :
@@ -122,7 +67,7 @@ module alq_io_write_chk
   // a line is issued once, after its ready, and commits beat 0 then 1
   a_issue_ready :
   assert property (@(posedge clk_i) disable iff (!armed)
-      issue |-> sent_q[issue_tag] && ready_q[issue_tag] && !issued_q[issue_tag] && !wait_q[issue_tag]);
+      issue |-> sent_q[issue_tag] && ready_q[issue_tag] && !issued_q[issue_tag]);
   a_commit_issued :
   assert property (@(posedge clk_i) disable iff (!armed)
       commit_accept |-> sent_q[commit_head_tag] && issued_q[commit_head_tag]);
@@ -157,14 +102,10 @@ bind alq_io_write alq_io_write_chk u_alq_io_write_chk (
     .sent_q                (sent_q),
     .ready_q               (ready_q),
     .issued_q              (issued_q),
-    .wait_q                (wait_q),
-    .prev_q                (prev_q),
     .wr_req_valid_o        (wr_req_valid_o),
     .wr_req_pop_i          (wr_req_pop_i),
     .w_fire                (w_fire),
     .line_record           (line_record),
-    .beat_tag              (beat_tag),
-    .record_id             (record_id),
     .issue                 (issue),
     .issue_tag             (issue_tag),
     .data_rvalid           (data_rvalid),
