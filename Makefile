@@ -49,7 +49,7 @@ SRAM_SYN := rtl/common/syn/alq_sram_macro.sv+rtl/common/syn/alq_sram_sp.sv+$(MAC
 RF_SYN := rtl/common/syn/alq_rf_macro.sv+rtl/common/syn/alq_rf_1r1w.sv+$(MACRO_MODELS)
 
 PREFETCH_SOURCES := rtl/alq_pkg.sv+rtl/common.f+rtl/top/alq_prefetch.sv+rtl/top/check/alq_prefetch_chk.sv
-IO_PORT_SOURCES := rtl/alq_pkg.sv+rtl/common.f+rtl/top/alq_io_pkg.sv+rtl/top/alq_io_line_buffer.sv+rtl/top/alq_io_id_chain.sv+rtl/top/alq_io_write.sv+rtl/top/alq_io_read.sv+rtl/top/alq_io_port.sv+rtl/top/check/alq_io_id_chain_chk.sv+rtl/top/check/alq_io_write_chk.sv+rtl/top/check/alq_io_read_chk.sv+rtl/top/check/alq_io_port_chk.sv
+IO_PORT_SOURCES := rtl/alq_pkg.sv+rtl/common.f+rtl/top/alq_io_pkg.sv+rtl/top/alq_io_line_buffer.sv+rtl/top/alq_io_id_chain.sv+rtl/top/alq_io_out_reg.sv+rtl/top/alq_io_write.sv+rtl/top/alq_io_read.sv+rtl/top/alq_io_port.sv+rtl/top/check/alq_io_id_chain_chk.sv+rtl/top/check/alq_io_write_chk.sv+rtl/top/check/alq_io_read_chk.sv+rtl/top/check/alq_io_port_chk.sv
 
 LINT_TOPS := $(subst ::,:rtl/alq_pkg.sv+rtl/common.f:,$(COMMON_TOPS)) \
 	alq_sram_sp:$(SRAM_SYN):DEPTH=256,WIDTH=496 \

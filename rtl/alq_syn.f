@@ -40,6 +40,7 @@ rtl/top/alq_port_egress.sv
 rtl/top/alq_io_pkg.sv
 rtl/top/alq_io_line_buffer.sv
 rtl/top/alq_io_id_chain.sv
+rtl/top/alq_io_out_reg.sv
 rtl/top/alq_io_write.sv
 rtl/top/alq_io_read.sv
 rtl/top/alq_io_port.sv

@@ -171,17 +171,32 @@ module alq_io_port
       .io_egr_dat_credit_o(io_egr_dat_credit_o)
   );
 
-  // request queues, reads queued per bank and pipe, the single write in flight
-  // toward its bank shown ahead of them
+  // request queues, reads queued per bank and pipe. Each queue drives its bank
+  // from a head register, and the single write in flight is loaded into the
+  // head register of its queue ahead of the reads. A head once loaded stays
+  // until its bank pops it.
   logic [QueueW-1:0] rd_queue;
   logic [QueueW-1:0] wr_queue;
   logic [Queues-1:0] rd_push_ready;
+  logic [Queues-1:0] wr_load;
   logic [Queues-1:0] wr_pop;
+  logic              wr_loaded_q;
 
   assign rd_queue = {bank_of(rd_req.line), rd_req.line[2]};
   assign wr_queue = {bank_of(wr_req.line), wr_req.line[2]};
   assign rd_req_ready = rd_push_ready[rd_queue];
   assign wr_req_pop = wr_pop != '0;
+
+  // the write half offers its write until the bank pops it, so it is loaded once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_loaded_q <= 1'b0;
+    end else if (wr_load != '0) begin
+      wr_loaded_q <= 1'b1;
+    end else if (wr_req_pop) begin
+      wr_loaded_q <= 1'b0;
+    end
+  end
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
     localparam int unsigned Bank = queue / NumPipes;
@@ -190,12 +205,19 @@ module alq_io_port
     logic         rd_valid;
     io_line_req_t rd_head;
     logic         wr_here;
-    logic         shown_q;
-    logic         shown_write_q;
-    logic         show_write;
-    logic         show_read;
+    logic         load;
+    logic         rd_load;
     logic         pop;
-    io_line_req_t head;
+    logic         head_valid_q;
+    logic         head_write_q;
+    io_line_req_t head_q;
+
+    assign pop = bank_io_req_pop_i[Bank][Pipe];
+    assign wr_here = wr_req_valid && !wr_loaded_q && (wr_queue == QueueW'(queue));
+    assign load = !head_valid_q || pop;
+    assign wr_load[queue] = load && wr_here;
+    assign rd_load = load && !wr_here && rd_valid;
+    assign wr_pop[queue] = pop && head_write_q;
 
     /* verilator lint_off PINCONNECTEMPTY */
     alq_fifo #(
@@ -208,45 +230,41 @@ module alq_io_port
         .push_ready_o(rd_push_ready[queue]),
         .push_data_i (rd_req),
         .pop_valid_o (rd_valid),
-        .pop_ready_i (pop && show_read),
+        .pop_ready_i (rd_load),
         .pop_data_o  (rd_head),
         .count_o     ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // once shown, a head stays until its bank pops it
-    assign wr_here = wr_req_valid && (wr_queue == QueueW'(queue));
-    assign show_write = shown_q ? shown_write_q : wr_here;
-    assign show_read = shown_q ? !shown_write_q : (!wr_here && rd_valid);
-    assign pop = bank_io_req_pop_i[Bank][Pipe];
-    assign wr_pop[queue] = pop && show_write;
-    assign head = show_write ? wr_req : rd_head;
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        shown_q       <= 1'b0;
-        shown_write_q <= 1'b0;
-      end else if (pop) begin
-        shown_q <= 1'b0;
-      end else if (show_write || show_read) begin
-        shown_q       <= 1'b1;
-        shown_write_q <= show_write;
+        head_valid_q <= 1'b0;
+        head_write_q <= 1'b0;
+      end else if (load) begin
+        head_valid_q <= wr_here || rd_valid;
+        head_write_q <= wr_here;
       end
     end
 
-    assign io_bank_req_valid_o[Bank][Pipe] = show_write || show_read;
+    always_ff @(posedge clk_i) begin
+      if (wr_load[queue] || rd_load) begin
+        head_q <= wr_here ? wr_req : rd_head;
+      end
+    end
+
+    assign io_bank_req_valid_o[Bank][Pipe] = head_valid_q;
     assign io_bank_req_o[Bank][Pipe] = '{
-            opcode: show_write ? OpIoWrite : OpIoRead,
+            opcode: head_write_q ? OpIoWrite : OpIoRead,
             src: SrcIo,
-            line: head.line,
+            line: head_q.line,
             offset: '0,
-            txn: head.tag,
+            txn: head_q.tag,
             amo_op: AmoSwap,
             amo_size64: 1'b0,
             amo_slot: '0,
-            mask_index: PortW'(head.io_class),
-            io_full: show_write && head.full,
-            age: head.age
+            mask_index: PortW'(head_q.io_class),
+            io_full: head_write_q && head_q.full,
+            age: head_q.age
         };
   end
 

@@ -165,30 +165,45 @@ module alq_io_read
     end
   end
 
-  // split, one beat a cycle, a line request where a line starts
-  logic               split_open_q;
-  logic               split_line_open_q;
-  logic [  PageW-1:0] split_addr_q;
-  logic [AxiLenW-1:0] split_count_q;
-  logic [  PageW-1:0] split_addr;
-  logic [AxiLenW-1:0] split_count;
-  logic [  PageW-1:0] split_next;
-  logic               split_last;
-  logic               split_line_end;
-  logic               split_step;
+  // Split one line a cycle, so that requests run ahead of the R beats and a
+  // late miss is hidden behind the lines already in the buffer. The beats of a
+  // line are counted from its first beat, which only a burst's first line can
+  // start inside a line.
+  logic                split_open_q;
+  logic                split_rest_q;
+  logic [   PageW-1:0] split_addr_q;
+  logic [ AxiLenW-1:0] split_count_q;
+  logic [   PageW-1:0] split_addr;
+  logic [ AxiLenW-1:0] split_count;
+  logic [LineOffW-1:0] split_offset;
+  logic [  LineOffW:0] split_beats;
+  logic [   PageW-1:0] split_wrap_mask;
+  logic [   PageW-1:0] split_line_next;
+  logic [   PageW-1:0] split_next;
+  logic                split_last;
 
   assign split_addr = split_open_q ? split_addr_q : split_head.addr[PageW-1:0];
   assign split_count = split_open_q ? split_count_q : '0;
-  assign split_next = next_beat_addr(split_addr, split_head.size, split_head.len, split_head.burst);
-  assign split_last = split_count == split_head.len;
-  assign split_line_end = split_last
-      || (split_addr[PageW-1:LineOffW] != split_next[PageW-1:LineOffW]);
+  assign split_offset = split_addr[LineOffW-1:0]
+      & ~((LineOffW'(1) << split_head.size) - LineOffW'(1));
+  assign split_beats = ((LineOffW + 1)'(LineBytes) - (LineOffW + 1)'(split_offset))
+      >> split_head.size;
+  assign split_wrap_mask = ((PageW'(split_head.len) + PageW'(1)) << split_head.size) - PageW'(1);
+
+  // a fixed burst, and a wrapping one of at most a line, stay in one line
+  assign split_last = (split_head.burst == BurstFixed)
+      || ((split_head.burst == BurstWrap) && (split_wrap_mask[PageW-1:LineOffW] == '0))
+      || (AxiLenW'(split_beats) > (split_head.len - split_count));
+
+  assign split_line_next = {split_addr[PageW-1:LineOffW] + 1'b1, LineOffW'(0)};
+  assign split_next = (split_head.burst == BurstWrap)
+      ? ((split_addr & ~split_wrap_mask) | (split_line_next & split_wrap_mask))
+      : split_line_next;
 
   assign request_line = {split_head.addr[PaW-1:PageW], split_addr[PageW-1:LineOffW]};
-  assign rd_req_valid_o = split_valid && !split_line_open_q && tag_free;
+  assign rd_req_valid_o = split_valid && tag_free && !split_rest_q;
   assign request = rd_req_valid_o && rd_req_ready_i;
-  assign split_step = split_valid && (split_line_open_q || (tag_free && rd_req_ready_i));
-  assign split_pop = split_step && split_last;
+  assign split_pop = request && split_last;
 
   assign rd_req_o = '{
           line: request_line,
@@ -200,18 +215,26 @@ module alq_io_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      split_open_q      <= 1'b0;
-      split_line_open_q <= 1'b0;
-    end else if (split_step) begin
-      split_open_q      <= !split_last;
-      split_line_open_q <= !split_line_end;
+      split_open_q <= 1'b0;
+    end else if (request) begin
+      split_open_q <= !split_last;
+    end
+  end
+
+  // the egress returns half a line a cycle, so a line every other cycle is
+  // requested, and a faster split would only queue data in the banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_rest_q <= 1'b0;
+    end else begin
+      split_rest_q <= request;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (split_step) begin
+    if (request) begin
       split_addr_q  <= split_next;
-      split_count_q <= split_count + AxiLenW'(1);
+      split_count_q <= split_count + AxiLenW'(split_beats);
     end
   end
 
@@ -436,9 +459,12 @@ module alq_io_read
     end
   end
 
-  // r beats
+  // r beats, the oldest in a register that drives the channel
   logic    [1:0] out_poison;
   r_beat_t       out_beat;
+  logic          r_queued_valid;
+  r_beat_t       r_queued;
+  logic          r_load;
   r_beat_t       r_head;
 
   assign out_poison = out_meta.upper ? data_rrow.poison[3:2] : data_rrow.poison[1:0];
@@ -458,10 +484,23 @@ module alq_io_read
       .push_valid_i(data_rvalid),
       .push_ready_o(),
       .push_data_i (out_beat),
-      .pop_valid_o (r_valid_o),
-      .pop_ready_i (r_ready_i),
-      .pop_data_o  (r_head),
+      .pop_valid_o (r_queued_valid),
+      .pop_ready_i (r_load),
+      .pop_data_o  (r_queued),
       .count_o     (r_count)
+  );
+
+  alq_io_out_reg #(
+      .WIDTH($bits(r_beat_t))
+  ) u_r_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (r_queued_valid),
+      .in_data_i  (r_queued),
+      .in_take_o  (r_load),
+      .out_valid_o(r_valid_o),
+      .out_data_o (r_head),
+      .out_done_i (r_valid_o && r_ready_i)
   );
 
   assign r_id_o   = r_head.id;

@@ -40,6 +40,7 @@ module alq_io_write
   localparam int unsigned AwDepth = 4;
   localparam int unsigned IoIds = 1 << IoIdW;
   localparam int unsigned BDepth = 16;
+  localparam int unsigned BCountW = $clog2(BDepth + 1);
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
   localparam int unsigned HalfBytes = BeatW / 8;
@@ -153,7 +154,9 @@ module alq_io_write
   assign next_addr = next_beat_addr(beat_addr, aw_head.size, aw_head.len, aw_head.burst);
   assign beat_line_end = w_last_i || (beat_addr[PageW-1:LineOffW] != next_addr[PageW-1:LineOffW]);
 
-  assign w_ready_o = init_done_i && aw_head_valid && (line_open_q || tag_free);
+  // W needs no init_done term, since no burst is queued before initialisation
+  // ends, and the input has too little of its budget left to reach this output
+  assign w_ready_o = aw_head_valid && (line_open_q || tag_free);
   assign w_fire = w_valid_i && w_ready_o;
   assign aw_pop = w_fire && w_last_i;
   assign line_start = w_fire && !line_open_q;
@@ -476,9 +479,14 @@ module alq_io_write
     end
   end
 
-  // commit beats waiting for their bank
+  // commit beats waiting for their bank; the oldest is moved into a register
+  // that drives the bank, because the queue's read mux is too slow for the
+  // output budget
   logic         [HalfBytes-1:0] out_strobe;
   commit_beat_t                 out_beat;
+  logic                         queued_valid;
+  commit_beat_t                 queued;
+  logic                         head_load;
   logic                         head_valid;
   // the tag is read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -513,10 +521,23 @@ module alq_io_write
       .push_valid_i(data_rvalid),
       .push_ready_o(),
       .push_data_i (out_beat),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (commit_accept),
-      .pop_data_o  (head),
+      .pop_valid_o (queued_valid),
+      .pop_ready_i (head_load),
+      .pop_data_o  (queued),
       .count_o     (commit_count)
+  );
+
+  alq_io_out_reg #(
+      .WIDTH($bits(commit_beat_t))
+  ) u_commit_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queued_valid),
+      .in_data_i  (queued),
+      .in_take_o  (head_load),
+      .out_valid_o(head_valid),
+      .out_data_o (head),
+      .out_done_i (commit_accept)
   );
 
   // a burst's last beat is held back while the b queue is full, which only the
@@ -534,9 +555,12 @@ module alq_io_write
 
   // b, with a failure flag per id because the lines of bursts of different ids
   // commit interleaved
-  logic [IoIds-1:0] burst_fail_q;
-  logic             head_fail;
-  logic             b_push;
+  logic [  IoIds-1:0] burst_fail_q;
+  logic               head_fail;
+  logic               b_push;
+  logic               b_push_q;
+  logic [  IoIdW+1:0] b_entry_q;
+  logic [BCountW-1:0] b_count;
 
   assign head_fail = burst_fail_q[head.id] || head.fail;
   assign b_push = commit_done && head.last;
@@ -549,19 +573,38 @@ module alq_io_write
     end
   end
 
+  // the response enters the b queue a cycle after its commit, because the
+  // commit ready arrives too late for the queue's slot enables; the room
+  // counts the response on its way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_push_q <= 1'b0;
+    end else begin
+      b_push_q <= b_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_push) begin
+      b_entry_q <= {head.id, head_fail ? RespSlvErr : RespOkay};
+    end
+  end
+
+  assign b_space = (BCountW'(b_count) + BCountW'(b_push_q)) < BCountW'(BDepth);
+
   alq_fifo #(
       .DEPTH(BDepth),
       .WIDTH(IoIdW + 2)
   ) u_b_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(b_push),
-      .push_ready_o(b_space),
-      .push_data_i ({head.id, head_fail ? RespSlvErr : RespOkay}),
+      .push_valid_i(b_push_q),
+      .push_ready_o(),
+      .push_data_i (b_entry_q),
       .pop_valid_o (b_valid_o),
       .pop_ready_i (b_ready_i),
       .pop_data_o  ({b_id_o, b_resp_o}),
-      .count_o     ()
+      .count_o     (b_count)
   );
 
   /* verilator lint_on PINCONNECTEMPTY */

@@ -193,11 +193,12 @@ async def stream(env, write, ids, lines, base):
     return tasks
 
 
-async def measure(env, write_ids, read_ids, lines=256):
+async def measure(env, write_ids, read_ids, lines=256, middle=False):
     dut = env.dut
     counts = {"w": 0, "r": 0}
     first = {}
     last = {}
+    cycles = {"w": [], "r": []}
     running = True
 
     async def count():
@@ -209,6 +210,7 @@ async def measure(env, write_ids, read_ids, lines=256):
                 ).value
                 if handshake:
                     counts[name] += 1
+                    cycles[name].append(env.cycle)
                     first.setdefault(name, env.cycle)
                     last[name] = env.cycle
 
@@ -223,6 +225,15 @@ async def measure(env, write_ids, read_ids, lines=256):
     running = False
     await ClockCycles(dut.clk_i, 2)
     counter.cancel()
+    if middle:
+        # the middle 80% of the beats, leaving out the start and the drain
+        rates = {}
+        for name, seen in cycles.items():
+            if seen:
+                low = len(seen) // 10
+                high = len(seen) - low - 1
+                rates[name] = (high - low) / (seen[high] - seen[low])
+        return rates
     return {name: counts[name] / (last[name] - first[name] + 1) for name in counts if name in first}
 
 
@@ -449,21 +460,35 @@ async def chain_meets_issue(dut):
     assert seen["write"] > 0 and seen["read"] > 0, seen
 
 
-@cocotb.test()
-async def read_miss_throughput(dut):
-    # every line answers as a miss does at the top level, 165 cycles after its pop
-    env = IoEnv(dut, 114, latency=(165, 165))
+async def read_misses(dut, seed, latency, floor, middle=False):
+    env = IoEnv(dut, seed, latency=latency)
     await env.start(raw=False)
     env.model.pop_rate = 1.0
     results = {}
-    results["read misses, one id"] = (await measure(env, [], [0]))["r"]
-    results["read misses, four ids"] = (await measure(env, [], [4, 5, 6, 7]))["r"]
+    results["one id"] = (await measure(env, [], [0], middle=middle))["r"]
+    results["four ids"] = (await measure(env, [], [4, 5, 6, 7], middle=middle))["r"]
     for name, rate in results.items():
-        dut._log.info(f"throughput {name}: {rate:.3f} beats a cycle")
+        dut._log.info(f"throughput read misses, latency {latency}, {name}: {rate:.3f} beats a cycle")
     env.check()
-    assert env.model.stats["reads_in_flight"] > 32, env.model.stats
     for name, rate in results.items():
-        assert rate >= 0.95, f"{name}: {rate:.3f} beats a cycle"
+        assert rate >= floor, f"{name}: {rate:.3f} beats a cycle"
+    return env
+
+
+@cocotb.test()
+async def read_miss_throughput(dut):
+    # every line answers as a miss does at the top level, 165 cycles after its pop
+    env = await read_misses(dut, 114, (165, 165), 0.95)
+    assert env.model.stats["reads_in_flight"] > 32, env.model.stats
+
+
+@cocotb.test()
+async def read_miss_jitter_throughput(dut):
+    # miss latencies spread over 40 cycles, as memory gives them at the top level;
+    # the middle 80% of the beats leaves out the start, where no line is ahead yet
+    env = await read_misses(dut, 117, (150, 190), 1.0, middle=True)
+    # more lines in flight than the slowest miss needs at one line every four cycles
+    assert env.model.stats["reads_in_flight"] > 56, env.model.stats
 
 
 @cocotb.test()

@@ -26,8 +26,7 @@ module alq_io_read_chk
     input logic                  io_egr_dat_credit_o,
     input logic                  data_rvalid,
     input logic [           3:0] r_count,
-    input logic                  r_ready_i,
-    input logic                  r_valid_o
+    input logic                  r_load
 );
 
   localparam int unsigned CreditCountW = $clog2(MaxL1Credits + 1);
@@ -96,8 +95,7 @@ module alq_io_read_chk
 
   // r queue
   a_r_room :
-  assert property (@(posedge clk_i) disable iff (!armed)
-      data_rvalid |-> r_count < 4'd8 || (r_valid_o && r_ready_i));
+  assert property (@(posedge clk_i) disable iff (!armed) data_rvalid |-> r_count < 4'd8 || r_load);
   a_request_held :
   assert property (@(posedge clk_i) disable iff (!armed)
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o);
@@ -127,6 +125,5 @@ bind alq_io_read alq_io_read_chk u_alq_io_read_chk (
     .io_egr_dat_credit_o(io_egr_dat_credit_o),
     .data_rvalid        (data_rvalid),
     .r_count            (r_count),
-    .r_ready_i          (r_ready_i),
-    .r_valid_o          (r_valid_o)
+    .r_load             (r_load)
 );

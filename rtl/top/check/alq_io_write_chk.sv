@@ -18,6 +18,7 @@ module alq_io_write_chk
     input txn_t       issue_tag,
     input logic       data_rvalid,
     input logic       commit_accept,
+    input logic       head_load,
     input logic       commit_done,
     input txn_t       commit_head_tag,
     input logic       commit_head_beat,
@@ -89,7 +90,7 @@ module alq_io_write_chk
       commit_done == (commit_accept && commit_head_beat));
   a_commit_fifo_room :
   assert property (@(posedge clk_i) disable iff (!armed)
-      data_rvalid |-> commit_count < 3'd4 || commit_accept);
+      data_rvalid |-> commit_count < 3'd4 || head_load);
   a_b_room :
   assert property (@(posedge clk_i) disable iff (!armed) b_push |-> b_space);
 
@@ -110,6 +111,7 @@ bind alq_io_write alq_io_write_chk u_alq_io_write_chk (
     .issue_tag             (issue_tag),
     .data_rvalid           (data_rvalid),
     .commit_accept         (commit_accept),
+    .head_load             (head_load),
     .commit_done           (commit_done),
     .commit_head_tag       (head.tag),
     .commit_head_beat      (head.commit.beat),
