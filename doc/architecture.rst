@@ -795,65 +795,82 @@ write half (``alq_io_write``) with 32 line tags and a read half
 freed when the line is done, so tags are freed out of order. A write tag is
 the ``txn`` of the line request. A read tag is the ``txn`` with one more bit,
 because the ``txn`` of a read need only be unique in its bank, so read tags
-and write tags are separate spaces. Beat addresses
-are stepped in the 4 KB page with one 12-bit adder, and a new line starts at
-every beat whose line differs from the beat before.
+and write tags are separate spaces. Beat addresses are stepped in the 4 KB
+page with one 12-bit adder.
 
-Each half keeps the order within an AXI ID with a chain through its tags.
-Per ID it holds the tag of the ID's youngest line and whether that line is
-still open, and per tag the tag of the line before it of the same ID and a
-wait flag. A line that is recorded while the ID's previous line is open waits,
-and the flag is cleared when that line leaves (its commit read for a write,
-its move into the return pipeline for a read). Lines of different IDs wait
-for nothing of each other.
+Each half keeps the order within an AXI ID with its own instance of one
+chain module (``alq_io_id_chain``). Per ID it holds the tag of the ID's
+youngest line and whether that line is still open, and per tag the tag of
+the line before it of the same ID and a wait flag. A line that is recorded
+while the ID's previous line is open waits, and the flag is cleared when that
+line is released (its commit read for a write, its move into the return
+pipeline for a read). A line recorded in the cycle in which the previous
+line is released does not wait. Lines of different IDs wait for nothing of
+each other.
+
+Request heads
+~~~~~~~~~~~~~
+
+Requests reach the banks through eight queues, one per bank and pipe. Each
+queue drives its bank from a head register, so the request outputs come
+straight from flops. A head register is loaded when it is empty or popped,
+with the write in flight if that write belongs to the queue and has not been
+loaded yet, and otherwise with the oldest read of the queue's four-entry
+read queue. A head once loaded stays until its bank pops it. A write is
+therefore shown to its bank in the cycle after its half offers it, and a read
+one cycle later through its read queue. A queue can be popped every cycle.
 
 Writes
 ~~~~~~
 
 AW bursts wait in a four-entry queue. W beats are taken only for the burst at
-its head, and a beat that starts a line needs a free write tag. Each beat is
-written into the line buffer, a 64-row by 256-bit register file with a bit
-mask, at the row of its tag and half line, so a later beat to the same bytes
-overwrites the earlier one. The byte strobes of the line being assembled are
-collected in a register. At the line's last beat the strobes go to a 32-row
-strobe buffer, a record of the line (address, I/O class, full flag, last
-line of the burst, ID, age) is kept for the tag, and the tag joins the send
-queue.
+its head, and a beat that starts a line needs a free write tag. ``WREADY``
+does not look at the initialisation flag, because no burst can be queued
+before initialisation ends. Each beat is written into the line buffer, a
+64-row by 256-bit register file with a bit mask, at the row of its tag and
+half line, so a later beat to the same bytes overwrites the earlier one. The
+byte strobes of the line being assembled are collected in a register. At the
+line's last beat the strobes go to a 32-row strobe buffer, a record of the
+line (address, I/O class, full flag, last line of the burst, ID, age) is kept
+for the tag, and the tag joins the send queue.
 
 Lines are sent in the order of the send queue, one at a time. The next line
-is shown to its bank only after the previous one has been popped, only when
-no sent and uncommitted write has the same line, and only when the last write
-popped by that bank has been accepted. That compare covers all 32 records and
-is registered, so a line waits at least one cycle after the previous pop. A
-flag per bank is set by the pop of a write and cleared by the bank's
-acceptance, about five cycles later when an entry is free. Two writes to one
-line are therefore never in a bank together and commit in the order of their
-last beats, and a bank never holds a write younger than one still waiting
-there for its entry.
+is offered only after the previous one has been popped by its bank, only
+when no sent and uncommitted write has the same line, and only when the last
+write popped by that bank has been accepted. That compare covers all 32
+records and is registered, so a line waits at least one cycle after the
+previous pop. A flag per bank is set by the pop of a write and cleared by the
+bank's acceptance, about five cycles later when an entry is free. Two writes
+to one line are therefore never in a bank together and commit in the order
+of their last beats, and a bank never holds a write younger than one still
+waiting there for its entry.
 
 Write ready from the four banks is recorded per tag, with the tracker entry
 and the fill status. A line may commit once it is ready and not waiting for an
 earlier line of its ID, and a round-robin choice over the tags picks one such
 line. The commit reader fetches its two rows and strobes into a four-beat
-commit queue, and the queue's head is offered to its bank until accepted.
-Because the queue keeps the order of the reads, the lines of one ID commit in
-the order of their chain. The B response of a burst is queued when the second
-commit beat of its last line is accepted, and carries ``SLVERR`` when any of
-its lines had a failed fill, collected in a flag per ID because the lines of
-bursts of different IDs commit interleaved. The B queue holds 16 responses,
-and the last commit beat of a burst waits while it is full.
+commit queue. The oldest beat moves into a commit register, which is offered
+to its bank until accepted. Because the queue keeps the order of the reads,
+the lines of one ID commit in the order of their chain. The B response of a
+burst is queued in the cycle after the second commit beat of its last line
+is accepted, and carries ``SLVERR`` when any of its lines had a failed fill,
+collected in a flag per ID because the lines of bursts of different IDs
+commit interleaved. The B queue holds 16 responses, and the last commit beat
+of a burst waits while the queue and the response on its way fill it.
 
 Reads
 ~~~~~
 
-An AR burst is put into a four-entry split queue. The splitter walks the
-burst one beat a cycle and, at each new line, takes a free read tag whose
-``txn`` no other read line of the same bank holds, records
-where the line's beats start (ID, address, size, burst type, length and the
-beat count so far) and pushes a line request into one of eight four-entry
-queues, by bank and pipe. Each queue's head is shown to its bank. A write
-shown to the same bank and pipe goes first, and a head once shown stays until
-popped.
+An AR burst is put into a four-entry split queue. The splitter cuts the
+burst into lines, at most one line every other cycle. For each line it takes
+a free read tag whose ``txn`` no other read line of the same bank holds,
+records where the line's beats start (ID, address, size, burst type, length
+and the beat count so far) and pushes a line request into the read queue of
+its bank and pipe. The number of beats in a line follows from the offset of
+its first beat and the beat size. A ``FIXED`` burst and a ``WRAP`` burst of at
+most 64 bytes are one line. A larger ``WRAP`` burst steps through its wrap
+window line by line and returns to the window's start, so its first line can
+be requested twice.
 
 Read data arrives from the I/O egress as two 256-bit beats per line. The
 upper tag bit, kept per bank and ``txn`` when the line is requested, is found
@@ -868,8 +885,8 @@ its current line from the line's record, one R beat a cycle, reads the row of
 each beat, and frees the tag with the line's last beat, in the same cycle
 loading the next line from the next register. R beats of one burst therefore
 leave in order, and bursts of different IDs interleave at line boundaries.
-R beats pass through an eight-entry queue, and ``RREADY`` back-pressure never
-reaches the banks.
+R beats pass through an eight-entry queue into an output register, and
+``RREADY`` back-pressure never reaches the banks.
 
 Throughput
 ~~~~~~~~~~
@@ -880,18 +897,28 @@ line's first beat to its commit, and the 64 read tags 256 cycles from a line's
 request to its last R beat, which covers a read miss (a memory round trip of
 150 cycles plus about 25 cycles in the bank and the port). A stream that falls
 in one bank is held to 32 read lines by its ``txn`` space, but consecutive
-lines go to different banks. The measured figures are in the specification's
-I/O slave section.
+lines go to different banks.
 
-Synthesized alone at 480 MHz (``make synth SYNTH_BUILDS=alq_io_port:alq_io_port:``)
-with per-ID completion and 64 read lines, the port had 81,994 cells, 13,844
-flip-flops and 10 register-file macros, with a worst setup slack of -62 ps at
-the slow corner before placement. The failing paths ran from ``ARADDR``
-through the split queue, the bank of the line and the choice of a read tag
-over all 64 tags to a bank request output, with a quarter cycle of external
-delay at each end. The lowest open tag of every bank is now chosen from
-registers, so that only a select by the line's bank remains on that path.
-That version has not been synthesized.
+For full-line bursts the splitter requests lines twice as fast as they are
+returned, until the read tags run out, so a stream of misses builds up lines in the reorder
+buffer and a line whose miss takes longer than the one before does not stall
+the R channel. A splitter that keeps to the R rate loses a cycle whenever a
+miss takes longer than every miss before it. A faster split than one line
+every other cycle would only queue data in the banks, because the egress
+returns half a line a cycle. The measured figures are in the specification's
+I/O slave section. With the banks answering every read after 150 to 190
+cycles, the port alone returns 1.000 R beat a cycle over the middle 80% of
+the beats, from one ID and from four (``make test``, ``dv/tests/io_port``,
+case ``read_miss_jitter_throughput``). At the top level, full-line reads of
+lines that miss in the L2 return 1.000 R beat a cycle from one ID and from
+eight (``make test``, case ``io_throughput_read_miss``).
+
+Synthesized alone at 480 MHz under the budgets between units (``make synth
+SYNTH_BUILDS="alq_io_port:alq_io_port:" SYN_CORES=1``), the port has
+84,033 cells, 14,829 flip-flops and 10 register-file macros, with a worst
+setup slack of +60 ps at the slow corner before placement. The worst path runs from
+the initialisation flag to ``AWREADY`` and ``ARREADY``, for which the budgets
+leave 130 ps.
 
 Memory interface
 ----------------
@@ -1907,10 +1934,10 @@ SYN_CORES=1`` run of the unit's own build entry under the budgets above.
      - 0
      - −375 (missed)
    * - I/O port
-     - 54,798
-     - 9,518
+     - 84,033
+     - 14,829
      - 10
-     - −549 (missed)
+     - +60
    * - port egress
      - 25,861
      - 3,548
@@ -1951,9 +1978,10 @@ fall-through, and no FIFO does so now. The ingress misses on its queue
 heads, which are read through the index FIFO's read pointer and a select of
 the sixteen entries, and are then matched against the operand queue for an
 atomic (855 ps against 500 ps). Meeting the registered class needs a head
-register per queue. The I/O port misses on its request to the banks, whose payload is
-selected from the write queue through the send pointer and the choice
-between a write and a read (1,029 ps against 500 ps). The egress missed on its dat output, a select of the
+register per queue. The I/O port missed by 1,015 ps on its request to the
+banks, whose payload was selected from the write records through the send
+pointer and the bank of the line, and each of its queues now drives its bank
+from a head register. The egress missed on its dat output, a select of the
 twelve buffer slots by the binary read pointer, which is now a one-hot copy
 of it. The maintenance engine missed on paths from the start input to the
 drain and done outputs, which are now taken off the start. The prefetcher

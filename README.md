@@ -130,8 +130,9 @@ requirements.
 | Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | rate met, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
-| I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 0.999 and 0.998 (missed) | `make test` (`io_throughput_read_miss`) |
+| I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput_read_miss`) |
 | I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
+| I/O slave alone, full-line reads that miss with the banks answering after 150 to 190 cycles, R beats per cycle over the middle 80% of the beats, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_jitter_throughput`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
 | Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,769 cycles before this release's bank changes, and passed on the merged design, with the lines written equal to the lines dirty in the model | `make test` (`flush_time_full_cache`) |
@@ -140,7 +141,7 @@ requirements.
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 27,212 cells, 0, 0, setup +29.5 ps and +140.5 ps, hold +72.5 ps and +21.9 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl:`, 1 h 34 min), on the version before the split into three modules |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -203 ps (missed) from the ingress request inputs to the arbiter's pop outputs, +474 ps from register to register; 387,154 cells, 54,111 flip-flops, 101 macros, on the design before this release's bank changes | `make synth` (`alq_bank:alq_bank:`) |
-| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more, except the port ingress at -375 ps and the I/O port at -549 ps (missed) | `make synth`, see the table below |
+| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more, except the port ingress at -375 ps (missed) | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
@@ -168,8 +169,8 @@ are timed in the whole bank. Rows marked "earlier" are kept for comparison.
 |---|---|---|---|---|---|
 | Port ingress | `alq_port_ingress:alq_port_ingress:` | 50,511 | 6,240 | 0 | -375 ps (missed) |
 | Port egress | `alq_port_egress:alq_port_egress:` | 25,861 | 3,548 | 0 | +78 ps |
-| I/O port, in-order completion | `alq_io_port:alq_io_port:` | 54,798 | 9,518 | 10 | -549 ps (missed) |
-| I/O port, per-ID completion, quarter-period ports | `alq_io_port:alq_io_port:` | 81,994 | 13,844 | 10 | -62 ps (missed) |
+| I/O port | `alq_io_port:alq_io_port:` | 84,033 | 14,829 | 10 | +60 ps |
+| I/O port, earlier, request payload selected from the write records | `alq_io_port:alq_io_port:` | 82,047 | 13,844 | 10 | -1,015 ps (missed) |
 | Memory interface | `alq_mem_if:alq_mem_if:` | 49,217 | 7,002 | 1 | +108 ps |
 | Control | `alq_ctrl:alq_ctrl:` | 20,413 | 3,343 | 0 | +145 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 14,635 | 2,757 | 0 | +24 ps |
@@ -186,10 +187,7 @@ are timed in the whole bank. Rows marked "earlier" are kept for comparison.
 
 Each figure was measured on the unit as its own change left it, before the
 changes of this release were merged into one design. The control row
-predates its split into three modules and the forwarded-atomic counter. The
-per-ID I/O port was measured before its lowest open read tag was picked from
-registers, with the old quarter-period port delays, and the I/O port has not
-been timed under the budgets since. The victim buffer, atomic unit, tracker
+predates its split into three modules and the forwarded-atomic counter. The victim buffer, atomic unit, tracker
 and snoop engine rows predate the hits on victims in flight, the
 forwarded-atomic count, the free of a drained entry at its credit and the
 registered acknowledgment, and the snoop engine's and-or encoder. In the
@@ -209,11 +207,10 @@ path now runs from the registered free count to the tracker command.
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 203 ps after synthesis | The whole bank gave 387,154 cells, 54,111 flip-flops, 101 macros and a worst slack of -203 ps (`make synth`, `alq_bank:alq_bank:`, 2 h 34 min beside the tests), on the design before the hits on victims in flight, the free of a drained entry at its credit, the registered acknowledgment and release at P2, and the operand slots of the data path. Its ten worst paths all run from the request inputs from the port ingress (`ing_bank_req_i`) through the bank arbiter's oldest-first choice to its pop outputs (`bank_ing_req_pop_o`), with a quarter of the period outside at each end, so about 1,230 ps of logic. Under the budgets between units this path has less room still. From register to register the worst slack is +474 ps, in the tracker's wait state. Earlier runs stalled in the state machine extraction of Yosys on the snoop engine's register of the completed entry, which a priority mux of constant indices made look like a state machine. It is now an and-or encoder, and the extraction takes seconds. The previous complete run gave -759 ps on a design before the maintenance operations, the operand shrink and the tracker pipelining. |
-| Two units miss their budgets between units | Under the budget rule of the architecture chapter (Synthesis, Budgets between units), the port ingress misses by 375 ps, because each queue head reaches its output through the index FIFO and a 16-entry select, and needs a head register per queue. The I/O port misses by 549 ps on its request to the banks (`make synth`). The whole bank has not been timed under the budgets. Bank parts synthesized alone keep a quarter cycle at each port. |
+| The port ingress misses its budgets between units | Under the budget rule of the architecture chapter (Synthesis, Budgets between units), the port ingress misses by 375 ps, because each queue head reaches its output through the index FIFO and a 16-entry select, and needs a head register per queue (`make synth`). The whole bank has not been timed under the budgets. Bank parts synthesized alone keep a quarter cycle at each port. |
 | `make pnr` has not passed | `alq_ctrl` is routed (see the results), on its version before the split into three modules and the forwarded-atomic counter. The memory interface at reduced size (`alq_mem_if_t16`) stopped in clock tree synthesis in its first attempt, because hold repair reached the resizer's buffer limit (`RSZ-0060`) under the 100 ps minimum delay of every port. The reduced bank was not started, because its layout needs about 18 GB beside the whole-bank synthesis, and its parts were not routed one by one either. |
-| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 45% with its per-line and per-ID state. |
+| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% with its per-line and per-ID state and its head and output registers. |
 | `alq_tracker.sv` and `alq_bank_pipe.sv` are past the 600-line split guide | The tracker holds the entry phases of every request kind. The lookup pipe keeps 626 lines of logic after P1 and P2 moved into `alq_bank_lookup`. |
-| I/O read misses stream at 0.995 beats a cycle from one ID and 0.999 from eight | With the memory latency jitter of the top-level test, one ID reads 0.999 and eight IDs 0.998 R beats a cycle (`io_throughput_read_miss`, expected failure). The I/O slave alone streams at 1.000 with the banks answering after a fixed 165 cycles. The gap has not been analysed, and the eight I/O dat credits are the first suspect. |
 | A write of the I/O slave that waits for an older write of its line holds back the sending of every later write | Writes are sent to the banks in the order of their last W beats, one at a time, which keeps the deadlock rules of the interface specification. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
