@@ -40,6 +40,7 @@ module alq_io_write
   localparam int unsigned AwDepth = 4;
   localparam int unsigned IoIds = 1 << IoIdW;
   localparam int unsigned BDepth = 16;
+  localparam int unsigned BCountW = $clog2(BDepth + 1);
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned CommitCountW = $clog2(CommitDepth + 1);
   localparam int unsigned HalfBytes = BeatW / 8;
@@ -153,7 +154,9 @@ module alq_io_write
   assign next_addr = next_beat_addr(beat_addr, aw_head.size, aw_head.len, aw_head.burst);
   assign beat_line_end = w_last_i || (beat_addr[PageW-1:LineOffW] != next_addr[PageW-1:LineOffW]);
 
-  assign w_ready_o = init_done_i && aw_head_valid && (line_open_q || tag_free);
+  // W needs no init_done term, since no burst is queued before initialisation
+  // ends, and the input has too little of its budget left to reach this output
+  assign w_ready_o = aw_head_valid && (line_open_q || tag_free);
   assign w_fire = w_valid_i && w_ready_o;
   assign aw_pop = w_fire && w_last_i;
   assign line_start = w_fire && !line_open_q;
@@ -385,54 +388,24 @@ module alq_io_write
 
   // order within an id: a line waits until the previous line of its id has
   // started its commit read, and the commit queue keeps that order
-  txn_t [ IoIds-1:0] tail_tag_q;
-  logic [ IoIds-1:0] tail_open_q;
-  txn_t [IoTags-1:0] prev_q;
-  logic [IoTags-1:0] wait_q;
+  logic [IoTags-1:0] id_wait;
   logic              issue;
   txn_t              issue_tag;
-  logic [ IoIdW-1:0] issue_id;
-  logic [ IoIdW-1:0] record_id;
-  logic              tail_issued;
 
-  assign record_id   = aw_head.id;
-  assign issue_id    = record_q[issue_tag].id;
-  assign tail_issued = issue && tail_open_q[record_id] && (tail_tag_q[record_id] == issue_tag);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_open_q <= '0;
-    end else begin
-      for (int id = 0; id < IoIds; id++) begin
-        if (line_record && (record_id == IoIdW'(id))) begin
-          tail_open_q[id] <= 1'b1;
-        end else if (issue && (issue_id == IoIdW'(id)) && (tail_tag_q[id] == issue_tag)) begin
-          tail_open_q[id] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (line_record) begin
-      tail_tag_q[record_id] <= beat_tag;
-      prev_q[beat_tag]      <= tail_tag_q[record_id];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int tag = 0; tag < IoTags; tag++) begin
-        if (line_record && (beat_tag == TxnW'(tag))) begin
-          wait_q[tag] <= tail_open_q[record_id] && !tail_issued;
-        end else if (issue && (prev_q[tag] == issue_tag)) begin
-          wait_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
+  alq_io_id_chain #(
+      .Tags(IoTags),
+      .TagW(TxnW)
+  ) u_id_chain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .record_i     (line_record),
+      .record_tag_i (beat_tag),
+      .record_id_i  (aw_head.id),
+      .release_i    (issue),
+      .release_tag_i(issue_tag),
+      .release_id_i (record_q[issue_tag].id),
+      .wait_o       (id_wait)
+  );
 
   // commit reads, two rows a line, round robin over the lines free to go
   logic [IoTags-1:0] issued_q;
@@ -442,7 +415,7 @@ module alq_io_write
   txn_t              read_tag_q;
   txn_t              read_tag;
 
-  assign issue_request = sent_q & ready_q & ~wait_q & ~issued_q;
+  assign issue_request = sent_q & ready_q & ~id_wait & ~issued_q;
 
   alq_arb_rr #(
       .N(IoTags)
@@ -506,9 +479,14 @@ module alq_io_write
     end
   end
 
-  // commit beats waiting for their bank
+  // commit beats waiting for their bank; the oldest is moved into a register
+  // that drives the bank, because the queue's read mux is too slow for the
+  // output budget
   logic         [HalfBytes-1:0] out_strobe;
   commit_beat_t                 out_beat;
+  logic                         queued_valid;
+  commit_beat_t                 queued;
+  logic                         head_load;
   logic                         head_valid;
   // the tag is read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -543,10 +521,23 @@ module alq_io_write
       .push_valid_i(data_rvalid),
       .push_ready_o(),
       .push_data_i (out_beat),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (commit_accept),
-      .pop_data_o  (head),
+      .pop_valid_o (queued_valid),
+      .pop_ready_i (head_load),
+      .pop_data_o  (queued),
       .count_o     (commit_count)
+  );
+
+  alq_io_out_reg #(
+      .WIDTH($bits(commit_beat_t))
+  ) u_commit_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queued_valid),
+      .in_data_i  (queued),
+      .in_take_o  (head_load),
+      .out_valid_o(head_valid),
+      .out_data_o (head),
+      .out_done_i (commit_accept)
   );
 
   // a burst's last beat is held back while the b queue is full, which only the
@@ -564,9 +555,12 @@ module alq_io_write
 
   // b, with a failure flag per id because the lines of bursts of different ids
   // commit interleaved
-  logic [IoIds-1:0] burst_fail_q;
-  logic             head_fail;
-  logic             b_push;
+  logic [  IoIds-1:0] burst_fail_q;
+  logic               head_fail;
+  logic               b_push;
+  logic               b_push_q;
+  logic [  IoIdW+1:0] b_entry_q;
+  logic [BCountW-1:0] b_count;
 
   assign head_fail = burst_fail_q[head.id] || head.fail;
   assign b_push = commit_done && head.last;
@@ -579,19 +573,38 @@ module alq_io_write
     end
   end
 
+  // the response enters the b queue a cycle after its commit, because the
+  // commit ready arrives too late for the queue's slot enables; the room
+  // counts the response on its way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_push_q <= 1'b0;
+    end else begin
+      b_push_q <= b_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_push) begin
+      b_entry_q <= {head.id, head_fail ? RespSlvErr : RespOkay};
+    end
+  end
+
+  assign b_space = (BCountW'(b_count) + BCountW'(b_push_q)) < BCountW'(BDepth);
+
   alq_fifo #(
       .DEPTH(BDepth),
       .WIDTH(IoIdW + 2)
   ) u_b_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(b_push),
-      .push_ready_o(b_space),
-      .push_data_i ({head.id, head_fail ? RespSlvErr : RespOkay}),
+      .push_valid_i(b_push_q),
+      .push_ready_o(),
+      .push_data_i (b_entry_q),
       .pop_valid_o (b_valid_o),
       .pop_ready_i (b_ready_i),
       .pop_data_o  ({b_id_o, b_resp_o}),
-      .count_o     ()
+      .count_o     (b_count)
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
