@@ -247,7 +247,8 @@ and the window reaches back accordingly. Each cause has an event counter.
        chained
    * - ReplayNoVictim
      - the victim is dirty or has an owner and no victim entry is offered
-     - a victim entry freed
+     - at once when the single free entry was offered to the other pipe,
+       otherwise a victim entry freed
    * - ReplayWaysBusy
      - no allowed way is free, and tracker entries hold every allowed way
      - a tracker entry freed, a line released or an I/O write chained

@@ -233,6 +233,7 @@ module alq_bank_pipe
   logic [DrainCountW-1:0] p3_queue_used;
 
   p3_decision_t decision;
+  logic vb_free_elsewhere;
   p3_decision_t [1:0] decisions;
   logic [PlruW-1:0] plru_next;
   logic [Ways-1:0] plru_victim_unused;
@@ -607,7 +608,17 @@ module alq_bank_pipe
     );
   end
 
-  assign decision = decisions[p3_chain_select];
+  // The single free victim entry is offered to the pipes in turn. An operation that finds it
+  // offered to the other pipe can take it a cycle later, so it waits for no event.
+  assign vb_free_elsewhere = !data_pipe_vb_free_valid_i && !(&data_pipe_vb_valid_i);
+
+  always_comb begin
+    decision = decisions[p3_chain_select];
+    if (decision.replay_cause == ReplayNoVictim && vb_free_elsewhere) begin
+      decision.replay_wait = WaitNone;
+      decision.trk_cmd.repost_wait = WaitNone;
+    end
+  end
 
   // P3: row write with the replacement touch
   alq_plru #(

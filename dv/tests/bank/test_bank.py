@@ -46,11 +46,7 @@ DIRECTED = [
 FULL_SIZE_DIRECTED = ["subbank_full", "prefetch_without_tracker"]
 
 # design faults found by these tests, each with its case
-KNOWN_FAILURES = {
-    "victim_hit_after_write": "in the four-port bank with two victim entries, the load's grant comes after the "
-    "victim write's B, so the entry was given up or missed before the load refilled from it; the top-level "
-    "victims tests pass at full size, and the cause at this size has not been analysed",
-}
+KNOWN_FAILURES = {}
 
 
 # the testbench, not the model, limits the speed of these runs, so the C++ is built unoptimised
