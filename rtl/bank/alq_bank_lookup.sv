@@ -95,20 +95,7 @@ module alq_bank_lookup
     logic [RowBits-1:0] row;
   } alloc_hist_t;
 
-  // the helpers take whole line addresses and use a field of each
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SetBits-1:0] set_of(line_addr_t line);
-    return line[2+:SetBits];
-  endfunction
-
-  function automatic logic [RowBits-1:0] row_of(line_addr_t line);
-    return (SetBits > 1) ? line[3+:RowBits] : '0;
-  endfunction
-
-  function automatic logic [TagW-1:0] tag_of(line_addr_t line);
-    return line[LineW-1-:TagW];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef line_fields#(SetBits) fields;
 
   state_row_t state_row;
   state_row_t write_row;
@@ -168,7 +155,7 @@ module alq_bank_lookup
   always_comb begin
     p1_busy = '0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (trk_hold_i[entry] && set_of(trk_line_i[entry]) == set_of(p1_line_i)) begin
+      if (trk_hold_i[entry] && fields::set_of(trk_line_i[entry]) == fields::set_of(p1_line_i)) begin
         p1_busy[trk_way_i[entry][WayBits-1:0]] = 1'b1;
       end
     end
@@ -184,14 +171,14 @@ module alq_bank_lookup
   assign p2_by_way = p2_op_i.kind == KindRequest && p2_op_i.req.src == SrcMaint
       && p2_op_i.way_valid;
   assign p2_line = p2_by_way ? line_of(
-      {tag_row_i[p2_op_i.way[WayBits-1:0]], set_of(p2_op_i.req.line)}, BankId
+      {tag_row_i[p2_op_i.way[WayBits-1:0]], fields::set_of(p2_op_i.req.line)}, BankId
   ) : p2_op_i.req.line;
 
 
   // P2: tag compare
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      p2_tag_match[way]  = (tag_row_i[way] == tag_of(p2_line));
+      p2_tag_match[way]  = (tag_row_i[way] == fields::tag_of(p2_line));
       p2_valid_ways[way] = state_row.dir[way].valid;
     end
   end
@@ -212,7 +199,11 @@ module alq_bank_lookup
   assign p3_may_allocate = p3_op_i.kind inside {KindRequest, KindWake}
       && p3_op_i.req.src != SrcMaint;
 
-  assign p2_row_ahead = p3_valid_i && row_of(p3_op_i.req.line) == row_of(p2_op_i.req.line);
+  assign p2_row_ahead = p3_valid_i && fields::row_of(
+      p3_op_i.req.line
+  ) == fields::row_of(
+      p2_op_i.req.line
+  );
 
   always_comb begin
     p2_ahead_ways = '0;
@@ -225,7 +216,7 @@ module alq_bank_lookup
         p2_ahead_ways[p3_op_i.way[WayBits-1:0]] = 1'b1;
       end
     end
-    if (ahead_hold_valid_i && ahead_hold_row_i == row_of(p2_op_i.req.line)) begin
+    if (ahead_hold_valid_i && ahead_hold_row_i == fields::row_of(p2_op_i.req.line)) begin
       p2_ahead_ways[ahead_hold_way_i] = 1'b1;
     end
   end
@@ -275,10 +266,10 @@ module alq_bank_lookup
     p2_row = state_row;
     p2_set_conflict = 1'b0;
     for (int k = HistDepth - 1; k >= 0; k--) begin
-      if (state_hist_q[k].valid && state_hist_q[k].row == row_of(p2_op_i.req.line)) begin
+      if (state_hist_q[k].valid && state_hist_q[k].row == fields::row_of(p2_op_i.req.line)) begin
         p2_row = state_hist_q[k].data;
       end
-      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == row_of(p2_op_i.req.line)) begin
+      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == fields::row_of(p2_op_i.req.line)) begin
         p2_set_conflict = 1'b1;
       end
     end
@@ -318,10 +309,10 @@ module alq_bank_lookup
       alloc_hist_q <= '0;
     end else begin
       state_hist_q[0].valid <= row_write_i;
-      state_hist_q[0].row   <= row_of(p3_op_i.req.line);
+      state_hist_q[0].row   <= fields::row_of(p3_op_i.req.line);
       state_hist_q[0].data  <= write_row;
       alloc_hist_q[0].valid <= tag_write_i;
-      alloc_hist_q[0].row   <= row_of(p3_op_i.req.line);
+      alloc_hist_q[0].row   <= fields::row_of(p3_op_i.req.line);
       for (int unsigned k = 1; k < HistDepth; k++) begin
         state_hist_q[k] <= state_hist_q[k-1];
         alloc_hist_q[k] <= alloc_hist_q[k-1];

@@ -144,20 +144,7 @@ module alq_bank_pipe
     logic protocol_error;
   } p3_decision_t;
 
-  // the helpers take whole line addresses and use a field of each
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SetBits-1:0] set_of(line_addr_t line);
-    return line[2+:SetBits];
-  endfunction
-
-  function automatic logic [RowBits-1:0] row_of(line_addr_t line);
-    return (SetBits > 1) ? line[3+:RowBits] : '0;
-  endfunction
-
-  function automatic logic [TagW-1:0] tag_of(line_addr_t line);
-    return line[LineW-1-:TagW];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef line_fields#(SetBits) fields;
 
   // issue
   logic init_done;
@@ -341,7 +328,7 @@ module alq_bank_pipe
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .pipe_tag_read_i     (issue_valid),
-      .pipe_tag_read_row_i (row_of(issue_op.req.line)),
+      .pipe_tag_read_row_i (fields::row_of(issue_op.req.line)),
       .pipe_tag_write_i    (tag_write_q),
       .pipe_tag_write_row_i(tag_write_row_q),
       .pipe_tag_write_way_i(tag_write_way_q),
@@ -358,10 +345,10 @@ module alq_bank_pipe
       .rst_ni                 (rst_ni),
       .state_pipe_init_done_o (init_done),
       .pipe_state_read_i      (issue_valid),
-      .pipe_state_read_row_i  (row_of(issue_op.req.line)),
+      .pipe_state_read_row_i  (fields::row_of(issue_op.req.line)),
       .state_pipe_row_o       (state_row),
       .pipe_state_write_i     (state_write),
-      .pipe_state_write_row_i (row_of(p3_op_q.req.line)),
+      .pipe_state_write_row_i (fields::row_of(p3_op_q.req.line)),
       .pipe_state_write_data_i(state_write_row)
   );
 
@@ -480,9 +467,9 @@ module alq_bank_pipe
   assign p3_hit_dir = p3_row_q.dir[p3_hit_way];
   assign p3_op_dir = p3_row_q.dir[p3_op_q.way[WayBits-1:0]];
   assign p3_victim_dir = p3_row_q.dir[p3_victim_way_q];
-  assign p3_set = SetW'(set_of(p3_op_q.req.line));
+  assign p3_set = SetW'(fields::set_of(p3_op_q.req.line));
   assign p3_victim_line = line_of(
-      {p3_tag_row_q[p3_victim_way_q], set_of(p3_op_q.req.line)}, BankId
+      {p3_tag_row_q[p3_victim_way_q], fields::set_of(p3_op_q.req.line)}, BankId
   );
 
   // P3: the line's last transaction, counting the one allocated just ahead
@@ -655,9 +642,9 @@ module alq_bank_pipe
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q && decision.tag_write) begin
-      tag_write_row_q <= row_of(p3_op_q.req.line);
+      tag_write_row_q <= fields::row_of(p3_op_q.req.line);
       tag_write_way_q <= p3_victim_way_q;
-      tag_write_tag_q <= tag_of(p3_op_q.req.line);
+      tag_write_tag_q <= fields::tag_of(p3_op_q.req.line);
       tag_write_old_q <= p3_tag_row_q;
     end
   end
@@ -679,7 +666,7 @@ module alq_bank_pipe
     if (p3_valid_q) begin
       ahead_alloc_entry_q <= trk_pipe_bypass_tail_valid_i ? trk_pipe_bypass_tail_i :
           pipe_trk_cmd_o.entry;
-      ahead_hold_row_q <= row_of(p3_op_q.req.line);
+      ahead_hold_row_q <= fields::row_of(p3_op_q.req.line);
       ahead_hold_way_q <= pipe_trk_cmd_o.way[WayBits-1:0];
     end
   end

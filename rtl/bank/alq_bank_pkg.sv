@@ -147,6 +147,31 @@ package alq_bank_pkg;
     logic            protocol_error;
   } decision_t;
 
+  // Fields of a line address in a bank of 2**SetBits sets, two sets to a state row. The class
+  // only scopes functions whose widths follow the parameter, so it needs no file of its own.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+  virtual class line_fields #(
+      int unsigned SetBits = 1
+  );
+    localparam int unsigned RowBits = (SetBits > 1) ? SetBits - 1 : 1;
+    localparam int unsigned TagW = LineW - 2 - SetBits;
+
+    static function automatic logic [SetBits-1:0] set_of(line_addr_t line);
+      return line[2+:SetBits];
+    endfunction
+
+    static function automatic logic [RowBits-1:0] row_of(line_addr_t line);
+      return (SetBits > 1) ? line[3+:RowBits] : '0;
+    endfunction
+
+    static function automatic logic [TagW-1:0] tag_of(line_addr_t line);
+      return line[LineW-1-:TagW];
+    endfunction
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on DECLFILENAME */
+
   function automatic decision_t replayed(decision_t decision, replay_cause_e cause, wait_e wait_on);
     decision_t result;
     result = decision;
