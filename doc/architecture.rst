@@ -214,8 +214,11 @@ rules. A line always maps to one pipe.
 * An operation whose set had a tag write (a miss allocation) at P3 in the
   previous four cycles is replayed with ReplaySetAlloc. At P2, a same-set
   operation excludes from its victim choice every way that the operation in
-  P3 matched, chose as victim or holds, and the way held by the operation
-  that left P3 in the previous cycle.
+  P3 matched or holds, and the way held by the operation that left P3 in the
+  previous cycle. The victim way chosen for the operation in P3 stays
+  allowed. Only a miss takes it, and the miss's tag write replays the
+  same-set operation, whereas an operation in P3 that hits or is replayed
+  leaves the way free.
 
 Replay
 ~~~~~~

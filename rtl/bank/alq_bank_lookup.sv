@@ -113,11 +113,12 @@ module alq_bank_lookup
   logic [Ways-1:0] p2_valid_ways;
   logic [Ways-1:0] p2_allowed;
   logic [Ways-1:0] p2_ahead_ways;
-  logic p3_may_allocate;
   logic [Ways-1:0] p2_victim_onehot;
   logic [WayBits-1:0] p2_victim_way;
   logic p2_victim_none;
   logic [PlruW-1:0] p2_plru_unused;
+  logic [RowBits-1:0] p2_row_index;
+  logic [RowBits-1:0] p3_row_index;
   logic p2_row_ahead;
   state_row_t p2_row;
   logic p2_set_conflict;
@@ -195,28 +196,22 @@ module alq_bank_lookup
     end
   end
 
-  // only a request or a wake can retag its victim way, so only theirs is reserved
-  assign p3_may_allocate = p3_op_i.kind inside {KindRequest, KindWake}
-      && p3_op_i.req.src != SrcMaint;
+  assign p2_row_index = fields::row_of(p2_op_i.req.line);
+  assign p3_row_index = fields::row_of(p3_op_i.req.line);
+  assign p2_row_ahead = p3_valid_i && p3_row_index == p2_row_index;
 
-  assign p2_row_ahead = p3_valid_i && fields::row_of(
-      p3_op_i.req.line
-  ) == fields::row_of(
-      p2_op_i.req.line
-  );
-
+  // The victim way chosen for the operation in P3 is not excluded. Only a miss takes it, and its
+  // tag write replays this operation with ReplaySetAlloc. Excluding it also when the operation in
+  // P3 hits or is replayed made a miss evict a line while its set had a free way.
   always_comb begin
     p2_ahead_ways = '0;
     if (p2_row_ahead) begin
       p2_ahead_ways = p3_tag_match_q;
-      if (p3_victim_valid_q && p3_may_allocate) begin
-        p2_ahead_ways[p3_victim_way_q] = 1'b1;
-      end
       if (p3_op_i.way_valid) begin
         p2_ahead_ways[p3_op_i.way[WayBits-1:0]] = 1'b1;
       end
     end
-    if (ahead_hold_valid_i && ahead_hold_row_i == fields::row_of(p2_op_i.req.line)) begin
+    if (ahead_hold_valid_i && ahead_hold_row_i == p2_row_index) begin
       p2_ahead_ways[ahead_hold_way_i] = 1'b1;
     end
   end
@@ -266,10 +261,10 @@ module alq_bank_lookup
     p2_row = state_row;
     p2_set_conflict = 1'b0;
     for (int k = HistDepth - 1; k >= 0; k--) begin
-      if (state_hist_q[k].valid && state_hist_q[k].row == fields::row_of(p2_op_i.req.line)) begin
+      if (state_hist_q[k].valid && state_hist_q[k].row == p2_row_index) begin
         p2_row = state_hist_q[k].data;
       end
-      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == fields::row_of(p2_op_i.req.line)) begin
+      if (alloc_hist_q[k].valid && alloc_hist_q[k].row == p2_row_index) begin
         p2_set_conflict = 1'b1;
       end
     end
@@ -309,10 +304,10 @@ module alq_bank_lookup
       alloc_hist_q <= '0;
     end else begin
       state_hist_q[0].valid <= row_write_i;
-      state_hist_q[0].row   <= fields::row_of(p3_op_i.req.line);
+      state_hist_q[0].row   <= p3_row_index;
       state_hist_q[0].data  <= write_row;
       alloc_hist_q[0].valid <= tag_write_i;
-      alloc_hist_q[0].row   <= fields::row_of(p3_op_i.req.line);
+      alloc_hist_q[0].row   <= p3_row_index;
       for (int unsigned k = 1; k < HistDepth; k++) begin
         state_hist_q[k] <= state_hist_q[k-1];
         alloc_hist_q[k] <= alloc_hist_q[k-1];

@@ -167,3 +167,70 @@ async def set_fill_evicts_nothing(dut):
     # every fill of a round was in flight at once
     assert most_open >= min(ports, ways), f"at most {most_open} fills were in flight together"
     await env.finish()
+
+
+@cocotb.test()
+async def writeback_ahead_keeps_free_way(dut):
+    """A WriteBack that hits at P3 while a miss to its set is at P2 leaves the set's last free way
+    to the miss, which evicts nothing. Needs at least three ways."""
+    env = await started(dut)
+    ways = env.adapter.ways
+    owner, filler_port, reader = 0, 1, 2
+    gaps = []
+    for trial, lead in enumerate(range(-1, 4)):
+        set_index = 2 * trial + 1
+        owned = env.fresh_line(set_index)
+        await env.access(owner, RU, owned)
+        env.agents[owner].store(owned)
+
+        # every way but one holds a line, all dirty, so that an eviction writes memory
+        fillers = [env.fresh_line(set_index) for _ in range(ways - 2)]
+        await env.run(*[env.agents[filler_port].issue(RU, line) for line in fillers])
+        for line in fillers:
+            env.agents[filler_port].store(line)
+            await env.release(line)
+        await env.drain()
+
+        decisions = []
+
+        def seen(name, index):
+            if name in ("writeback", "miss"):
+                decisions.append((env.cycle, name, index))
+
+        env.adapter.event_listeners.append(seen)
+        start = env.cycle
+        writes_before = len(env.memory.write_log)
+        new = env.fresh_line(set_index)
+        if lead >= 0:
+            writeback = env.agents[owner].writeback(owned)
+            await env.cycles(lead)
+            miss = env.agents[reader].issue(RU, new)
+        else:
+            miss = env.agents[reader].issue(RU, new)
+            await env.cycles(-lead)
+            writeback = env.agents[owner].writeback(owned)
+        await env.run(writeback, miss)
+        await env.drain()
+        env.adapter.event_listeners.remove(seen)
+
+        text = f"lead {lead}"
+        written = [hex(entry[1]) for entry in env.memory.write_log[writes_before:]]
+        assert not written, f"{text}: the miss to a set with a free way wrote {written}"
+        snooped = [(port, line) for line in fillers for port, _ in env.snoops_since(start, line)]
+        assert not snooped, f"{text}: the miss snooped {snooped}"
+        pipe = pipe_of(new)
+        writebacks = [cycle for cycle, name, index in decisions if name == "writeback" and index == pipe]
+        misses = [cycle for cycle, name, index in decisions if name == "miss" and index == pipe]
+        assert writebacks and misses, f"{text}: decisions seen {decisions}"
+        gaps.append(misses[0] - writebacks[0])
+
+        # every line of the set still hits
+        reads_before = len(env.memory.read_log)
+        for line in fillers + [owned, new]:
+            await env.access(reader, RS, line)
+        assert len(env.memory.read_log) == reads_before, f"{text}: a line of the set was no longer held"
+        for line in fillers + [owned, new]:
+            await env.release(line)
+    dut._log.info(f"miss decided this many cycles after the WriteBack, by lead: {gaps}")
+    assert 1 in gaps, "no miss reached P3 in the cycle after the WriteBack"
+    await env.finish()

@@ -13,3 +13,9 @@ CASES = [
 @pytest.mark.parametrize("case", CASES)
 def test_bank_race(case, size, monkeypatch):
     bank_sim("tb_bank_race", size, case, 6, monkeypatch)
+
+
+# a miss at P2 behind a WriteBack hit at P3 needs a third way to evict
+@pytest.mark.parametrize("case", ["writeback_ahead_keeps_free_way"])
+def test_bank_race_full(case, monkeypatch):
+    bank_sim("tb_bank_race", "full", case, 6, monkeypatch)

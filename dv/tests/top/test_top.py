@@ -117,9 +117,6 @@ EXPECTED_FAILURES = {
     "misses keep nearly all 48 trackers of each bank busy, so no prefetch is issued and used in the window",
     "io_throughput_read_miss": "full-line I/O reads of lines missing in the L2 move 0.999 R beats a cycle from one "
     "ID and 0.998 from eight, against 1.0, with the memory latency jitter of the top-level test",
-    "fill_evicts_nothing": "stores from eight ports to 16 new lines in each of 128 sets of every bank evict "
-    "some of them to memory (7 to 22 in the runs made), although a miss must take an invalid way first and no "
-    "set holds more than 16 lines",
 }
 
 # I/O-coherent port and use case 4
