@@ -63,7 +63,7 @@ Units
    * - Bank arbiter (``alq_bank_arb``)
      - 8, one per pipe
      - oldest-first choice among the queue heads and eight replay slots
-   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_lookup``,
+   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_lookup``, ``alq_bank_p3``,
        ``alq_bank_decide``, ``alq_bank_decide_request``,
        ``alq_bank_decide_maint``)
      - 8, one per pipe
@@ -186,6 +186,11 @@ engine, the slot store and the victim buffer are shared by both pipes.
        state row with the pseudo-LRU touch, and sends the tracker update,
        snoop, sub-bank command, victim-buffer allocation or refill and rsp
        message, or replays the operation.
+
+The pipe module (``alq_bank_pipe``) holds the issue logic, the stage
+registers, the arrays, the atomic operand store and the sub-bank credits. P1
+and P2 are placed in ``alq_bank_lookup``, and P3 with the choice between the
+head and chained decisions in ``alq_bank_p3``.
 
 The tag write of a miss is driven in the cycle after its P3, in the issue
 slot left empty for it. The tag SRAM has no write mask, so the whole row is

@@ -23,6 +23,7 @@ rtl/bank/alq_bank_decide_request.sv
 rtl/bank/alq_bank_decide_maint.sv
 rtl/bank/alq_bank_decide.sv
 rtl/bank/alq_bank_lookup.sv
+rtl/bank/alq_bank_p3.sv
 rtl/bank/alq_bank_pipe.sv
 rtl/bank/alq_tracker_io.sv
 rtl/bank/alq_tracker.sv

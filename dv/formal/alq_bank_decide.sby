@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top alq_bank_decide_env alq_pkg.sv alq_plru.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_bank_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_bank_dir_chk.sv alq_bank_decide_env.sv
+read_slang -D FORMAL --top alq_bank_decide_env alq_pkg.sv alq_plru.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_bank_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_bank_dir_chk.sv alq_bank_decide_env.sv
 prep -top alq_bank_decide_env
 
 [files]
@@ -21,6 +21,7 @@ rtl/bank/alq_bank_decide_request.sv
 rtl/bank/alq_bank_decide_maint.sv
 rtl/bank/alq_bank_decide.sv
 rtl/bank/alq_bank_lookup.sv
+rtl/bank/alq_bank_p3.sv
 rtl/bank/alq_bank_pipe.sv
 rtl/bank/check/alq_bank_dir_chk.sv
 dv/formal/alq_bank_decide_env.sv

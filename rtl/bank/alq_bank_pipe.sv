@@ -111,39 +111,6 @@ module alq_bank_pipe
     dir_entry_t [Ways-1:0] dir;
   } state_row_t;
 
-  typedef struct packed {
-    logic row_write;
-    logic [WayW-1:0] row_way;
-    dir_entry_t row_dir;
-    logic plru_touch;
-    logic tag_write;
-    trk_cmd_t trk_cmd;
-    logic snp_valid;
-    snp_req_t snp;
-    logic data_valid;
-    darr_cmd_t data;
-    logic vb_alloc_valid;
-    vb_alloc_t vb_alloc;
-    logic vb_refill_valid;
-    vb_refill_t vb_refill;
-    logic vb_unmatch_valid;
-    logic [3:0] vb_unmatch;
-    logic slot_clear_valid;
-    logic [EntryW-1:0] slot_clear_entry;
-    logic replay_valid;
-    replay_cause_e replay_cause;
-    wait_e replay_wait;
-    logic rsp_valid;
-    bank_rsp_t rsp;
-    logic lookup;
-    logic hit;
-    logic miss;
-    logic writeback;
-    logic back_invalidate;
-    logic victim_hit;
-    logic protocol_error;
-  } p3_decision_t;
-
   typedef line_fields#(SetBits) fields;
 
   // issue
@@ -154,7 +121,6 @@ module alq_bank_pipe
   pipe_op_t issue_op;
   logic maint_turn_q;
   bank_req_t maint_issue_req;
-  logic p3_maint_request;
   line_addr_t p2_line;
   pipe_op_t p2_op_next;
 
@@ -173,6 +139,7 @@ module alq_bank_pipe
   state_row_t state_row;
   logic state_write;
   state_row_t state_write_row;
+  logic tag_write;
   logic [RowBits-1:0] tag_write_row_q;
   logic [WayBits-1:0] tag_write_way_q;
   logic [TagW-1:0] tag_write_tag_q;
@@ -196,21 +163,6 @@ module alq_bank_pipe
   logic p3_same_line_q;
   logic p3_behind_maint_q;
 
-  // P3 decision
-  logic [Ways-1:0] p3_hit_ways;
-  logic p3_hit;
-  logic [WayBits-1:0] p3_hit_way;
-  dir_entry_t p3_hit_dir;
-  dir_entry_t p3_op_dir;
-  dir_entry_t p3_victim_dir;
-  line_addr_t p3_victim_line;
-  logic p3_ahead_tail;
-  logic p3_tail_shown;
-  logic p3_tail_release;
-  logic [EntryW-1:0] p3_tail_entry;
-  logic p3_tail_prefetch;
-  logic p3_chain_select;
-  pipe_op_t p3_chain_op;
   logic [SetW-1:0] p3_set;
   logic [SubbankW-1:0] p3_subbank;
   logic [NumSubbanks-1:0][2:0] credit_q;
@@ -218,14 +170,6 @@ module alq_bank_pipe
   logic operand_take;
   logic p3_credit_ok;
   logic [DrainCountW-1:0] p3_queue_used;
-
-  p3_decision_t decision;
-  logic vb_free_elsewhere;
-  p3_decision_t [1:0] decisions;
-  logic [PlruW-1:0] plru_next;
-  logic [Ways-1:0] plru_victim_unused;
-  logic [WayBits-1:0] plru_way_unused;
-  logic plru_none_unused;
 
   // atomic operands, kept per tracker entry for the passes after the first
   logic amo_store_write;
@@ -376,7 +320,7 @@ module alq_bank_pipe
       .state_row_i             (state_row),
       .row_write_i             (state_write),
       .row_write_data_i        (state_write_row),
-      .tag_write_i             (p3_valid_q && decision.tag_write),
+      .tag_write_i             (tag_write),
       .ahead_hold_valid_i      (ahead_hold_valid_q),
       .ahead_hold_row_i        (ahead_hold_row_q),
       .ahead_hold_way_i        (ahead_hold_way_q),
@@ -419,8 +363,6 @@ module alq_bank_pipe
   // tracker re-entry reads them from the store at issue, which returns them in P2
   // like the state row
   assign pipe_arb_amo_slot_o = p3_op_q.req.amo_slot;
-  assign pipe_arb_amo_release_o = p3_valid_q && !decision.replay_valid && p3_op_q.kind == KindRequest
-      && p3_op_q.req.opcode == OpAtomic && p3_op_q.req.src < SrcW'(Ports);
   assign amo_request.op = p3_op_q.req.amo_op;
   assign amo_request.size64 = p3_op_q.req.amo_size64;
   assign amo_request.offset = p3_op_q.req.offset;
@@ -453,34 +395,8 @@ module alq_bank_pipe
 
   assign p3_amo = (p3_op_q.kind == KindRequest) ? amo_request : p3_amo_stored_q;
 
-  always_comb begin
-    p3_hit_way = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      p3_hit_ways[way] = p3_tag_match_q[way] && p3_row_q.dir[way].valid;
-      if (p3_hit_ways[way]) begin
-        p3_hit_way = p3_hit_way | WayBits'(way);
-      end
-    end
-  end
-
-  assign p3_hit = p3_hit_ways != '0;
-  assign p3_hit_dir = p3_row_q.dir[p3_hit_way];
-  assign p3_op_dir = p3_row_q.dir[p3_op_q.way[WayBits-1:0]];
-  assign p3_victim_dir = p3_row_q.dir[p3_victim_way_q];
-  assign p3_set = SetW'(fields::set_of(p3_op_q.req.line));
-  assign p3_victim_line = line_of(
-      {p3_tag_row_q[p3_victim_way_q], fields::set_of(p3_op_q.req.line)}, BankId
-  );
-
-  // P3: the line's last transaction, counting the one allocated just ahead
-  assign p3_ahead_tail = p3_same_line_q && ahead_alloc_valid_q;
-  assign p3_tail_shown = p3_ahead_tail || (p3_tail_match_q & trk_tail_i) != '0;
-  assign p3_tail_release = !p3_ahead_tail && p3_tail_release_q;
-  assign p3_tail_entry = p3_ahead_tail ? ahead_alloc_entry_q : p3_tail_entry_q;
-
-  assign p3_tail_prefetch = trk_prefetch_i[p3_tail_entry[IndexW-1:0]];
-
   // sub-bank credits
+  assign p3_set = SetW'(fields::set_of(p3_op_q.req.line));
   assign p3_subbank = p3_set[SubbankW-1:0];
   assign p3_credit_ok = credit_q[p3_subbank] != '0
       && (p3_op_q.req.opcode != OpAtomic || operand_credit_q != '0);
@@ -518,130 +434,95 @@ module alq_bank_pipe
     end
   end
 
-  // A request is decided both as the head of its line and as chained behind the tail, and the
-  // tail's release, known at P2 a cycle ahead, picks one.
-  assign p3_chain_select = p3_op_q.kind == KindRequest && p3_tail_shown && !p3_tail_release;
-
-  always_comb begin
-    p3_chain_op = p3_op_q;
-    p3_chain_op.kind = KindRequest;
-  end
-
-  // the request as head of its line and as chained behind the tail
-  for (genvar chained = 0; chained < 2; chained++) begin : g_decide
-    alq_bank_decide #(
-        .Ports   (Ports),
-        .Trackers(Trackers),
-        .BankId  (BankId)
-    ) u_decide (
-        .op_i              (chained ? p3_chain_op : p3_op_q),
-        .set_i             (p3_set),
-        .set_conflict_i    (p3_set_conflict_q),
-        .behind_maint_i    (p3_behind_maint_q),
-        .hit_i             (p3_hit),
-        .hit_way_i         (WayW'(p3_hit_way)),
-        .hit_dir_i         (p3_hit_dir),
-        .op_way_dir_i      (p3_op_dir),
-        .victim_valid_i    (p3_victim_valid_q),
-        .victim_ahead_i    (p3_victim_ahead_q),
-        .victim_way_i      (WayW'(p3_victim_way_q)),
-        .victim_dir_i      (p3_victim_dir),
-        .victim_line_i     (p3_victim_line),
-        .tail_valid_i      (1'(chained)),
-        .tail_entry_i      (p3_tail_entry),
-        .tail_prefetch_i   (p3_tail_prefetch),
-        .victim_locked_i   (p3_vlock_q),
-        .vb_refill_i       (p3_vb_refill_q),
-        .vb_refill_victim_i(p3_vb_refill_idx_q),
-        .vb_drain_i        (p3_vb_drain_q),
-        .alloc_valid_i     (trk_alloc_valid_i),
-        .alloc_entry_i     (trk_alloc_entry_i),
-        .free_count_i      (trk_free_count_i),
-        .vb_free_valid_i   (data_pipe_vb_free_valid_i),
-        .vb_free_victim_i  (data_pipe_vb_free_idx_i),
-        .credit_ok_i       (p3_credit_ok),
-        .queue_used_i      (p3_queue_used),
-        .amo_i             (p3_amo),
-        .row_write_o       (decisions[chained].row_write),
-        .row_way_o         (decisions[chained].row_way),
-        .row_dir_o         (decisions[chained].row_dir),
-        .plru_touch_o      (decisions[chained].plru_touch),
-        .tag_write_o       (decisions[chained].tag_write),
-        .trk_cmd_o         (decisions[chained].trk_cmd),
-        .snp_valid_o       (decisions[chained].snp_valid),
-        .snp_o             (decisions[chained].snp),
-        .data_valid_o      (decisions[chained].data_valid),
-        .data_o            (decisions[chained].data),
-        .vb_alloc_valid_o  (decisions[chained].vb_alloc_valid),
-        .vb_alloc_o        (decisions[chained].vb_alloc),
-        .vb_refill_valid_o (decisions[chained].vb_refill_valid),
-        .vb_refill_o       (decisions[chained].vb_refill),
-        .vb_unmatch_valid_o(decisions[chained].vb_unmatch_valid),
-        .vb_unmatch_o      (decisions[chained].vb_unmatch),
-        .slot_clear_valid_o(decisions[chained].slot_clear_valid),
-        .slot_clear_entry_o(decisions[chained].slot_clear_entry),
-        .replay_valid_o    (decisions[chained].replay_valid),
-        .replay_cause_o    (decisions[chained].replay_cause),
-        .replay_wait_o     (decisions[chained].replay_wait),
-        .rsp_valid_o       (decisions[chained].rsp_valid),
-        .rsp_o             (decisions[chained].rsp),
-        .lookup_o          (decisions[chained].lookup),
-        .hit_o             (decisions[chained].hit),
-        .miss_o            (decisions[chained].miss),
-        .writeback_o       (decisions[chained].writeback),
-        .back_invalidate_o (decisions[chained].back_invalidate),
-        .victim_hit_o      (decisions[chained].victim_hit),
-        .protocol_error_o  (decisions[chained].protocol_error)
-    );
-  end
-
-  // The single free victim entry is offered to the pipes in turn. An operation that finds it
-  // offered to the other pipe can take it a cycle later, so it waits for no event.
-  assign vb_free_elsewhere = !data_pipe_vb_free_valid_i && !(&data_pipe_vb_valid_i);
-
-  always_comb begin
-    decision = decisions[p3_chain_select];
-    if (decision.replay_cause == ReplayNoVictim && vb_free_elsewhere) begin
-      decision.replay_wait = WaitNone;
-      decision.trk_cmd.repost_wait = WaitNone;
-    end
-  end
-
-  // P3: row write with the replacement touch
-  alq_plru #(
-      .WAYS(Ways)
-  ) u_touch (
-      .state_i     (p3_row_q.plru),
-      .valid_i     ('0),
-      .mask_i      ('1),
-      .victim_o    (plru_victim_unused),
-      .victim_way_o(plru_way_unused),
-      .none_o      (plru_none_unused),
-      .touch_way_i (decision.row_way[WayBits-1:0]),
-      .state_o     (plru_next)
+  // P3
+  alq_bank_p3 #(
+      .Ports   (Ports),
+      .Sets    (Sets),
+      .Ways    (Ways),
+      .Trackers(Trackers),
+      .Victims (Victims),
+      .BankId  (BankId)
+  ) u_p3 (
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .p3_valid_i                  (p3_valid_q),
+      .p3_op_i                     (p3_op_q),
+      .p3_set_i                    (p3_set),
+      .p3_tag_row_i                (p3_tag_row_q),
+      .p3_row_i                    (p3_row_q),
+      .p3_set_conflict_i           (p3_set_conflict_q),
+      .p3_tag_match_i              (p3_tag_match_q),
+      .p3_victim_valid_i           (p3_victim_valid_q),
+      .p3_victim_ahead_i           (p3_victim_ahead_q),
+      .p3_victim_way_i             (p3_victim_way_q),
+      .p3_tail_match_i             (p3_tail_match_q),
+      .p3_tail_release_i           (p3_tail_release_q),
+      .p3_tail_entry_i             (p3_tail_entry_q),
+      .p3_vlock_i                  (p3_vlock_q),
+      .p3_vb_refill_i              (p3_vb_refill_q),
+      .p3_vb_refill_idx_i          (p3_vb_refill_idx_q),
+      .p3_vb_drain_i               (p3_vb_drain_q),
+      .p3_same_line_i              (p3_same_line_q),
+      .p3_behind_maint_i           (p3_behind_maint_q),
+      .ahead_alloc_valid_i         (ahead_alloc_valid_q),
+      .ahead_alloc_entry_i         (ahead_alloc_entry_q),
+      .p3_credit_ok_i              (p3_credit_ok),
+      .p3_queue_used_i             (p3_queue_used),
+      .p3_amo_i                    (p3_amo),
+      .trk_tail_i                  (trk_tail_i),
+      .trk_prefetch_i              (trk_prefetch_i),
+      .trk_alloc_valid_i           (trk_alloc_valid_i),
+      .trk_alloc_entry_i           (trk_alloc_entry_i),
+      .trk_free_count_i            (trk_free_count_i),
+      .data_pipe_vb_valid_i        (data_pipe_vb_valid_i),
+      .data_pipe_vb_free_valid_i   (data_pipe_vb_free_valid_i),
+      .data_pipe_vb_free_idx_i     (data_pipe_vb_free_idx_i),
+      .state_write_o               (state_write),
+      .state_write_row_o           (state_write_row),
+      .tag_write_o                 (tag_write),
+      .pipe_trk_cmd_o              (pipe_trk_cmd_o),
+      .pipe_snp_valid_o            (pipe_snp_valid_o),
+      .pipe_snp_o                  (pipe_snp_o),
+      .pipe_data_cmd_valid_o       (pipe_data_cmd_valid_o),
+      .pipe_data_cmd_o             (pipe_data_cmd_o),
+      .pipe_data_vb_alloc_valid_o  (pipe_data_vb_alloc_valid_o),
+      .pipe_data_vb_alloc_o        (pipe_data_vb_alloc_o),
+      .pipe_data_vb_refill_valid_o (pipe_data_vb_refill_valid_o),
+      .pipe_data_vb_refill_o       (pipe_data_vb_refill_o),
+      .pipe_data_unmatch_valid_o   (pipe_data_unmatch_valid_o),
+      .pipe_data_unmatch_o         (pipe_data_unmatch_o),
+      .pipe_data_slot_clear_valid_o(pipe_data_slot_clear_valid_o),
+      .pipe_data_slot_clear_entry_o(pipe_data_slot_clear_entry_o),
+      .pipe_arb_replay_valid_o     (pipe_arb_replay_valid_o),
+      .pipe_arb_replay_o           (pipe_arb_replay_o),
+      .pipe_arb_amo_release_o      (pipe_arb_amo_release_o),
+      .pipe_rsp_valid_o            (pipe_rsp_valid_o),
+      .pipe_rsp_o                  (pipe_rsp_o),
+      .pipe_lookup_o               (pipe_lookup_o),
+      .pipe_hit_o                  (pipe_hit_o),
+      .pipe_miss_o                 (pipe_miss_o),
+      .pipe_writeback_o            (pipe_writeback_o),
+      .pipe_back_invalidate_o      (pipe_back_invalidate_o),
+      .pipe_victim_hit_o           (pipe_victim_hit_o),
+      .pipe_err_valid_o            (pipe_err_valid_o),
+      .pipe_err_line_o             (pipe_err_line_o),
+      .pipe_err_port_o             (pipe_err_port_o),
+      .pipe_maint_result_valid_o   (pipe_maint_result_valid_o),
+      .pipe_maint_retry_o          (pipe_maint_retry_o),
+      .pipe_maint_op_o             (pipe_maint_op_o)
   );
-
-  always_comb begin
-    state_write_row = p3_row_q;
-    state_write_row.dir[decision.row_way[WayBits-1:0]] = decision.row_dir;
-    if (decision.plru_touch) begin
-      state_write_row.plru = plru_next;
-    end
-  end
-
-  assign state_write = p3_valid_q && decision.row_write;
 
   // tag write one cycle after P3, in the slot left empty at issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_write_q <= 1'b0;
     end else begin
-      tag_write_q <= p3_valid_q && decision.tag_write;
+      tag_write_q <= tag_write;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p3_valid_q && decision.tag_write) begin
+    if (tag_write) begin
       tag_write_row_q <= fields::row_of(p3_op_q.req.line);
       tag_write_way_q <= p3_victim_way_q;
       tag_write_tag_q <= fields::tag_of(p3_op_q.req.line);
@@ -671,52 +552,7 @@ module alq_bank_pipe
     end
   end
 
-  // outputs
-  always_comb begin
-    pipe_trk_cmd_o = decision.trk_cmd;
-    pipe_trk_cmd_o.valid = p3_valid_q && decision.trk_cmd.valid;
-  end
-
-  assign pipe_snp_o = decision.snp;
-  assign pipe_data_cmd_o = decision.data;
-  assign pipe_data_vb_alloc_o = decision.vb_alloc;
-  assign pipe_data_vb_refill_o = decision.vb_refill;
-  assign pipe_data_unmatch_o = decision.vb_unmatch;
-  assign pipe_data_slot_clear_entry_o = decision.slot_clear_entry;
-  assign pipe_rsp_o = decision.rsp;
-  assign pipe_arb_replay_valid_o = p3_valid_q && decision.replay_valid && !p3_maint_request;
-  assign pipe_arb_replay_o.req = p3_op_q.req;
-  assign pipe_arb_replay_o.cause = decision.replay_cause;
-  assign pipe_arb_replay_o.wait_on = decision.replay_wait;
-  assign pipe_err_valid_o = p3_valid_q && decision.protocol_error;
-  assign pipe_snp_valid_o = p3_valid_q && decision.snp_valid;
-  assign pipe_data_cmd_valid_o = p3_valid_q && decision.data_valid;
-  assign pipe_data_vb_alloc_valid_o = p3_valid_q && decision.vb_alloc_valid;
-  assign pipe_data_vb_refill_valid_o = p3_valid_q && decision.vb_refill_valid;
-  assign pipe_data_unmatch_valid_o = p3_valid_q && decision.vb_unmatch_valid;
-  assign pipe_data_slot_clear_valid_o = p3_valid_q && decision.slot_clear_valid;
-  assign pipe_rsp_valid_o = p3_valid_q && decision.rsp_valid;
-  assign pipe_lookup_o = p3_valid_q && decision.lookup;
-  assign pipe_hit_o = p3_valid_q && decision.hit;
-  assign pipe_miss_o = p3_valid_q && decision.miss;
-  assign pipe_writeback_o = p3_valid_q && decision.writeback;
-  assign pipe_back_invalidate_o = p3_valid_q && decision.back_invalidate;
-  assign pipe_victim_hit_o = p3_valid_q && decision.victim_hit;
-  assign pipe_err_line_o = p3_op_q.req.line;
-  assign pipe_err_port_o = p3_op_q.req.src[PortW-1:0];
-
-  // maintenance results, a returned operation goes back to the engine
-  assign p3_maint_request = p3_op_q.kind == KindRequest && p3_op_q.req.src == SrcMaint;
-  assign pipe_maint_result_valid_o = p3_valid_q && p3_maint_request;
-  assign pipe_maint_retry_o = decision.replay_valid;
-  assign pipe_maint_op_o.opcode = p3_op_q.req.opcode;
-  assign pipe_maint_op_o.by_way = p3_op_q.way_valid;
-  assign pipe_maint_op_o.line = p3_op_q.req.line;
-  assign pipe_maint_op_o.way = p3_op_q.way;
-
   logic unused;
-  assign unused = ^{plru_victim_unused, plru_way_unused, plru_none_unused,
-                    p3_hit_dir.owner, data_pipe_credit_i,
-                    decision.row_way, amo_stored_valid_unused, trk_release_i};
+  assign unused = ^{data_pipe_credit_i, amo_stored_valid_unused, trk_release_i};
 
 endmodule

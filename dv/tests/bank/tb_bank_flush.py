@@ -106,7 +106,7 @@ async def watch_woken_operations(dut, counts):
     """Woken line operations that P3 decides, and those decided in a cycle in which their sub-bank
     returns a credit."""
     pipes = [child(dut, f"g_pipe[{pipe}]", "u_pipe") for pipe in range(PIPES)]
-    decides = [child(pipe, "g_decide[0]", "u_decide") for pipe in pipes]
+    decides = [child(pipe, "u_p3", "g_decide[0]", "u_decide") for pipe in pipes]
     finishes = [child(decide, "u_maint", "finish") for decide in decides]
     # the kind is the first field of the operation
     shift = len(decides[0].op_i) - KIND_BITS

@@ -134,15 +134,15 @@ module alq_bank_dir_chk
 
 endmodule
 
-bind alq_bank_pipe alq_bank_dir_chk #(
+bind alq_bank_p3 alq_bank_dir_chk #(
     .Ports(Ports),
     .Ways (Ways)
 ) u_alq_bank_dir_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .decide_valid(p3_valid_q),
-    .op          (p3_op_q),
-    .way_dirs    (p3_row_q.dir),
+    .decide_valid(p3_valid_i),
+    .op          (p3_op_i),
+    .way_dirs    (p3_row.dir),
     .row_write   (decision.row_write),
     .row_way     (decision.row_way),
     .row_dir     (decision.row_dir),
