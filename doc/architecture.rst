@@ -63,7 +63,7 @@ Units
    * - Bank arbiter (``alq_bank_arb``)
      - 8, one per pipe
      - oldest-first choice among the queue heads and eight replay slots
-   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_lookup``,
+   * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_lookup``, ``alq_bank_p3``,
        ``alq_bank_decide``, ``alq_bank_decide_request``,
        ``alq_bank_decide_maint``)
      - 8, one per pipe
@@ -189,6 +189,11 @@ engine, the slot store and the victim buffer are shared by both pipes.
        snoop, sub-bank command, victim-buffer allocation or refill and rsp
        message, or replays the operation.
 
+The pipe module (``alq_bank_pipe``) holds the issue logic, the stage
+registers, the arrays, the atomic operand store and the sub-bank credits. P1
+and P2 are placed in ``alq_bank_lookup``, and P3 with the choice between the
+head and chained decisions in ``alq_bank_p3``.
+
 The tag write of a miss is driven in the cycle after its P3, in the issue
 slot left empty for it. The tag SRAM has no write mask, so the whole row is
 written back with the new tag in the victim way.
@@ -216,8 +221,11 @@ rules. A line always maps to one pipe.
 * An operation whose set had a tag write (a miss allocation) at P3 in the
   previous four cycles is replayed with ReplaySetAlloc. At P2, a same-set
   operation excludes from its victim choice every way that the operation in
-  P3 matched, chose as victim or holds, and the way held by the operation
-  that left P3 in the previous cycle.
+  P3 matched or holds, and the way held by the operation that left P3 in the
+  previous cycle. The victim way chosen for the operation in P3 stays
+  allowed. Only a miss takes it, and the miss's tag write replays the
+  same-set operation, whereas an operation in P3 that hits or is replayed
+  leaves the way free.
 
 Replay
 ~~~~~~
@@ -249,7 +257,8 @@ and the window reaches back accordingly. Each cause has an event counter.
        chained
    * - ReplayNoVictim
      - the victim is dirty or has an owner and no victim entry is offered
-     - a victim entry freed
+     - at once when the single free entry was offered to the other pipe,
+       otherwise a victim entry freed
    * - ReplayWaysBusy
      - no allowed way is free, and tracker entries hold every allowed way
      - a tracker entry freed, a line released or an I/O write chained

@@ -116,9 +116,6 @@ EXPECTED_FAILURES = {
     "meet 0.85 lines per cycle, but demand misses and WriteBacks keep about 47 of the 48 trackers of each bank "
     "busy, above the threshold of 36, so the throttle drops every prefetch chosen in the window and none is "
     "issued and used there",
-    "fill_evicts_nothing": "stores from eight ports to 16 new lines in each of 128 sets of every bank evict "
-    "some of them to memory (7 to 22 in the runs made), although a miss must take an invalid way first and no "
-    "set holds more than 16 lines",
 }
 
 # I/O-coherent port and use case 4
