@@ -6,8 +6,10 @@
 set budget_wire 150
 
 # Neither side lets an output change, nor expects an input to change, earlier
-# than this after the clock edge.
-set budget_hold 100
+# than this after the clock edge at its flops. It lies below the fastest
+# clock-to-output of a flop at BC (about 29 ps), so a registered output needs
+# no hold buffer, and above the hold time of a flop at WC (about 20 ps).
+set budget_hold 25
 
 set budget_classes {
   block_input 300

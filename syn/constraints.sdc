@@ -4,6 +4,25 @@ source [file join [file dirname $::env(SDC_FILE)] budgets.tcl]
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 20 [get_clocks clk]
 
+# Port delays are measured from the clock at the unit's own flops, taken at
+# the first flop by name. After clock tree synthesis the insertion delay
+# reaches about 290 ps at WC and half that at BC, so a delay measured from
+# the clock port would charge it to every output and credit it to every
+# input, and no single hold budget could hold at both corners.
+set reference_pin ""
+set flop_clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend flop_clock_pins [get_full_name $pin]
+  }
+}
+if {$flop_clock_pins != {}} {
+  set reference_pin [get_pins [lindex [lsort $flop_clock_pins] 0]]
+}
+if {$reference_pin == ""} {
+  error "no flop to measure port delays from in $::env(DESIGN_NAME)"
+}
+
 # group the port bits by interface
 set stems {}
 foreach direction {input output} ports [list [all_inputs -no_clocks] [all_outputs]] {
@@ -49,12 +68,12 @@ foreach key [dict keys $stems] {
   }
 
   if {$direction == "input"} {
-    set_input_delay -max $max_delay -clock clk $ports
-    set_input_delay -min $budget_hold -clock clk $ports
+    set_input_delay -max $max_delay -reference_pin $reference_pin $ports
+    set_input_delay -min $budget_hold -reference_pin $reference_pin $ports
     set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $ports
   } else {
-    set_output_delay -max $max_delay -clock clk $ports
-    set_output_delay -min [expr {-$budget_hold}] -clock clk $ports
+    set_output_delay -max $max_delay -reference_pin $reference_pin $ports
+    set_output_delay -min [expr {-$budget_hold}] -reference_pin $reference_pin $ports
     set_load 2 $ports
   }
 }
