@@ -22,11 +22,18 @@ SYNTH_BUILDS ?= \
 	alq_bank:alq_bank:
 
 # routed builds, name:top:parameters:test, the test being the testbench folder under dv/tests,
-# its cocotb module and the case run on the routed netlist
+# its cocotb module and the case run on the routed netlist, or empty for a part without a
+# testbench of its own; the bank's parts are built at the reduced bank's parameters
 PNR_BUILDS ?= \
 	alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks \
 	alq_mem_if_t16:alq_mem_if:Trackers=16,ReadsOutstanding=32,WritesOutstanding=32:mem_if/tb_alq_mem_if/random_traffic \
-	alq_bank_s64_w4_t8:alq_bank:Sets=64,Ways=4,Trackers=8,Victims=4:bank_unit/tb_bank_smoke/read_miss_then_hits
+	alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/alu_against_reference \
+	alq_bank_arb:alq_bank_arb:: \
+	alq_victim_buffer_v4:alq_victim_buffer:Victims=4: \
+	alq_tracker_t8:alq_tracker:Trackers=8: \
+	alq_snoop_engine_t8_v4:alq_snoop_engine:Trackers=8,Victims=4: \
+	alq_bank_pipe_s64_w4_t8:alq_bank_pipe:Sets=64,Ways=4,Trackers=8,Victims=4: \
+	alq_bank_data_s64_w4_t8:alq_bank_data:Sets=64,Ways=4,Trackers=8,Victims=4:
 
 SYN_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(SYN_HOME)/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
@@ -70,10 +77,14 @@ synth pnr:
 	    grep -q "^control outputs with x: 0$$" $$results/alq_netlist_tb.out && \
 	    echo "reset_from_x pass" >> $$summary || echo "fail reset from x" >> $$summary; \
 	    IFS=/ read -r test_dir test_module test_case <<< "$$test"; \
-	    $(PYTHON) $(SYN_HOME)/netlist_test.py --top $$top --test-dir $(SYN_HOME)/../dv/tests/$$test_dir \
-	      --module $$test_module --testcase $$test_case --build-dir $$results/netlist_test \
-	      $$results/6_final.v $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
-	    echo "netlist_test pass" >> $$summary || echo "fail netlist test $$test_case" >> $$summary; \
+	    if [ -z "$$test" ]; then \
+	      echo "netlist_test none" >> $$summary; \
+	    else \
+	      $(PYTHON) $(SYN_HOME)/netlist_test.py --top $$top --test-dir $(SYN_HOME)/../dv/tests/$$test_dir \
+	        --module $$test_module --testcase $$test_case --build-dir $$results/netlist_test \
+	        $$results/6_final.v $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
+	      echo "netlist_test pass" >> $$summary || echo "fail netlist test $$test_case" >> $$summary; \
+	    fi; \
 	  fi; \
 	  { echo "$$name $$(date -u -d @$$(( $$(date +%s) - start )) +%H:%M:%S)"; \
 	    sed 's/^/  /' $$summary 2>/dev/null || echo "  fail no result"; } | tee -a $(SYN_WORK)/$@_summary.txt; \
