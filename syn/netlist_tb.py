@@ -3,8 +3,18 @@ import re
 import sys
 
 # One-bit outputs and these names must leave reset known. Wider payloads
-# (addresses, ids, data) are qualified by a valid, so an x there is listed only.
+# (addresses, ids, data) and one-bit fields of an interface with its own valid
+# (done_write_o beside done_valid_o) are qualified by that valid, so an x there
+# is listed only.
 CONTROL_NAME = re.compile(r"valid|ready|pop|credit|mask|irq|init")
+
+
+def is_control(name, width, valid_stems):
+    if CONTROL_NAME.search(name):
+        return True
+    if width:
+        return False
+    return not any(name.startswith(stem) for stem in valid_stems)
 
 
 def main():
@@ -38,10 +48,12 @@ def main():
     out.append("    #100 rst_ni = 1'b1;")
     out.append("    repeat (3) @(posedge clk_i);")
     out.append("    #100;")
+    valid_stems = [name[: -len("valid_o")] for direction, _, name in ports
+                   if direction == "output" and name.endswith("_valid_o")]
     for direction, width, name in ports:
         if direction != "output":
             continue
-        control = not width or CONTROL_NAME.search(name)
+        control = is_control(name, width, valid_stems)
         kind = "control" if control else "payload"
         out.append(f"    if (^{name} === 1'bx) begin")
         out.append(f'      $display("{kind} output {name} has x: %b", {name});')

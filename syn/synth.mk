@@ -27,7 +27,7 @@ SYNTH_BUILDS ?= \
 PNR_BUILDS ?= \
 	alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks \
 	alq_mem_if_t16:alq_mem_if:Trackers=16,ReadsOutstanding=32,WritesOutstanding=32:mem_if/tb_alq_mem_if/random_traffic \
-	alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/alu_against_reference \
+	alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/back_to_back_forwarding \
 	alq_bank_arb:alq_bank_arb:: \
 	alq_victim_buffer_v4:alq_victim_buffer:Victims=4: \
 	alq_tracker_t8:alq_tracker:Trackers=8: \
