@@ -2170,11 +2170,26 @@ Layout
 
 ``make pnr`` places and routes each build of ``PNR_BUILDS`` with the stock
 OpenROAD flow on ASAP7 at 480 MHz, from the same configuration and
-constraints as ``make synth``: the control unit whole, the memory interface
-at 16 trackers and 32 reads and 32 writes outstanding, and the bank at 64
-sets, 4 ways, 8 trackers and 4 victims. After routing, the parasitics are
-extracted and every build is timed for setup and hold at the slow (WC) and
-the fast (BC) corner. Hold is repaired with a margin of 20 ps.
+constraints as ``make synth``. The control unit is built whole and the memory
+interface at 16 trackers and 32 reads and 32 writes outstanding. The bank at
+64 sets, 4 ways, 8 trackers and 4 victims needs about 18 GB to place and
+route, more than was free beside a whole-bank synthesis, so its parts are
+built one by one at those parameters instead. After routing,
+the parasitics are extracted and every build is timed for setup and hold at
+the slow (WC) and the fast (BC) corner.
+
+Port delays are measured from the clock at the unit's own flops (the clock
+pin of the first flop by name), because the clock tree of a unit adds an
+insertion delay of about 300 ps at WC and 200 ps at BC (memory interface at
+16 trackers). The maximum delays are the budgets between units above. The minimum delay of
+every port is 25 ps in both directions, so an output must not change, and an
+input is not expected to change, earlier than 25 ps after the clock edge at
+the flops. This lies below the clock-to-output delay of the fastest flop at
+BC (about 29 ps) and above the hold time of a flop at WC (about 20 ps), so
+neither a registered output nor an input that goes straight to a flop needs
+more than a few hold buffers. Hold is repaired with a margin of 20 ps. Note
+that the unit runs do not cover the clock skew between two units at the top
+level.
 
 A build passes when all of the following hold. A check that does not run,
 a missing report section or a line of the summary that does not parse fails
@@ -2185,7 +2200,8 @@ the build.
 * The routed netlist, started from X in Icarus with the ASAP7 cell models,
   leaves reset with every control output known.
 * One case of the unit's own testbench passes on the routed netlist in
-  Icarus with the ASAP7 cell models and the macro models.
+  Icarus with the ASAP7 cell models and the macro models. A bank part with
+  no testbench of its own runs no netlist test, and its summary says so.
 
 .. list-table:: Testbench case run on each routed netlist
    :header-rows: 1
@@ -2193,15 +2209,60 @@ the build.
    * - Build
      - Testbench
      - Case
-   * - control unit
+   * - ``alq_ctrl``
      - control unit testbench
      - ``way_masks``
-   * - memory interface, reduced
+   * - ``alq_mem_if_t16``
      - memory interface testbench
      - ``random_traffic``
-   * - bank, reduced
-     - bank smoke testbench
-     - ``read_miss_then_hits``
+   * - ``alq_atomic``
+     - atomic unit testbench
+     - ``back_to_back_forwarding``
+
+Results
+^^^^^^^
+
+The two layouts below ran side by side from the constraints described above,
+and neither had finished routing when this table was written. Their figures are those of the flow's own
+reports before detailed routing, with estimated parasitics. No figure after
+routing, no reset-from-X check and no netlist test is available for them yet.
+
+.. list-table:: Layout state (``make pnr``)
+   :header-rows: 1
+
+   * - Build
+     - Stage reached
+     - Cells
+     - Hold buffers
+     - Worst setup slack (ps)
+     - Worst hold slack (ps)
+   * - ``alq_ctrl``
+     - global routing done, detailed routing started
+     - 26,016
+     - 490
+     - +77.3
+     - +20.0
+   * - ``alq_mem_if_t16``
+     - clock tree done, global routing started
+     - 24,865
+     - 444
+     - +72.9
+     - +20.1
+
+Each slack is the worst over both corners, after clock tree synthesis for the
+memory interface and after global routing for the control unit. Before the
+port delays were measured from the flops, the memory interface stopped in
+clock tree synthesis, where hold repair reached the resizer's buffer limit
+(``RSZ-0060``).
+
+The bank's parts (``alq_atomic``, ``alq_bank_arb``, ``alq_victim_buffer_v4``,
+``alq_tracker_t8``, ``alq_snoop_engine_t8_v4``, ``alq_bank_pipe_s64_w4_t8`` and
+``alq_bank_data_s64_w4_t8``) are listed in ``PNR_BUILDS`` but were not placed
+or routed, because no more than two layouts could run at once and the two
+above took the time. The atomic unit's reset-from-X check and
+``back_to_back_forwarding`` pass on its synthesized netlist (before
+placement), which is not a layout result. The reduced bank as a whole was not
+routed.
 
 Protocol models
 ---------------

@@ -6,7 +6,7 @@ set_clock_uncertainty 20 [get_clocks clk]
 
 # Port delays are measured from the clock at the unit's own flops, taken at
 # the first flop by name. After clock tree synthesis the insertion delay
-# reaches about 290 ps at WC and half that at BC, so a delay measured from
+# reaches about 300 ps at WC and 200 ps at BC, so a delay measured from
 # the clock port would charge it to every output and credit it to every
 # input, and no single hold budget could hold at both corners.
 set reference_pin ""
