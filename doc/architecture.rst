@@ -2259,9 +2259,10 @@ The bank's parts (``alq_atomic``, ``alq_bank_arb``, ``alq_victim_buffer_v4``,
 ``alq_tracker_t8``, ``alq_snoop_engine_t8_v4``, ``alq_bank_pipe_s64_w4_t8`` and
 ``alq_bank_data_s64_w4_t8``) are listed in ``PNR_BUILDS`` but were not placed
 or routed, because no more than two layouts could run at once and the two
-above took the time. The atomic unit's reset-from-X check and
-``back_to_back_forwarding`` pass on its synthesized netlist (before
-placement), which is not a layout result. The reduced bank as a whole was not
+above took the time. On the synthesized netlists (before placement),
+which are not layout results, the reset-from-X check passes for
+``alq_ctrl``, ``alq_mem_if_t16`` and ``alq_atomic``, and
+``back_to_back_forwarding`` passes for ``alq_atomic``. The reduced bank as a whole was not
 routed.
 
 Protocol models

@@ -4,8 +4,8 @@ import sys
 
 # One-bit outputs and these names must leave reset known. Wider payloads
 # (addresses, ids, data) and one-bit fields of an interface with its own valid
-# (done_write_o beside done_valid_o) are qualified by that valid, so an x there
-# is listed only.
+# (done_write_o beside done_valid_o, m_axi_wlast_o beside m_axi_wvalid_o) are
+# qualified by that valid, so an x there is listed only.
 CONTROL_NAME = re.compile(r"valid|ready|pop|credit|mask|irq|init")
 
 
@@ -49,7 +49,7 @@ def main():
     out.append("    repeat (3) @(posedge clk_i);")
     out.append("    #100;")
     valid_stems = [name[: -len("valid_o")] for direction, _, name in ports
-                   if direction == "output" and name.endswith("_valid_o")]
+                   if direction == "output" and name.endswith("valid_o") and name != "valid_o"]
     for direction, width, name in ports:
         if direction != "output":
             continue
