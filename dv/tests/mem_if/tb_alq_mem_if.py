@@ -53,9 +53,10 @@ def pack_pair(layout, items):
     return sum(pack(layout, **item) << (bank * bits) for bank, item in enumerate(items))
 
 
-def unpack_pair(layout, word):
+def unpack_bank(layout, value, bank):
+    # only this bank's slice, because the other bank's payload is unknown on a netlist
     bits = width(layout)
-    return [unpack(layout, (word >> (bank * bits)) & ((1 << bits) - 1)) for bank in range(2)]
+    return unpack(layout, int(value[(bank + 1) * bits - 1:bank * bits]))
 
 
 def initial_line(line):
@@ -320,7 +321,7 @@ class BankModel:
                 self.draining[req["line"]] -= 1
 
         if (int(dut.mem_bank_rdat_valid_o.value) >> bank) & 1:
-            beat_in = unpack_pair(RD_DAT, int(dut.mem_bank_rdat_o.value))[bank]
+            beat_in = unpack_bank(RD_DAT, dut.mem_bank_rdat_o.value, bank)
             read = self.reads.get(beat_in["entry"])
             assert read is not None, f"bank {bank}: data for idle entry {beat_in['entry']}"
             beat = read["beats"]
@@ -343,7 +344,7 @@ class BankModel:
                     errors[(ERR_MEM_READ, read["line"])] += 1
 
         if (int(dut.mem_bank_wr_done_valid_o.value) >> bank) & 1:
-            done = unpack_pair(WR_DONE, int(dut.mem_bank_wr_done_o.value))[bank]
+            done = unpack_bank(WR_DONE, dut.mem_bank_wr_done_o.value, bank)
             write = self.writes.pop(done["tag"], None)
             assert write is not None, f"bank {bank}: done for idle tag {done['tag']}"
             error = write["line"] in self.memory.bad_write
