@@ -2264,9 +2264,9 @@ which are not layout results, the reset-from-X check passes for
 ``alq_ctrl``, ``alq_mem_if_t16`` and ``alq_atomic``, and
 ``back_to_back_forwarding`` passes for ``alq_atomic``. ``random_traffic`` fails
 on the synthesized netlist of ``alq_mem_if_t16`` after 83 ns, where the
-testbench sees a write done on bank 0 for a tag it never sent. Whether the
-case passes on the RTL at these parameters was not run, so the cause (the
-reduced parameters, the netlist or the testbench) is not known. The reduced bank as a whole was not
+testbench sees a write done on bank 0 for a tag it never sent. The case
+was not run on the RTL at these parameters, so the cause (the reduced
+parameters, the netlist or the testbench) is not known. The reduced bank as a whole was not
 routed.
 
 Protocol models
