@@ -20,10 +20,11 @@ cover: smtbmc yices
 bmc: read_slang -D FORMAL --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 prompt: read_slang -D FORMAL -D ALQ_BANK_PROMPT_PORTS --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 cover: read_slang -D FORMAL -D ALQ_BANK_COVER_PATH --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+hierarchy -top alq_bank_formal_top
+proc
+# undriven wires become free inputs here, because the clean-up in prep would tie them to x
+setundef -undriven -anyseq
 prep -flatten -top alq_bank_formal_top
-# the watched line of the answer checker has no reset and must keep its first value, which the
-# optimiser would otherwise replace by an undefined constant
-setattr -set keep 1 w:u_bank.u_alq_bank_answer_chk.watch_q %ci1:+$dff[Q]
 # every data array, slot and victim row is written with zero, so that the data path folds away
 connect -port u_bank.u_data.g_pipe[0].u_pipe.g_subbank[0].u_subbank.u_sram.mem_q WR_DATA 288'b0
 connect -port u_bank.u_data.g_pipe[0].u_pipe.g_subbank[1].u_subbank.u_sram.mem_q WR_DATA 288'b0

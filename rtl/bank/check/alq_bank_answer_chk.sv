@@ -154,9 +154,16 @@ module alq_bank_answer_chk
   end
 
 `ifdef FORMAL
-  // left without reset, the watched line is any line, fixed for the whole run
+  // The watched line is loaded from a free value in the reset cycle and held from then on. The
+  // proof script makes the undriven watch_free a free input. A register that only holds an
+  // undefined first value is removed by the optimiser, and every compare with it then becomes
+  // a separate unknown.
+  line_addr_t watch_free;
+
   always_ff @(posedge clk_i) begin
-    watch_q <= watch_q;
+    if (!rst_ni) begin
+      watch_q <= watch_free;
+    end
   end
 
   assign watch = watch_q;
