@@ -377,6 +377,18 @@ module alq_bank_env
   end
 `endif
 
+`ifdef ALQ_BANK_ONE_LINE
+  // one-line runs only: every request is to line 0, so that both ports meet on it
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      assume (!ing_bank_req_valid_i[port][1]);
+      if (ing_bank_req_valid_i[port][0]) begin
+        assume (ing_bank_req_i[port][0].line[5:3] == '0);
+      end
+    end
+  end
+`endif
+
 `ifdef ALQ_BANK_COVER_PATH
   // cover runs only: both ports read line 0 once, as early as they can
   logic [Ports-1:0] sent_q;

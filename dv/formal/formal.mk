@@ -10,7 +10,8 @@ FORMAL_TASKS ?= \
 	alq_tracker:cover \
 	alq_tracker:accept_race \
 	alq_tracker:read_hold \
-	alq_bank:bmc
+	alq_bank:bmc \
+	alq_bank:one_line
 
 # equivalence proofs of mutants from dv/mutants/mutants.tsv
 FORMAL_MUTANT_SBY ?= dv/tests/io_port/io_write_ready_reset.sby
