@@ -16,6 +16,9 @@ one_line_cover: mode cover
 one_line_cover: depth 40
 cover: mode cover
 cover: depth 36
+# a trace of the whole bank takes smtbmc many minutes to write as VCD, so covers leave witness files
+one_line_cover: vcd off
+cover: vcd off
 
 [engines]
 bmc: abc bmc3
