@@ -378,12 +378,17 @@ module alq_bank_env
 `endif
 
 `ifdef ALQ_BANK_ONE_LINE
-  // one-line runs only: every request is to line 0, so that both ports meet on it
+  // One-line runs only: every request is to line 0, and a port without a copy and without an
+  // open request presents one in every cycle after reset. A port with a copy may also stay idle,
+  // because Evict is its only request from E and it has none from M.
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       assume (!ing_bank_req_valid_i[port][1]);
       if (ing_bank_req_valid_i[port][0]) begin
         assume (ing_bank_req_i[port][0].line[5:3] == '0);
+      end
+      if (rst_ni && !open_q[port] && l1_state_q[port][0] == L1Invalid) begin
+        assume (ing_bank_req_valid_i[port][0]);
       end
     end
   end
