@@ -1533,10 +1533,11 @@ The three ownership properties follow one line, the watched line, at the
 bank's ports. A port holds it from the grant that leaves the bank until the
 port sends an Evict or a WriteBack of the line or answers a snoop of it, and
 an answer to SnpDown with ``keep_shared`` set leaves the port a sharer. A
-grant with an error status gives no copy. In a proof the watched line is any
-line, fixed for the run. In simulation it moves to the line of the next read
-taken whenever no port holds the watched line, no request of it is open and
-no snoop of it is unanswered.
+grant with an error status gives no copy. In a proof the watched line is
+loaded from a free input in the reset cycle and held for the run, so every
+line is the watched line of some trace. In simulation it moves to the line of
+the next read taken whenever no port holds the watched line, no request of it
+is open and no snoop of it is unanswered.
 
 .. list-table:: Proof runs, measured on a shared machine under heavy load
    :header-rows: 1
@@ -1581,20 +1582,32 @@ no snoop of it is unanswered.
        timing
      - abc bmc3
      - pass, 14 cycles from reset
-     - 528 s, 293 s of processor time, of which Yosys took about 250 s
+     - 1,718 s, 386 s of processor time, of which Yosys took 303 s
+   * - ``alq_bank:one_line``
+     - ``alq_bank``, every property of the three checkers, both ports
+       requesting only line 0
+     - abc bmc3
+     - pass, 40 cycles from reset
+     - 1,206 s, 670 s of processor time, of which Yosys took 324 s
+   * - ``alq_bank:one_line_cover``, by hand
+     - ``alq_bank``, a memory read, a fill, a grant on dat, a snoop, its
+       answer and an rsp message, with the requests of ``alq_bank:one_line``
+     - smtbmc yices
+     - reached at cycles 9, 17, 22, 33 and 34, and the rsp message at 29, reset in cycle 0
+     - 1,395 s, 836 s of processor time
    * - ``alq_bank:prompt``, by hand
      - ``alq_bank``, every property of the three checkers, each port
        presenting a request whenever it has none open
      - abc bmc3
-     - no failure in 24 cycles from reset, then a failure of
-       ``exclusive_grant_to_sole_holder`` at cycle 24, not yet analysed
-     - 10 min
+     - no failure in 29 cycles from reset, run stopped in cycle 29
+     - stopped after 25 min, 1,137 s of solver time
    * - ``alq_bank:cover``, by hand
      - ``alq_bank``, a memory read, a fill, a grant on dat, a snoop and its
        answer, with both ports reading line 0 once
      - smtbmc yices
      - reached at cycles 9, 17, 22, 32 and 33, reset in cycle 0
-     - 32 min, 14 min of processor time
+     - 32 min, 14 min of processor time, measured before the change to the
+       watched line and not run since
    * - ``alq_tracker:prove``, by hand
      - ``alq_tracker``, every property but the two bounds
      - abc pdr
@@ -1686,11 +1699,16 @@ No decision of the bank reads a data value when no error is injected and no
 atomic is driven, so the properties see the same bank, but the proofs say
 nothing about data integrity or ECC.
 
-The three bank runs differ in the requests. ``alq_bank:bmc`` lets each port
+The bank runs differ in the requests. ``alq_bank:bmc`` lets each port
 present a request in any cycle. ``alq_bank:prompt`` makes a port present its
 next request in every cycle in which it has none open, so only the line, the
-opcode, the txn and the age of each request are free. ``alq_bank:cover`` has
-both ports read line 0 once, as early as they can, and is a cover run of that
+opcode, the txn and the age of each request are free. ``alq_bank:one_line``
+and ``alq_bank:one_line_cover`` send every request to line 0 in pipe 0, so
+the ports meet on one line from their first requests. A port that holds no
+copy and has no request open presents one in every cycle, and a port with a
+copy may also wait, because its only request from E is an Evict and it has
+none from M. ``alq_bank:cover`` has both
+ports read line 0 once, as early as they can, and is a cover run of that
 single case.
 
 Not proved
@@ -1717,14 +1735,35 @@ initialisation flag, and the first request is issued at cycle 4, so the
 bounded run checks the first decisions and memory reads but no fill, grant or
 snoop.
 
-In ``alq_bank:prompt`` the solver time of each cycle grows far more slowly,
-and the run was meant to carry the bound to 40 cycles. It reports a failure of
-``exclusive_grant_to_sole_holder`` at cycle 24, where port 1 is granted line 5
-exclusively while port 0 holds line 0. In its trace the answer checker counts
-the requests of both ports, to lines 0 and 5, as requests of the watched line,
-which the checker's own record cannot produce with one fixed watched line, so
-the failure points at the aiger flow's handling of the watched line rather
-than at the bank. Until it is analysed the run stays outside ``make formal``.
+``alq_bank:one_line`` is meant to carry the bound past the first snoop and its
+answer. A first form of it kept the timing of ``alq_bank:prompt``, and it
+passed 40 cycles from reset in 2,901 s (582 s of processor time, 310 s of it
+in Yosys) under ``make formal``. Its cover run reached the first memory read
+at cycle 9, the first fill at 17, the first grant at 22 and the first rsp
+message at 29, but no snoop in 40 cycles, because a port that held the line
+had to evict it at once and a port in M had no request to present, which ended
+every trace in which a port took M. The ports now wait while they hold a copy.
+The run then passed 40 cycles from reset, and its cover run reached the first
+memory read at cycle 9, the first fill at 17, the first grant at 22, the first
+rsp message at 29, the first snoop at 33 and its answer at 34, which leaves
+five cycles of the bound after the answer. With one line in a set of two ways
+no victim is chosen, so evictions, back-invalidations and requests that meet
+in a set rest on the 14 cycles of ``alq_bank:bmc`` and on the bank tests.
+
+``alq_bank:prompt`` frees the line again. Before the change to the watched
+line it failed ``exclusive_grant_to_sole_holder`` at cycle 24. Port 0 had been
+granted line 0x28 for its ReadUnique at cycle 22, port 1 was granted line 0x11
+in E for its ReadShared at cycle 24, and the answer checker counted both as
+exclusive grants of its watched line. The checker then held the watched line
+in a register without reset that only kept its own value. The clean-up in prep
+removed that register as a constant and tied it to x, and each compare with it
+became a separate free constant, so two different lines matched the watched
+line at once. Until then the three ownership properties of the bank proofs
+followed no single line. The watched line is now loaded from a free input in
+the reset cycle, and the run shows no failure in its first 29 cycles. Each
+further cycle took several minutes of solver time on the loaded machine and
+the run was stopped there, so it stays outside ``make formal``.
+
 Slower L1s, egress and memory are not driven, and data integrity, ECC and
 poison are outside the proofs. Exclusive ownership at the ports and the
 answers to grants and snoops therefore rest on the bank tests, which bind the
