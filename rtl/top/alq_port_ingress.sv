@@ -124,13 +124,24 @@ module alq_port_ingress
   end
 
   // per bank and pipe queues of entry indices
-  logic [Queues-1:0]                  queue_push;
-  logic [Queues-1:0]                  queue_push_ready;
-  logic [Queues-1:0]                  queue_valid;
-  logic [Queues-1:0]                  queue_pop;
-  logic [Queues-1:0][EntryIndexW-1:0] queue_head;
-  logic [Queues-1:0][QueueCountW-1:0] queue_count;
-  logic [Queues-1:0]                  queue_atomic;
+  logic      [Queues-1:0]                  queue_arrive;
+  logic      [Queues-1:0]                  queue_push;
+  logic      [Queues-1:0]                  queue_push_ready;
+  logic      [Queues-1:0]                  queue_valid;
+  logic      [Queues-1:0]                  queue_pop;
+  logic      [Queues-1:0][EntryIndexW-1:0] queue_head;
+  logic      [Queues-1:0][QueueCountW-1:0] queue_count;
+  logic      [Queues-1:0]                  queue_atomic;
+
+  // head register of every queue
+  logic      [Queues-1:0]                  head_valid_q;
+  bank_req_t [Queues-1:0]                  head_q;
+  logic      [Queues-1:0][EntryIndexW-1:0] head_entry_q;
+  logic      [Queues-1:0]                  head_pop;
+  logic      [Queues-1:0]                  head_atomic;
+  logic      [Queues-1:0]                  head_free;
+  logic      [Queues-1:0]                  head_from_queue;
+  logic      [Queues-1:0]                  head_from_arrival;
 
   // Atomic operands wait in arrival order beside the entries, and only the
   // oldest atomic is offered, once it heads its queue. The banks then read one
@@ -140,6 +151,7 @@ module alq_port_ingress
     amo_value_t             value;
   } amo_entry_t;
 
+  logic                         req_atomic;
   logic                         amo_push;
   logic                         amo_push_ready;
   logic                         amo_valid;
@@ -147,12 +159,25 @@ module alq_port_ingress
   amo_entry_t                   amo_arrival;
   amo_entry_t                   amo_head;
   logic       [QueueCountW-1:0] amo_count;
+  logic                         amo_offer_valid_q;
+  amo_value_t                   amo_offer_q;
+  logic                         amo_offer_taken;
+  logic                         amo_room;
+  logic                         amo_load;
+  logic                         amo_load_arrival;
 
-  assign amo_push = req_store && (req_op == OpAtomic);
+  assign req_atomic = req_op == OpAtomic;
   assign amo_arrival.entry = alloc_entry;
   assign amo_arrival.value.operand = l1_ing_req_i.operand;
   assign amo_arrival.value.compare = l1_ing_req_i.compare;
-  assign amo_pop = (queue_pop & queue_atomic) != '0;
+
+  // at most one atomic sits in the head registers, and its operands in the offer register
+  assign amo_offer_taken = (head_pop & head_atomic) != '0;
+  assign amo_room = !amo_offer_valid_q || amo_offer_taken;
+  assign amo_load_arrival = (head_from_arrival != '0) && req_atomic;
+  assign amo_pop = (head_from_queue & queue_atomic) != '0;
+  assign amo_load = amo_pop || amo_load_arrival;
+  assign amo_push = req_store && req_atomic && !amo_load_arrival;
 
   alq_fifo #(
       .DEPTH(Entries),
@@ -169,14 +194,30 @@ module alq_port_ingress
       .count_o     (amo_count)
   );
 
-  assign ing_bank_amo_o = amo_head.value;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_offer_valid_q <= 1'b0;
+    end else if (amo_load || amo_offer_taken) begin
+      amo_offer_valid_q <= amo_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (amo_load) begin
+      amo_offer_q <= amo_load_arrival ? amo_arrival.value : amo_head.value;
+    end
+  end
+
+  assign ing_bank_amo_o = amo_offer_q;
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
     localparam int unsigned Bank = queue / NumPipes;
     localparam int unsigned Pipe = queue % NumPipes;
 
-    assign queue_push[queue] = req_store && (req_queue == QueueW'(queue));
-    assign queue_pop[queue]  = bank_ing_req_pop_i[Bank][Pipe];
+    assign queue_arrive[queue] = req_store && (req_queue == QueueW'(queue));
+    assign head_pop[queue] = bank_ing_req_pop_i[Bank][Pipe];
+    assign head_free[queue] = !head_valid_q[queue] || head_pop[queue];
+    assign head_atomic[queue] = head_q[queue].opcode == OpAtomic;
 
     alq_fifo #(
         .DEPTH(Entries),
@@ -193,17 +234,52 @@ module alq_port_ingress
         .count_o     (queue_count[queue])
     );
 
-    assign ing_bank_req_o[Bank][Pipe] = entry_q[queue_head[queue]];
-    assign queue_atomic[queue] = ing_bank_req_o[Bank][Pipe].opcode == OpAtomic;
-    assign ing_bank_req_valid_o[Bank][Pipe] = queue_valid[queue]
-        && (!queue_atomic[queue] || (amo_valid && amo_head.entry == queue_head[queue]));
+    // An atomic enters its head register only as the oldest atomic of the port
+    // and only once the one offered before it is taken. An arrival goes
+    // straight to an empty head, so the head register adds no cycle.
+    bank_req_t queue_entry;
+    logic      queue_entry_ready;
+    logic      arrival_ready;
+
+    assign queue_entry = entry_q[queue_head[queue]];
+    assign queue_atomic[queue] = queue_entry.opcode == OpAtomic;
+    assign queue_entry_ready = !queue_atomic[queue]
+        || (amo_room && amo_valid && (amo_head.entry == queue_head[queue]));
+    assign arrival_ready = !req_atomic || (amo_room && !amo_valid);
+
+    assign head_from_queue[queue] = head_free[queue] && queue_valid[queue] && queue_entry_ready;
+    assign head_from_arrival[queue] = head_free[queue] && !queue_valid[queue]
+        && queue_arrive[queue] && arrival_ready;
+    assign queue_push[queue] = queue_arrive[queue] && !head_from_arrival[queue];
+    assign queue_pop[queue] = head_from_queue[queue];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[queue] <= 1'b0;
+      end else if (head_free[queue]) begin
+        head_valid_q[queue] <= head_from_queue[queue] || head_from_arrival[queue];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (head_from_queue[queue]) begin
+        head_q[queue] <= queue_entry;
+        head_entry_q[queue] <= queue_head[queue];
+      end else if (head_from_arrival[queue]) begin
+        head_q[queue] <= req_entry;
+        head_entry_q[queue] <= alloc_entry;
+      end
+    end
+
+    assign ing_bank_req_valid_o[Bank][Pipe] = head_valid_q[queue];
+    assign ing_bank_req_o[Bank][Pipe] = head_q[queue];
   end
 
   always_comb begin
     entry_release = '0;
     for (int queue = 0; queue < Queues; queue++) begin
-      if (queue_pop[queue]) begin
-        entry_release[queue_head[queue]] = 1'b1;
+      if (head_pop[queue]) begin
+        entry_release[head_entry_q[queue]] = 1'b1;
       end
     end
   end
@@ -218,7 +294,7 @@ module alq_port_ingress
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (init_done_i),
-      .free_i         ({req_drop, queue_pop}),
+      .free_i         ({req_drop, head_pop}),
       .credit_return_o(ing_l1_req_credit_o),
       .pending_o      (req_credit_pending)
   );
@@ -231,37 +307,102 @@ module alq_port_ingress
     end
   end
 
-  // srsp queue, in order toward the banks
-  logic                  srsp_push;
-  logic                  srsp_push_ready;
-  logic                  srsp_overflow;
-  logic                  srsp_valid;
-  logic                  srsp_pop;
-  logic [     BankW-1:0] srsp_bank;
-  logic [SrspCountW-1:0] srsp_count;
-  logic [SrspCountW-1:0] srsp_credit_pending;
+  // srsp queue, in order toward the banks, with the head in a register
+  localparam int unsigned SrspQueueDepth = L2SrspCredits - 1;
+  localparam int unsigned SrspQueueCountW = $clog2(SrspQueueDepth + 1);
 
+  logic                            srsp_push;
+  logic                            srsp_queue_full;
+  logic                            srsp_queue_valid;
+  logic                            srsp_queue_push;
+  logic                            srsp_overflow;
+  logic                            srsp_pop;
+  srsp_msg_t                       srsp_slot_q         [SrspQueueDepth];
+  logic      [ SrspQueueDepth-1:0] srsp_write_q;
+  logic      [ SrspQueueDepth-1:0] srsp_read_q;
+  srsp_msg_t                       srsp_queue_head;
+  logic      [SrspQueueCountW-1:0] srsp_count_q;
+  logic      [     SrspCountW-1:0] srsp_credit_pending;
+  logic      [       NumBanks-1:0] srsp_head_valid_q;
+  srsp_msg_t                       srsp_head_q;
+  logic                            srsp_head_free;
+  logic                            srsp_from_queue;
+  logic                            srsp_from_arrival;
+  srsp_msg_t                       srsp_head_next;
+
+  // The head register takes one of the eight flits that the credits allow, so
+  // the queue behind it holds seven, and a flit sent without a credit finds it
+  // full as before.
   assign srsp_push = l1_ing_srsp_valid_i && init_done_i;
-  assign srsp_overflow = srsp_push && !srsp_push_ready;
+  assign srsp_queue_full = srsp_count_q == SrspQueueCountW'(SrspQueueDepth);
+  assign srsp_queue_valid = srsp_count_q != '0;
+  assign srsp_overflow = srsp_push && srsp_queue_full;
+  assign srsp_pop = (srsp_head_valid_q & bank_ing_srsp_ready_i) != '0;
+  assign srsp_head_free = (srsp_head_valid_q == '0) || srsp_pop;
+  assign srsp_from_queue = srsp_head_free && srsp_queue_valid;
+  assign srsp_from_arrival = srsp_head_free && !srsp_queue_valid && srsp_push;
+  assign srsp_queue_push = srsp_push && !srsp_queue_full && !srsp_from_arrival;
+  assign srsp_head_next = srsp_queue_valid ? srsp_queue_head : l1_ing_srsp_i;
 
-  alq_fifo #(
-      .DEPTH(L2SrspCredits),
-      .WIDTH($bits(srsp_msg_t))
-  ) u_srsp_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(srsp_push),
-      .push_ready_o(srsp_push_ready),
-      .push_data_i (l1_ing_srsp_i),
-      .pop_valid_o (srsp_valid),
-      .pop_ready_i (srsp_pop),
-      .pop_data_o  (ing_bank_srsp_o),
-      .count_o     (srsp_count)
-  );
+  // one-hot pointers, so the head select is a plain and-or of the slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srsp_write_q <= SrspQueueDepth'(1);
+      srsp_read_q  <= SrspQueueDepth'(1);
+      srsp_count_q <= '0;
+    end else if (srsp_queue_push || srsp_from_queue) begin
+      if (srsp_queue_push) begin
+        srsp_write_q <= {srsp_write_q[SrspQueueDepth-2:0], srsp_write_q[SrspQueueDepth-1]};
+      end
+      if (srsp_from_queue) begin
+        srsp_read_q <= {srsp_read_q[SrspQueueDepth-2:0], srsp_read_q[SrspQueueDepth-1]};
+      end
+      srsp_count_q <= srsp_count_q + SrspQueueCountW'(srsp_queue_push)
+          - SrspQueueCountW'(srsp_from_queue);
+    end
+  end
 
-  assign srsp_bank = ing_bank_srsp_o.id[IdW-1-:BankW];
-  assign ing_bank_srsp_valid_o = srsp_valid ? (NumBanks'(1) << srsp_bank) : '0;
-  assign srsp_pop = srsp_valid && bank_ing_srsp_ready_i[srsp_bank];
+  // The slot is written on every arrival with room, also one that goes
+  // straight to the head, because the bank's ready comes too late in the cycle
+  // for this write enable. Such a slot lies outside the queue and is
+  // overwritten by the next push.
+  for (genvar slot = 0; slot < SrspQueueDepth; slot++) begin : g_srsp_slot
+    always_ff @(posedge clk_i) begin
+      if (srsp_push && !srsp_queue_full && srsp_write_q[slot]) begin
+        srsp_slot_q[slot] <= l1_ing_srsp_i;
+      end
+    end
+  end
+
+  always_comb begin
+    srsp_queue_head = '0;
+    for (int unsigned slot = 0; slot < SrspQueueDepth; slot++) begin
+      if (srsp_read_q[slot]) begin
+        srsp_queue_head = srsp_queue_head | srsp_slot_q[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srsp_head_valid_q <= '0;
+    end else if (srsp_head_free) begin
+      if (srsp_from_queue || srsp_from_arrival) begin
+        srsp_head_valid_q <= NumBanks'(1) << srsp_head_next.id[IdW-1-:BankW];
+      end else begin
+        srsp_head_valid_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (srsp_from_queue || srsp_from_arrival) begin
+      srsp_head_q <= srsp_head_next;
+    end
+  end
+
+  assign ing_bank_srsp_valid_o = srsp_head_valid_q;
+  assign ing_bank_srsp_o = srsp_head_q;
 
   alq_credit_rx #(
       .CREDITS   (L2SrspCredits),

@@ -2,9 +2,11 @@ module alq_port_ingress_chk
   import alq_pkg::*;
 #(
     localparam int unsigned Entries = L2ReqCredits,
+    localparam int unsigned EntryIndexW = $clog2(Entries),
     localparam int unsigned Queues = NumBanks * NumPipes,
     localparam int unsigned QueueCountW = $clog2(Entries + 1),
-    localparam int unsigned SrspCountW = $clog2(L2SrspCredits + 1)
+    localparam int unsigned SrspCountW = $clog2(L2SrspCredits + 1),
+    localparam int unsigned SrspQueueCountW = $clog2(L2SrspCredits)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,6 +23,9 @@ module alq_port_ingress_chk
     input logic [Queues-1:0] queue_push,
     input logic [Queues-1:0] queue_push_ready,
     input logic [Queues-1:0][QueueCountW-1:0] queue_count,
+    input logic [Queues-1:0] head_valid_q,
+    input bank_req_t [Queues-1:0] head_q,
+    input logic [Queues-1:0][EntryIndexW-1:0] head_entry_q,
 
     input logic      [NumBanks-1:0][NumPipes-1:0] ing_bank_req_valid_o,
     input bank_req_t [NumBanks-1:0][NumPipes-1:0] ing_bank_req_o,
@@ -29,14 +34,16 @@ module alq_port_ingress_chk
     input amo_value_t ing_bank_amo_o,
     input logic amo_push,
     input logic amo_push_ready,
-    input logic amo_pop,
+    input logic amo_offer_taken,
+    input logic amo_offer_valid_q,
     input logic [QueueCountW-1:0] amo_count,
     input bank_req_t entry_q[Entries],
 
     input logic l1_ing_srsp_valid_i,
     input logic ing_l1_srsp_credit_o,
     input logic srsp_push,
-    input logic [SrspCountW-1:0] srsp_count,
+    input logic [SrspQueueCountW-1:0] srsp_count,
+    input logic [NumBanks-1:0] srsp_head_valid_q,
     input logic [SrspCountW-1:0] srsp_credit_pending,
 
     input logic      [NumBanks-1:0] ing_bank_srsp_valid_o,
@@ -106,12 +113,15 @@ module alq_port_ingress_chk
   ) == Entries);
   a_srsp_credits_conserved :
   assert property (@(posedge clk_i) disable iff (!armed)
-      int'(srsp_held_q) + int'(srsp_credit_pending) + int'(srsp_count) == L2SrspCredits);
+      int'(srsp_held_q) + int'(srsp_credit_pending) + int'(srsp_count) + int'(srsp_head_valid_q != '0)
+      == L2SrspCredits);
   a_entries_queued :
   assert property (@(posedge clk_i) disable iff (!armed) $countones(
       ~entry_free_q
   ) == queued(
       queue_count
+  ) + $countones(
+      head_valid_q
   ));
   a_release_in_use :
   assert property (@(posedge clk_i) disable iff (!armed) (entry_release & entry_free_q) == '0);
@@ -121,6 +131,13 @@ module alq_port_ingress_chk
   assert property (@(posedge clk_i) disable iff (!armed) $onehot0(queue_push));
 
   // queue heads
+  for (genvar queue = 0; queue < Queues; queue++) begin : g_head
+    a_head_copy :
+    assert property (@(posedge clk_i) disable iff (!armed)
+        head_valid_q[queue] |-> !entry_free_q[head_entry_q[queue]]
+        && head_q[queue] == entry_q[head_entry_q[queue]]);
+  end
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       a_pop_valid :
@@ -164,14 +181,18 @@ module alq_port_ingress_chk
   assert property (@(posedge clk_i) disable iff (!armed) $onehot0(atomic_offered));
   a_amo_pop_offered :
   assert property (@(posedge clk_i) disable iff (!armed)
-      amo_pop == ((atomic_offered & bank_ing_req_pop_i) != '0));
+      amo_offer_taken == ((atomic_offered & bank_ing_req_pop_i) != '0));
+  a_amo_offer_held :
+  assert property (@(posedge clk_i) disable iff (!armed)
+      amo_offer_valid_q == (atomic_offered != '0));
   a_amo_count :
-  assert property (@(posedge clk_i) disable iff (!armed) int'(amo_count) == $countones(
+  assert property (@(posedge clk_i) disable iff (!armed)
+      int'(amo_count) + int'(amo_offer_valid_q) == $countones(
       entry_atomic & ~entry_free_q
   ));
   a_amo_stable :
   assert property (@(posedge clk_i) disable iff (!armed)
-      atomic_offered != '0 && !amo_pop |=> $stable(
+      atomic_offered != '0 && !amo_offer_taken |=> $stable(
       ing_bank_amo_o
   ));
 
@@ -215,19 +236,24 @@ bind alq_port_ingress alq_port_ingress_chk u_alq_port_ingress_chk (
     .queue_push           (queue_push),
     .queue_push_ready     (queue_push_ready),
     .queue_count          (queue_count),
+    .head_valid_q         (head_valid_q),
+    .head_q               (head_q),
+    .head_entry_q         (head_entry_q),
     .ing_bank_req_valid_o (ing_bank_req_valid_o),
     .ing_bank_req_o       (ing_bank_req_o),
     .bank_ing_req_pop_i   (bank_ing_req_pop_i),
     .ing_bank_amo_o       (ing_bank_amo_o),
     .amo_push             (amo_push),
     .amo_push_ready       (amo_push_ready),
-    .amo_pop              (amo_pop),
+    .amo_offer_taken      (amo_offer_taken),
+    .amo_offer_valid_q    (amo_offer_valid_q),
     .amo_count            (amo_count),
     .entry_q              (entry_q),
     .l1_ing_srsp_valid_i  (l1_ing_srsp_valid_i),
     .ing_l1_srsp_credit_o (ing_l1_srsp_credit_o),
     .srsp_push            (srsp_push),
-    .srsp_count           (srsp_count),
+    .srsp_count           (srsp_count_q),
+    .srsp_head_valid_q    (srsp_head_valid_q),
     .srsp_credit_pending  (srsp_credit_pending),
     .ing_bank_srsp_valid_o(ing_bank_srsp_valid_o),
     .ing_bank_srsp_o      (ing_bank_srsp_o),
