@@ -18,6 +18,7 @@ rtl/bank/alq_bank_pkg.sv
 rtl/bank/alq_data_pkg.sv
 rtl/bank/alq_tag_array.sv
 rtl/bank/alq_state_array.sv
+rtl/bank/alq_bank_intake.sv
 rtl/bank/alq_bank_arb.sv
 rtl/bank/alq_bank_decide_request.sv
 rtl/bank/alq_bank_decide_maint.sv

@@ -2,6 +2,7 @@ rtl/bank/alq_bank_pkg.sv
 rtl/bank/alq_data_pkg.sv
 rtl/bank/alq_tag_array.sv
 rtl/bank/alq_state_array.sv
+rtl/bank/alq_bank_intake.sv
 rtl/bank/alq_bank_arb.sv
 rtl/bank/alq_bank_decide_request.sv
 rtl/bank/alq_bank_decide_maint.sv
@@ -19,6 +20,7 @@ rtl/bank/alq_atomic.sv
 rtl/bank/alq_data_pipe.sv
 rtl/bank/alq_bank_data.sv
 rtl/bank/alq_bank.sv
+rtl/bank/check/alq_bank_intake_chk.sv
 rtl/bank/check/alq_bank_arb_chk.sv
 rtl/bank/check/alq_bank_pipe_chk.sv
 rtl/bank/check/alq_tracker_chk.sv

@@ -17,9 +17,9 @@ prompt: abc bmc3
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D FORMAL --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
-prompt: read_slang -D FORMAL -D ALQ_BANK_PROMPT_PORTS --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
-cover: read_slang -D FORMAL -D ALQ_BANK_COVER_PATH --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+bmc: read_slang -D FORMAL --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+prompt: read_slang -D FORMAL -D ALQ_BANK_PROMPT_PORTS --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+cover: read_slang -D FORMAL -D ALQ_BANK_COVER_PATH --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 prep -flatten -top alq_bank_formal_top
 # the watched line of the answer checker has no reset and must keep its first value, which the
 # optimiser would otherwise replace by an undefined constant
@@ -62,6 +62,7 @@ rtl/bank/alq_bank_pkg.sv
 rtl/bank/alq_data_pkg.sv
 rtl/bank/alq_tag_array.sv
 rtl/bank/alq_state_array.sv
+rtl/bank/alq_bank_intake.sv
 rtl/bank/alq_bank_arb.sv
 rtl/bank/alq_bank_decide_request.sv
 rtl/bank/alq_bank_decide_maint.sv

@@ -589,7 +589,6 @@ class BankAdapter:
         if pops:
             if not self.init_done:
                 self.error("request popped before bank_init_done_o")
-            self._check_age_order(pops)
             for src in range(self.sources):
                 for pipe in range(PIPES):
                     if (pops >> (src * PIPES + pipe)) & 1:
@@ -721,21 +720,6 @@ class BankAdapter:
             self.error(f"{what} id {msg_id:#x} names bank {msg_id >> PKG.EntryW}, not {self.bank}")
         elif entry >= self.trackers and not PKG.VictimIdBase <= entry < PKG.VictimIdBase + self.victims:
             self.error(f"{what} id {msg_id:#x} names neither a tracker nor a victim entry")
-
-    def _check_age_order(self, pops):
-        # the oldest head of a pipe goes first, with ages compared modulo 2^16
-        for pipe in range(PIPES):
-            shown = self.written.get("ing_bank_req_valid_i", 0)
-            heads = {src: self.req_queues[src][pipe][0][2] for src in range(self.sources)
-                     if self.req_queues[src][pipe] and (shown >> (src * PIPES + pipe)) & 1}
-            for src, age in heads.items():
-                if not (pops >> (src * PIPES + pipe)) & 1:
-                    continue
-                older = [other for other, other_age in heads.items()
-                         if other != src and 0 < (age - other_age) % (1 << PKG.AgeW) < (1 << (PKG.AgeW - 1))]
-                if older:
-                    self.error(f"pipe {pipe} popped source {src} (age {age}) ahead of older heads "
-                               f"{ {other: heads[other] for other in older} }")
 
     def _sample_memory(self):
         cycle = self.cycle

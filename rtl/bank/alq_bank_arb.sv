@@ -49,14 +49,30 @@ module alq_bank_arb
   age_t [Candidates-1:0] age;
   bank_req_t [Candidates-1:0] candidate;
   logic [Candidates-1:0] grant;
-  logic [Ports-1:0] source_atomic;
-  logic [ReplayDepth-1:0] amo_busy_q;
-  amo_value_t [ReplayDepth-1:0] amo_value_q;
-  logic [AmoSlotW-1:0] amo_free_slot;
-  logic amo_take;
-  logic [ReplayDepth-1:0] amo_alloc;
-  logic [ReplayDepth-1:0] amo_release;
-  amo_value_t amo_offer;
+  logic [Sources-1:0] intake_valid;
+  bank_req_t [Sources-1:0] intake_req;
+  logic [Sources-1:0] intake_pop;
+
+  // Requests are taken from the queue heads into an intake fifo per source, so
+  // that the choice below starts from flops and the ingress pop does not wait
+  // for it. Atomic operands are copied into an operand slot there.
+  alq_bank_intake #(
+      .Ports   (Ports),
+      .AmoSlots(ReplayDepth)
+  ) u_intake (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .ing_bank_req_valid_i     (ing_bank_req_valid_i),
+      .ing_bank_req_i           (ing_bank_req_i),
+      .bank_ing_req_pop_o       (bank_ing_req_pop_o),
+      .ing_bank_amo_i           (ing_bank_amo_i),
+      .intake_arb_valid_o       (intake_valid),
+      .intake_arb_req_o         (intake_req),
+      .arb_intake_pop_i         (intake_pop),
+      .pipe_intake_amo_slot_i   (pipe_arb_amo_slot_i),
+      .intake_pipe_amo_o        (arb_pipe_amo_o),
+      .pipe_intake_amo_release_i(pipe_arb_amo_release_i)
+  );
 
   // replay count and a free slot
   always_comb begin
@@ -89,11 +105,8 @@ module alq_bank_arb
   // candidates
   always_comb begin
     for (int unsigned source = 0; source < Sources; source++) begin
-      request[source]   = ing_bank_req_valid_i[source] && room;
-      candidate[source] = ing_bank_req_i[source];
-    end
-    for (int unsigned source = 0; source < Ports; source++) begin
-      candidate[source].amo_slot = amo_free_slot;
+      request[source]   = intake_valid[source] && room;
+      candidate[source] = intake_req[source];
     end
     for (int unsigned slot = 0; slot < ReplayDepth; slot++) begin
       request[Sources+slot] = replay_valid_q[slot]
@@ -131,52 +144,8 @@ module alq_bank_arb
     end
   end
 
-  assign arb_pipe_valid_o   = request != '0;
-  assign bank_ing_req_pop_o = pipe_arb_take_i ? grant[Sources-1:0] : '0;
-
-  // Atomic operands are copied from the port's offer at the grant and kept
-  // until the atomic leaves P3 without a replay. Every request in flight can
-  // be replayed, so a free slot is always there when an atomic is granted.
-  always_comb begin
-    amo_free_slot = '0;
-    for (int slot = ReplayDepth - 1; slot >= 0; slot--) begin
-      if (!amo_busy_q[slot]) begin
-        amo_free_slot = AmoSlotW'(slot);
-      end
-    end
-  end
-
-  always_comb begin
-    amo_offer = '0;
-    for (int unsigned source = 0; source < Ports; source++) begin
-      source_atomic[source] = ing_bank_req_i[source].opcode == OpAtomic;
-      if (grant[source]) begin
-        amo_offer = amo_offer | ing_bank_amo_i[source];
-      end
-    end
-  end
-
-  assign amo_take = pipe_arb_take_i && ((grant[Ports-1:0] & source_atomic) != '0);
-  assign amo_alloc = amo_take ? (ReplayDepth'(1) << amo_free_slot) : '0;
-  assign amo_release = pipe_arb_amo_release_i ? (ReplayDepth'(1) << pipe_arb_amo_slot_i) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amo_busy_q <= '0;
-    end else if (amo_take || pipe_arb_amo_release_i) begin
-      amo_busy_q <= (amo_busy_q | amo_alloc) & ~amo_release;
-    end
-  end
-
-  for (genvar slot = 0; slot < ReplayDepth; slot++) begin : g_amo_slot
-    always_ff @(posedge clk_i) begin
-      if (amo_alloc[slot]) begin
-        amo_value_q[slot] <= amo_offer;
-      end
-    end
-  end
-
-  assign arb_pipe_amo_o = amo_value_q[pipe_arb_amo_slot_i];
+  assign arb_pipe_valid_o = request != '0;
+  assign intake_pop = pipe_arb_take_i ? grant[Sources-1:0] : '0;
 
   // The wake events arrive late in the cycle, so they are registered first. A
   // slot then sees an event a cycle later, and a new slot takes the events up

@@ -86,7 +86,7 @@ class AtomicBench(BankBench):
             if int(lookup.pipe_arb_replay_valid_o.value):
                 opcode = int(lookup.pipe_arb_replay_o.value) >> REPLAY_OPCODE_SHIFT
                 self.replayed += int(opcode == OP_ATOMIC)
-            busy = int(self.dut.g_pipe[pipe].u_arb.amo_busy_q.value)
+            busy = int(self.dut.g_pipe[pipe].u_arb.u_intake.amo_busy_q.value)
             self.slots_shared += int(bin(busy).count("1") > 1)
             unit = self.dut.u_data.g_pipe[pipe].u_pipe.u_atomic
             if int(unit.in_valid_i.value):

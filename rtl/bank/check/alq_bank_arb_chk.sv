@@ -11,13 +11,11 @@ module alq_bank_arb_chk
     input logic [Sources-1:0] bank_ing_req_pop_o,
     input logic pipe_arb_replay_valid_i,
     input logic [ReplayDepth-1:0] replay_free,
+    input logic [Candidates-1:0] request,
+    input age_t [Candidates-1:0] age,
     input logic [Candidates-1:0] grant,
     input logic arb_pipe_valid_o,
-    input logic pipe_arb_take_i,
-    input logic amo_take,
-    input logic [ReplayDepth-1:0] amo_busy_q,
-    input logic [AmoSlotW-1:0] pipe_arb_amo_slot_i,
-    input logic pipe_arb_amo_release_i
+    input logic pipe_arb_take_i
 );
 
   logic armed;
@@ -48,12 +46,18 @@ module alq_bank_arb_chk
   take_only_when_valid :
   assert property (@(posedge clk_i) disable iff (idle) pipe_arb_take_i |-> arb_pipe_valid_o);
 
-  amo_slot_on_take :
-  assert property (@(posedge clk_i) disable iff (idle) amo_take |-> amo_busy_q != '1);
-
-  amo_release_busy :
-  assert property (@(posedge clk_i) disable iff (idle)
-      pipe_arb_amo_release_i |-> amo_busy_q[pipe_arb_amo_slot_i]);
+  // no requesting candidate is strictly older than the one granted
+  for (genvar first = 0; first < Candidates; first++) begin : g_first
+    for (genvar second = 0; second < Candidates; second++) begin : g_second
+      if (first != second) begin : g_pair
+        age_t ahead;
+        assign ahead = age[first] - age[second];
+        grant_oldest :
+        assert property (@(posedge clk_i) disable iff (idle)
+            grant[first] && request[second] |-> ahead == '0 || ahead[AgeW-1]);
+      end
+    end
+  end
 
 endmodule
 
@@ -67,11 +71,9 @@ bind alq_bank_arb alq_bank_arb_chk #(
     .bank_ing_req_pop_o     (bank_ing_req_pop_o),
     .pipe_arb_replay_valid_i(pipe_arb_replay_valid_i),
     .replay_free            (replay_free),
+    .request                (request),
+    .age                    (age),
     .grant                  (grant),
     .arb_pipe_valid_o       (arb_pipe_valid_o),
-    .pipe_arb_take_i        (pipe_arb_take_i),
-    .amo_take               (amo_take),
-    .amo_busy_q             (amo_busy_q),
-    .pipe_arb_amo_slot_i    (pipe_arb_amo_slot_i),
-    .pipe_arb_amo_release_i (pipe_arb_amo_release_i)
+    .pipe_arb_take_i        (pipe_arb_take_i)
 );
