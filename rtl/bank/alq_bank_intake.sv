@@ -109,9 +109,12 @@ module alq_bank_intake
     end
   end
 
+  // The free slot is written whenever a port holds the turn, taken or not,
+  // so that the ingress pop does not drive the operand enables. A turn is
+  // only given while a slot is free.
   for (genvar slot = 0; slot < AmoSlots; slot++) begin : g_amo_slot
     always_ff @(posedge clk_i) begin
-      if (amo_alloc[slot]) begin
+      if ((amo_allow_q != '0) && (amo_free_slot == AmoSlotW'(slot))) begin
         amo_value_q[slot] <= amo_offer;
       end
     end
@@ -161,9 +164,11 @@ module alq_bank_intake
       end
     end
 
-    assign head_load = (intake_count_q[source] == '0) ? intake_push[source]
-        : arb_intake_pop_i[source] && (intake_push[source] || intake_full[source]);
-    assign tail_load = intake_push[source] && (intake_count_q[source] != '0);
+    // The entry registers are enabled from the count and the grant alone,
+    // because the ingress pop leaves late in the cycle. A register loaded
+    // without a push lies outside the count.
+    assign head_load = (intake_count_q[source] == '0) || arb_intake_pop_i[source];
+    assign tail_load = !intake_full[source];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
