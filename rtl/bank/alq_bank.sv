@@ -305,6 +305,7 @@ module alq_bank
     ) u_arb (
         .clk_i                  (clk_i),
         .rst_ni                 (rst_ni),
+        .init_done_i            (init_done_q),
         .ing_bank_req_valid_i   (arb_req_valid[pipe]),
         .ing_bank_req_i         (arb_req[pipe]),
         .bank_ing_req_pop_o     (arb_pop[pipe]),

@@ -11,6 +11,7 @@ module alq_bank_arb
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic init_done_i,
 
     // queue heads of this pipe
     input logic [Sources-1:0] ing_bank_req_valid_i,
@@ -62,6 +63,7 @@ module alq_bank_arb
   ) u_intake (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
+      .init_done_i              (init_done_i),
       .ing_bank_req_valid_i     (ing_bank_req_valid_i),
       .ing_bank_req_i           (ing_bank_req_i),
       .bank_ing_req_pop_o       (bank_ing_req_pop_o),

@@ -9,6 +9,7 @@ module alq_bank_intake
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic init_done_i,
 
     // queue heads of this pipe in the ingresses, the i/o port and the prefetcher
     input logic [Sources-1:0] ing_bank_req_valid_i,
@@ -64,7 +65,7 @@ module alq_bank_intake
   always_comb begin
     for (int unsigned source = 0; source < Sources; source++) begin
       intake_full[source] = intake_count_q[source] == CountW'(Depth);
-      intake_push[source] = ing_bank_req_valid_i[source] && !intake_full[source];
+      intake_push[source] = init_done_i && ing_bank_req_valid_i[source] && !intake_full[source];
     end
     for (int unsigned port = 0; port < Ports; port++) begin
       port_atomic[port] = ing_bank_req_i[port].opcode == OpAtomic;
