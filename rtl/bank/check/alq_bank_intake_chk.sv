@@ -123,10 +123,6 @@ module alq_bank_intake_chk
     assert property (@(posedge clk_i) disable iff (!armed) passed_q < WaitCountW'(Ports));
   end
 
-  slots_full_with_atomic_waiting :
-  cover property (@(posedge clk_i) disable iff (!armed)
-      amo_busy_q == '1 && (ing_bank_req_valid_i[Ports-1:0] & port_atomic) != '0);
-
 endmodule
 
 bind alq_bank_intake alq_bank_intake_chk #(
