@@ -59,10 +59,12 @@ Units
    * - Port ingress (``alq_port_ingress``)
      - 8
      - req and srsp credits, sixteen request entries, one queue per bank and
-       pipe, routing of srsp flits to the bank named in their id
-   * - Bank arbiter (``alq_bank_arb``)
+       pipe with a head register, routing of srsp flits to the bank named in
+       their id
+   * - Bank arbiter (``alq_bank_arb``, ``alq_bank_intake``)
      - 8, one per pipe
-     - oldest-first choice among the queue heads and eight replay slots
+     - two-entry intake FIFO per source, operand slots, oldest-first choice
+       among the intake heads and eight replay slots
    * - Lookup pipe (``alq_bank_pipe``, ``alq_bank_lookup``,
        ``alq_bank_decide``, ``alq_bank_decide_request``,
        ``alq_bank_decide_maint``)
@@ -127,13 +129,23 @@ Bank
 Issue and the bank arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each pipe has its own bank arbiter. Its candidates are the heads of the ten
-source queues of the pipe (eight ports, the I/O port and the prefetcher) and
-eight replay slots. Every request carries a 16-bit age, stamped by a
-free-running counter when the port accepts it. The oldest candidate wins,
-ages being compared modulo 2^16, and the lower index wins a tie, so queue
-heads go ahead of replay slots of the same age. A replay slot is a candidate
-only once it is eligible (see Replay below).
+Each pipe takes requests from the heads of its ten source queues (eight
+ports, the I/O port and the prefetcher) into its intake (``alq_bank_intake``),
+which holds a two-entry FIFO per source. A source's head is popped when it is
+valid and the source's FIFO held fewer than two entries at the start of the
+cycle. The pop is decoded from the head's valid and opcode and from flops of
+the intake, so it does not wait for the choice below. The popped request is
+written into the FIFO at the clock edge, and the FIFO keeps the order of its
+source. One source can deliver a request every cycle, because a FIFO that
+holds one entry can take a request and have its head granted in the same
+cycle. Nothing is popped before the bank's initialisation has finished.
+
+The pipe's bank arbiter chooses among the ten intake heads and eight replay
+slots. Every request carries a 16-bit age, stamped by a free-running counter
+when the port accepts it. The oldest candidate wins, ages being compared
+modulo 2^16, and the lower index wins a tie, so intake heads go ahead of
+replay slots of the same age. A replay slot is a candidate only once it is
+eligible (see Replay below). The grant pops the intake head.
 
 In the issue cycle the pipe takes a tracker re-entry if one is offered and
 otherwise the arbiter's choice. It issues nothing while the state walk runs,
@@ -142,15 +154,27 @@ while the pipe's rsp queue and the operations in the pipe together fill the
 sixteen rsp entries, because every operation in flight may add one rsp message.
 The arbiter offers a new request only while the requests in the pipe and the
 occupied replay slots number fewer than eight, so any request in flight can
-be replayed.
+be replayed. Requests in the intake FIFOs are not in flight. They hold no
+tag, tracker or victim state, and up to 20 of them wait in each pipe.
 
-When the pipe takes an atomic from a port, the arbiter copies the port's
-operand bus into one of eight operand slots and writes the slot number into
-the request's ``amo_slot``. The slot travels with the request through the
-pipe and the replay slots, and P3 reads the operands from it. The slot is
-freed when the atomic leaves P3 without a replay. The requests in flight
-never number more than eight, so a slot is always free when an atomic is
-granted.
+When the intake takes an atomic from a port, it copies the port's operand
+bus into one of eight operand slots and writes the slot number into the
+request's ``amo_slot``. The slot travels with the request through the FIFO,
+the pipe and the replay slots, and P3 reads the operands from it. The slot is
+freed when the atomic leaves P3 without a replay. Atomics in the intake FIFOs
+hold slots as well, so the slots can all be held while another atomic is
+offered. That atomic then stays at its ingress head, and its port's later
+requests to the pipe wait behind it.
+
+A pipe takes at most one atomic a cycle, and only from the port that it chose
+in the cycle before, when the slots after that cycle's allocation and release
+showed one free. The atomics that stay at their ingress heads are chosen
+round robin, starting after the port that took a slot last, and the turn
+moves on only when an atomic is taken. An atomic that waits at its head
+therefore sees at most seven atomics of other ports taken before its own.
+With no atomic waiting, the last choice is kept, so a port that offers
+atomics back to back has one taken every cycle, and an atomic of another
+port waits one cycle at its head to be chosen.
 
 Lookup pipe
 ~~~~~~~~~~~
@@ -743,32 +767,42 @@ Ingress
 ~~~~~~~
 
 Each port ingress holds sixteen request entries, matching the sixteen req
-credits that the L2 grants. An accepted request is stored in the lowest free entry,
-and the entry index is pushed into one of eight queues, chosen by the bank
-hash and the line's pipe. The head of each queue is presented to its bank's
-arbiter, and a credit is returned when the bank takes the request. The entries
-are shared by the eight queues, and there are twice as many as one queue needs
-at full rate, so that an L1 whose requests wait for a busy pipe still holds
-credits for the idle ones. A request
-with an unknown opcode is dropped, returns its credit and is reported as a
-protocol error. A request that arrives with no entry free has no credit
-behind it, and it is dropped and reported as well. The initial credits leave
-one a cycle once initialisation has finished.
+credits that the L2 grants. An accepted request is stored in the lowest free
+entry and joins one of eight queues, chosen by the bank hash and the line's
+pipe. Each queue has a head register, which drives the queue's request
+outputs (``ing_bank_req_valid_o``, ``ing_bank_req_o``), and an index FIFO of
+the entries behind it. A request that finds its queue empty and its head
+register free, or being popped, is written into the head register in the
+cycle it arrives, so it is shown to its bank in the next cycle. Otherwise its
+entry index is pushed into the index FIFO, and the head register is loaded
+from the entry at the FIFO's head when the head is popped. The entry stays
+allocated until the bank pops the head, and a credit is returned then. The
+entries are shared by the eight queues, and there are twice as many as one
+queue needs at full rate, so that an L1 whose requests wait for a busy pipe
+still holds credits for the idle ones. A request with an unknown opcode is
+dropped, returns its credit and is reported as a protocol error. A request
+that arrives with no entry free has no credit behind it, and it is dropped and
+reported as well. The initial credits leave one a cycle once initialisation
+has finished.
 
 The entries hold no atomic operands. The operand and compare value of an
 atomic go into a sixteen-entry operand queue in arrival order, together with
-the atomic's entry index. An atomic at the head of its request queue is shown
-to its bank only while it is also the head of the operand queue, so a port
-offers at most one atomic at a time, and that atomic's operands are on the
-port's single operand bus (``ing_bank_amo_o``) for every bank. A later atomic
-to another bank waits until the older one has been taken. Requests that are
-not atomics are never held by this rule.
+the atomic's entry index. An atomic enters its head register only while it
+is the oldest atomic of the port and no other atomic is in a head register,
+or the one there is being popped. Its operands then move from the operand
+queue into the offer register, which drives the port's single operand bus
+(``ing_bank_amo_o``) for every bank. A port therefore offers at most one
+atomic at a time, and a later atomic to another bank waits until the older
+one has been taken. Requests that are not atomics are never held by this
+rule.
 
-Snoop responses, acknowledgments and writeback data enter an eight-entry
-queue in arrival order, matching the eight srsp credits. The head goes to the
-bank named in its id, and a credit is returned when the bank takes it. In the
-bank, snoop responses act one cycle later and acknowledgments two cycles later, and data flits
-of the eight ports share the slot write path round robin.
+Snoop responses, acknowledgments and writeback data wait in arrival order in
+a head register and a seven-entry queue behind it, eight flits in all,
+matching the eight srsp credits. A flit that finds the queue empty goes
+straight into the head register. The head goes to the bank named in its id,
+and a credit is returned when the bank takes it. In the bank, snoop responses
+act one cycle later and acknowledgments two cycles later, and data flits of
+the eight ports share the slot write path round robin.
 
 Egress
 ~~~~~~
@@ -1290,14 +1324,18 @@ smaller, because synthesis also removes bits that never change.
      - queue
      - 8 by 16 entries of 4 bits
      - 616
-   * - Operand queue
+   * - Queue head registers
+     - pipeline registers
+     - 8 heads of 89 bits, entry index and valid
+     - 752
+   * - Operand queue and offer register
      - queue
-     - 16 entries of 132 bits
-     - 2,125
-   * - srsp queue
+     - 16 entries of 132 bits, 128 bits and valid
+     - 2,254
+   * - srsp queue and head register
      - queue
-     - 8 flits of 273 bits
-     - 2,199
+     - 7 flits and 1 of 273 bits, one-hot pointers, count, bank valid
+     - 2,205
    * - Free bits, credits and error report
      - state
      -
@@ -1305,10 +1343,10 @@ smaller, because synthesis also removes bits that never change.
    * - Total, counted
      -
      -
-     - 6,447
+     - 7,334
 
 ``make synth`` gives 26,803 flip-flops for the data path
-(``alq_bank_data:alq_bank_data:``), 6,240 for a port ingress and 7,272 for
+(``alq_bank_data:alq_bank_data:``), 7,036 for a port ingress and 7,272 for
 the tracker, the last measured before the tracker registered its
 acknowledgments (48 flip-flops). Queue and buffer rows include their
 pointers, counts and valid bits. The
@@ -1328,30 +1366,33 @@ Budgets
 
    * - Step
      - Cycle
-   * - request accepted by the port and stored in an ingress entry
+   * - request accepted by the port, stored in an ingress entry and in its
+       queue's head register
      - 0
-   * - queue head, bank arbiter, issue, tag and state reads driven
+   * - queue head popped into the intake FIFO
      - 1
+   * - intake head, bank arbiter, issue, tag and state reads driven
+     - 2
    * - P0, P1
-     - 2, 3
+     - 3, 4
    * - P2 compare
-     - 4
-   * - P3 decide, command into the sub-bank queue
      - 5
-   * - sub-bank start, row read driven
+   * - P3 decide, command into the sub-bank queue
      - 6
+   * - sub-bank start, row read driven
+     - 7
    * - wrapper input register, macro
-     - 7, 8
+     - 8, 9
    * - ECC stage, beat written into the lane buffer
-     - 9
-   * - beat at the lane head, written into the dat buffer
      - 10
+   * - beat at the lane head, written into the dat buffer
+     - 11
    * - first beat on dat
-     - 11 (limit 14)
+     - 12 (limit 14)
 
-The top-level tests measure 11 cycles from port acceptance to the first dat
-beat. The bank alone measures 9 cycles from the cycle its queue head is issued
-to the first beat on its response lane.
+The top-level tests measure 12 cycles from port acceptance to the first dat
+beat. The bank alone measures 9 cycles from the cycle its intake head is
+issued to the first beat on its response lane.
 
 .. list-table:: Load per bank, estimated from the use cases
    :header-rows: 1
@@ -1797,10 +1838,10 @@ signals in the other classes are these.
      - Sender (ps)
      - Receiver (ps)
    * - ``bank_ing_req_pop``, ``bank_io_req_pop``, ``bank_pf_req_pop``
-     - bank arbiter
+     - bank intake
      - ingress, I/O port, prefetcher
-     - 1,350
-     - 583
+     - 900
+     - 1,033
    * - ``bank_ing_srsp_ready``
      - bank
      - ingress
@@ -1862,9 +1903,15 @@ signals in the other classes are these.
      - 800
      - 1,133
 
-The queue heads offered to the bank arbiter by the ingress, the I/O port and
-the prefetcher are registered, so the arbiter has 700 ps from a head at its
-input to its pop. The maintenance take has 400 ps from the engine's valid.
+The queue heads offered to the bank by the ingress, the I/O port and the
+prefetcher are registered. The pops were in the handshake class while the
+arbiter popped a head in the cycle it granted it. The bank's intake now
+decodes them from a head's valid and opcode and from its own flops (see Issue
+and the bank arbiter), and they are in the state class, which leaves it
+250 ps from a head at its input to its pop. The decoded class would leave
+150 ps, and the pop of a port, which tests the head's opcode for an atomic,
+took 168 ps from the head to the output in the arbiter's run under it. The
+maintenance take has 400 ps from the engine's valid.
 
 For hold, no output may change earlier than 100 ps after the clock edge and
 every input is assumed to change no earlier. This stands for the clock
@@ -1875,7 +1922,10 @@ of 2 fF and inputs are driven by a ``BUFx2`` cell.
 Bank parts synthesized alone (arbiter, lookup pipe, data path, victim
 buffer, atomic unit) have no rows for their ports. They keep a quarter of
 the cycle outside each port, and only the whole-bank run checks the paths
-between them.
+between them. The arbiter's ports toward the sources carry the bank's port
+names, so its run takes their rows. Its worst path, +66 ps in the
+arbiter's row below, runs from a port's queue head through the atomic test
+to its pop.
 
 Unit figures
 ~~~~~~~~~~~~
@@ -1902,6 +1952,11 @@ SYN_CORES=1`` run of the unit's own build entry under the budgets above.
      - 1
      - +108
    * - port ingress
+     - 49,649
+     - 7,036
+     - 0
+     - +100
+   * - port ingress, before the head registers
      - 50,511
      - 6,240
      - 0
@@ -1947,11 +2002,16 @@ through the write decode to the maintenance start, and a starting command
 is now decoded in the setup phase. The memory interface first missed by
 336 ps on paths from the bank's write data to the AXI W channel through
 the empty W FIFO, which handed its input to its output even without
-fall-through, and no FIFO does so now. The ingress misses on its queue
-heads, which are read through the index FIFO's read pointer and a select of
-the sixteen entries, and are then matched against the operand queue for an
-atomic (855 ps against 500 ps). Meeting the registered class needs a head
-register per queue. The I/O port misses on its request to the banks, whose payload is
+fall-through, and no FIFO does so now. The ingress missed on its queue
+heads, which were read through the index FIFO's read pointer and a select of
+the sixteen entries, and were then matched against the operand queue for an
+atomic (855 ps against 500 ps). Each queue now has a head register and the
+operand bus an offer register (see Ingress). With those alone the srsp
+output, an eight-way select of 273 bits by the srsp queue's read pointer,
+missed by 78 ps, so the srsp queue has a head register too. Its slots are
+written on every arrival with room, because a write enable taken from the
+bank's ready missed by 85 ps. The worst path now runs from that ready to the
+srsp head register. The I/O port misses on its request to the banks, whose payload is
 selected from the write queue through the send pointer and the choice
 between a write and a read (1,029 ps against 500 ps). The egress missed on its dat output, a select of the
 twelve buffer slots by the binary read pointer, which is now a one-hot copy
@@ -2036,12 +2096,12 @@ contains the victim buffer and the two atomic units.
      - Flip-flops
      - Macros
      - Worst setup slack (ps)
-   * - bank arbiter
+   * - bank arbiter, with its intake
      - 2
-     - 17,413
-     - 1,794
+     - 23,837
+     - 3,610
      - 0
-     - +17
+     - +66
    * - lookup pipe
      - 2
      - 35,055

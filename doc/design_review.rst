@@ -8,7 +8,8 @@ were found by the protocol models, and findings S1 to S3 by the use case 5
 tests in simulation. Findings D1 to D8 come from the review of three later
 changes, made before each was built: hits on victim entries whose memory
 write is in flight, per-ID completion in the I/O slave, and the free of a
-draining tracker entry at its sub-bank credit. The model runs named here are those of
+draining tracker entry at its sub-bank credit. Findings D9 and D10 come from
+the review of the bank intake FIFOs and the ingress head registers. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -342,3 +343,27 @@ and must fail with the counterexample whose length is given there.
      - None needed, because each sub-bank belongs to one lookup pipe and at
        most one command enters its queue a cycle. The mapping is asserted.
      - tracker checker assertion ``drain_on_own_subbank``
+   * - D9
+     - With atomics taken into the intake lowest port first whenever an
+       operand slot frees, ports 0 to 3 with a backlog of fetch-and-adds to
+       one pipe win every released slot, and an older ticket fetch-and-add
+       of port 7 stays at its ingress head for as long as they keep sending.
+       Port 7's later requests queue behind it until its credits run out.
+     - high
+     - The atomics left at their ingress heads are chosen round robin,
+       starting after the port that took a slot last, and the turn moves on
+       only when an atomic is taken, so a waiting atomic sees at most seven
+       atomics of other ports taken before its own.
+     - ``dv/tests/bank`` ``atomic_slots_full`` at four and eight ports,
+       intake checker assertion ``atomic_wait_bounded``
+   * - D10
+     - A request that reaches an empty queue is written into the entry
+       storage and copied into the new head register a cycle later, so the
+       uncontended hit returns its first beat after 13 cycles, not the 12
+       that the change stated.
+     - low
+     - An arrival to an empty queue with a free head register is written
+       straight into the head register, and the srsp head register is
+       filled the same way.
+     - ``dv/tests/top`` ``use_case1_hit_latency``, ``dv/tests/top_unit``
+       ``test_port_ingress``

@@ -115,8 +115,10 @@ interface around one bank.
 The adapter checks the bank's own handshake rules on every cycle. A valid
 that has not been accepted must stay asserted with the same payload, a snoop
 must stay unchanged until every target has taken it, and no request is popped
-and no message is sent before ``bank_init_done_o``. A pipe must pop the oldest
-of the heads presented to it (ages compared modulo 2^16). Every grant,
+and no message is sent before ``bank_init_done_o``. The pops follow the room
+in the intake FIFOs rather than age, so the age order is checked at the grant
+instead, by the assertion ``grant_oldest`` of the arbiter's checker (no
+requesting candidate older than the one granted, ages compared modulo 2^16). Every grant,
 writeback and snoop id must carry the bank's number in bits 7:6 and name a
 tracker or victim entry, and a read entry must not be reused while its read is
 open. A write tag may be reused before its

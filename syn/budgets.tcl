@@ -33,9 +33,9 @@ set budget_table {
   io_bank_req             registered
   pf_bank_req_valid       registered
   pf_bank_req             registered
-  bank_ing_req_pop        handshake
-  bank_io_req_pop         handshake
-  bank_pf_req_pop         handshake
+  bank_ing_req_pop        state
+  bank_io_req_pop         state
+  bank_pf_req_pop         state
   ing_bank_amo            registered
   ing_bank_srsp_valid     registered
   ing_bank_srsp           registered

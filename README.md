@@ -140,7 +140,7 @@ requirements.
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 27,212 cells, 0, 0, setup +29.5 ps and +140.5 ps, hold +72.5 ps and +21.9 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl:`, 1 h 34 min), on the version before the split into three modules |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -203 ps (missed) from the ingress request inputs to the arbiter's pop outputs, +474 ps from register to register; 387,154 cells, 54,111 flip-flops, 101 macros, on the design before this release's bank changes | `make synth` (`alq_bank:alq_bank:`) |
-| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more, except the port ingress at -375 ps and the I/O port at -549 ps (missed) | `make synth`, see the table below |
+| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more, except the I/O port at -549 ps (missed) | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
@@ -166,7 +166,7 @@ are timed in the whole bank. Rows marked "earlier" are kept for comparison.
 
 | Unit | Build entry | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|---|
-| Port ingress | `alq_port_ingress:alq_port_ingress:` | 50,511 | 6,240 | 0 | -375 ps (missed) |
+| Port ingress | `alq_port_ingress:alq_port_ingress:` | 49,649 | 7,036 | 0 | +100 ps |
 | Port egress | `alq_port_egress:alq_port_egress:` | 25,861 | 3,548 | 0 | +78 ps |
 | I/O port, in-order completion | `alq_io_port:alq_io_port:` | 54,798 | 9,518 | 10 | -549 ps (missed) |
 | I/O port, per-ID completion, quarter-period ports | `alq_io_port:alq_io_port:` | 81,994 | 13,844 | 10 | -62 ps (missed) |
@@ -174,7 +174,7 @@ are timed in the whole bank. Rows marked "earlier" are kept for comparison.
 | Control | `alq_ctrl:alq_ctrl:` | 20,413 | 3,343 | 0 | +145 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 14,635 | 2,757 | 0 | +24 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +5 ps |
-| Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
+| Bank arbiter with its intake, pop and request ports under their budgets | `alq_bank_arb:alq_bank_arb:` | 23,837 | 3,610 | 0 | +66 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,055 | 4,595 | 13 | +262 ps |
 | Lookup pipe, earlier, release taken at P3 | `alq_bank_pipe:alq_bank_pipe:` | 34,952 | 4,590 | 13 | -112 ps (missed) |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 153,459 | 26,803 | 75 | +209 ps |
@@ -209,7 +209,7 @@ path now runs from the registered free count to the tracker command.
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 203 ps after synthesis | The whole bank gave 387,154 cells, 54,111 flip-flops, 101 macros and a worst slack of -203 ps (`make synth`, `alq_bank:alq_bank:`, 2 h 34 min beside the tests), on the design before the hits on victims in flight, the free of a drained entry at its credit, the registered acknowledgment and release at P2, and the operand slots of the data path. Its ten worst paths all run from the request inputs from the port ingress (`ing_bank_req_i`) through the bank arbiter's oldest-first choice to its pop outputs (`bank_ing_req_pop_o`), with a quarter of the period outside at each end, so about 1,230 ps of logic. Under the budgets between units this path has less room still. From register to register the worst slack is +474 ps, in the tracker's wait state. Earlier runs stalled in the state machine extraction of Yosys on the snoop engine's register of the completed entry, which a priority mux of constant indices made look like a state machine. It is now an and-or encoder, and the extraction takes seconds. The previous complete run gave -759 ps on a design before the maintenance operations, the operand shrink and the tracker pipelining. |
-| Two units miss their budgets between units | Under the budget rule of the architecture chapter (Synthesis, Budgets between units), the port ingress misses by 375 ps, because each queue head reaches its output through the index FIFO and a 16-entry select, and needs a head register per queue. The I/O port misses by 549 ps on its request to the banks (`make synth`). The whole bank has not been timed under the budgets. Bank parts synthesized alone keep a quarter cycle at each port. |
+| One unit misses its budgets between units | Under the budget rule of the architecture chapter (Synthesis, Budgets between units), the I/O port misses by 549 ps on its request to the banks (`make synth`). The whole bank has not been timed under the budgets. Bank parts synthesized alone keep a quarter cycle at each port. |
 | `make pnr` has not passed | `alq_ctrl` is routed (see the results), on its version before the split into three modules and the forwarded-atomic counter. The memory interface at reduced size (`alq_mem_if_t16`) stopped in clock tree synthesis in its first attempt, because hold repair reached the resizer's buffer limit (`RSZ-0060`) under the 100 ps minimum delay of every port. The reduced bank was not started, because its layout needs about 18 GB beside the whole-bank synthesis, and its parts were not routed one by one either. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 45% with its per-line and per-ID state. |
 | `alq_tracker.sv` and `alq_bank_pipe.sv` are past the 600-line split guide | The tracker holds the entry phases of every request kind. The lookup pipe keeps 626 lines of logic after P1 and P2 moved into `alq_bank_lookup`. |
