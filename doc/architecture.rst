@@ -1391,8 +1391,8 @@ Budgets
      - 12 (limit 14)
 
 The top-level tests measure 12 cycles from port acceptance to the first dat
-beat. The bank alone measures 9 cycles from the cycle its intake head is
-issued to the first beat on its response lane.
+beat. Before the intake FIFOs, the bank alone measured 9 cycles from the
+cycle its queue head was issued to the first beat on its response lane.
 
 .. list-table:: Load per bank, estimated from the use cases
    :header-rows: 1

@@ -355,7 +355,8 @@ and must fail with the counterexample whose length is given there.
        only when an atomic is taken, so a waiting atomic sees at most seven
        atomics of other ports taken before its own.
      - ``dv/tests/bank`` ``atomic_slots_full`` at four and eight ports,
-       intake checker assertion ``atomic_wait_bounded``
+       intake checker assertion ``atomic_wait_bounded``, which fails at both
+       sizes with the choice made lowest port first
    * - D10
      - A request that reaches an empty queue is written into the entry
        storage and copied into the new head register a cycle later, so the
