@@ -1627,8 +1627,8 @@ The lookup pipes are now the limit. They are busy in 93% of their slots, the
 remaining idle slots fall on pipes whose requests wait in other queues, and
 every request spends 19 to 20 cycles between the L1 and its first issue. The
 figure is 3.242 line transfers a cycle against the requirement of 3.2, so the
-margin is small. The uncontended hit still returns its first beat 11 cycles
-after acceptance. Use case 2, which is bound by the trackers, reads 0.839
+margin is small. The uncontended hit then still returned its first beat 11
+cycles after acceptance. Use case 2, which is bound by the trackers, reads 0.839
 lines a cycle from memory with these changes against 0.840 before.
 
 Use case 2 is bound by the trackers instead. Every port streams stores past
@@ -1768,7 +1768,9 @@ in it. Part of the window therefore ran before every miss evicted a dirty
 line, and 0.908 is above the rate that a cache full of dirty lines would
 give. That rate and the profile of this version have not been measured.
 Use case 1 gives 3.241 line transfers a cycle with it, and the uncontended
-hit still returns its first beat after 11 cycles.
+hit still returned its first beat after 11 cycles. With the bank intake
+FIFOs and the ingress head registers, ``make test`` measures 3.250 line
+transfers a cycle and a first beat after 12 cycles.
 
 Synthesis
 ---------

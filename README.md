@@ -124,8 +124,8 @@ requirements.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.241 on the tracker and data path changes alone, and passed on the merged design | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
-| Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
+| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.250 with the bank intake, 3.241 on the tracker and data path changes alone | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
+| Use case 1, first data beat of an uncontended hit | at most 14 cycles | 12 cycles | `make test` (`use_case1_hit_latency`) |
 | Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.908 on the tracker and data path changes alone, and passed on the merged design, but with memory writes at 0.738 a cycle in the window (see the known issues) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
 | Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | rate met, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
