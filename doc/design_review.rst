@@ -356,7 +356,10 @@ and must fail with the counterexample whose length is given there.
        atomics of other ports taken before its own.
      - ``dv/tests/bank`` ``atomic_slots_full`` at four and eight ports,
        intake checker assertion ``atomic_wait_bounded``, which fails at both
-       sizes with the choice made lowest port first
+       sizes with the choice made lowest port first. The first round-robin
+       choice started after the previous cycle's taker, and ``dv/tests/bank_unit``
+       ``atomic_rates`` caught an atomic passed by more than seven, so the
+       choice now starts after the port taking a slot in the same cycle.
    * - D10
      - A request that reaches an empty queue is written into the entry
        storage and copied into the new head register a cycle later, so the

@@ -44,6 +44,7 @@ module alq_bank_intake
   logic [Ports-1:0] amo_allow_next;
   logic [Ports-1:0] amo_waiting;
   logic [Ports-1:0] amo_above_q;
+  logic [Ports-1:0] amo_above_next;
   logic [Ports-1:0] amo_waiting_above;
   logic [Ports-1:0] amo_candidates;
   logic [Ports-1:0] amo_pick;
@@ -124,10 +125,12 @@ module alq_bank_intake
   assign intake_pipe_amo_o = amo_value_q[pipe_intake_amo_slot_i];
 
   // Atomics that stay at their ingress head take turns, starting after the
-  // port that took a slot last. With none waiting the last choice is kept, so
-  // a port that sends atomics back to back takes one a cycle.
+  // port that took a slot last, this cycle's take included. With none
+  // waiting the last choice is kept, so a port that sends atomics back to
+  // back takes one a cycle.
   assign amo_waiting = ing_bank_req_valid_i[Ports-1:0] & port_atomic & ~intake_push[Ports-1:0];
-  assign amo_waiting_above = amo_waiting & amo_above_q;
+  assign amo_above_next = amo_take ? ~((amo_allow_q << 1) - 1'b1) : amo_above_q;
+  assign amo_waiting_above = amo_waiting & amo_above_next;
   assign amo_candidates = (amo_waiting_above != '0) ? amo_waiting_above : amo_waiting;
   assign amo_pick = amo_candidates & (~amo_candidates + 1'b1);
 
@@ -148,7 +151,7 @@ module alq_bank_intake
     end else begin
       amo_allow_q <= amo_allow_next;
       if (amo_take) begin
-        amo_above_q <= ~((amo_allow_q << 1) - 1'b1);
+        amo_above_q <= amo_above_next;
       end
     end
   end
