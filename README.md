@@ -124,6 +124,10 @@ requirements.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
+| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.250 with the bank intake, 3.241 on the tracker and data path changes alone | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
+| Use case 1, first data beat of an uncontended hit | at most 14 cycles | 12 cycles | `make test` (`use_case1_hit_latency`) |
+| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.908 on the tracker and data path changes alone, and passed on the merged design, but with memory writes at 0.738 a cycle in the window (see the known issues) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
+| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | rate met, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.241 on the tracker and data path changes alone, and passed on the merged design | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
 | Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.899, in a window where every miss evicts a dirty line (memory writes 0.897 a cycle) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
@@ -134,6 +138,7 @@ requirements.
 | I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
 | I/O slave alone, full-line reads that miss with the banks answering after 150 to 190 cycles, R beats per cycle over the middle 80% of the beats, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_jitter_throughput`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
+| Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.171, 0.981 with the bank intake (0.249, 0.173, 0.994 before) | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
 | Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,769 cycles before this release's bank changes, and passed on the merged design, with the lines written equal to the lines dirty in the model | `make test` (`flush_time_full_cache`) |
 | Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,473 cycles | `make test` (`flush_time_full_cache`) |
@@ -167,7 +172,7 @@ are timed in the whole bank. Rows marked "earlier" are kept for comparison.
 
 | Unit | Build entry | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|---|
-| Port ingress | `alq_port_ingress:alq_port_ingress:` | 50,511 | 6,240 | 0 | -375 ps (missed) |
+| Port ingress | `alq_port_ingress:alq_port_ingress:` | 49,649 | 7,036 | 0 | +100 ps |
 | Port egress | `alq_port_egress:alq_port_egress:` | 25,861 | 3,548 | 0 | +78 ps |
 | I/O port | `alq_io_port:alq_io_port:` | 84,033 | 14,829 | 10 | +60 ps |
 | I/O port, earlier, request payload selected from the write records | `alq_io_port:alq_io_port:` | 82,047 | 13,844 | 10 | -1,015 ps (missed) |
@@ -175,7 +180,7 @@ are timed in the whole bank. Rows marked "earlier" are kept for comparison.
 | Control | `alq_ctrl:alq_ctrl:` | 20,413 | 3,343 | 0 | +145 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 14,635 | 2,757 | 0 | +24 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +5 ps |
-| Bank arbiter | `alq_bank_arb:alq_bank_arb:` | 17,413 | 1,794 | 0 | +17 ps |
+| Bank arbiter with its intake, pop and request ports under their budgets | `alq_bank_arb:alq_bank_arb:` | 23,837 | 3,610 | 0 | +66 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,055 | 4,595 | 13 | +262 ps |
 | Lookup pipe, earlier, release taken at P3 | `alq_bank_pipe:alq_bank_pipe:` | 34,952 | 4,590 | 13 | -112 ps (missed) |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 153,459 | 26,803 | 75 | +209 ps |
@@ -206,7 +211,6 @@ path now runs from the registered free count to the tracker command.
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz by 203 ps after synthesis | The whole bank gave 387,154 cells, 54,111 flip-flops, 101 macros and a worst slack of -203 ps (`make synth`, `alq_bank:alq_bank:`, 2 h 34 min beside the tests), on the design before the hits on victims in flight, the free of a drained entry at its credit, the registered acknowledgment and release at P2, and the operand slots of the data path. Its ten worst paths all run from the request inputs from the port ingress (`ing_bank_req_i`) through the bank arbiter's oldest-first choice to its pop outputs (`bank_ing_req_pop_o`), with a quarter of the period outside at each end, so about 1,230 ps of logic. Under the budgets between units this path has less room still. From register to register the worst slack is +474 ps, in the tracker's wait state. Earlier runs stalled in the state machine extraction of Yosys on the snoop engine's register of the completed entry, which a priority mux of constant indices made look like a state machine. It is now an and-or encoder, and the extraction takes seconds. The previous complete run gave -759 ps on a design before the maintenance operations, the operand shrink and the tracker pipelining. |
-| The port ingress misses its budgets between units | Under the budget rule of the architecture chapter (Synthesis, Budgets between units), the port ingress misses by 375 ps, because each queue head reaches its output through the index FIFO and a 16-entry select, and needs a head register per queue (`make synth`). The whole bank has not been timed under the budgets. Bank parts synthesized alone keep a quarter cycle at each port. |
 | `make pnr` has not passed | `alq_ctrl` is routed (see the results), on its version before the split into three modules and the forwarded-atomic counter. The memory interface at reduced size (`alq_mem_if_t16`) stopped in clock tree synthesis in its first attempt, because hold repair reached the resizer's buffer limit (`RSZ-0060`) under the 100 ps minimum delay of every port. The reduced bank was not started, because its layout needs about 18 GB beside the whole-bank synthesis, and its parts were not routed one by one either. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% with its per-line and per-ID state and its head and output registers. |
 | `alq_tracker.sv` and `alq_bank_pipe.sv` are past the 600-line split guide | The tracker holds the entry phases of every request kind. The lookup pipe keeps 626 lines of logic after P1 and P2 moved into `alq_bank_lookup`. |
