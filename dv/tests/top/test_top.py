@@ -188,9 +188,6 @@ GROUPS["atomic_refused"] = {
 CASES["atomic_refused"] = [
     "atomic_refused_state_top",
 ]
-EXPECTED_FAILURES["atomic_refused_state_top"] = (
-    "an atomic refused for a double-bit error on a clean line marks the line dirty, so the flush writes it to "
-    "memory with the word poisoned, where memory held the good copy")
 
 # event counters against the testbench's own count
 GROUPS["counters"] = {
