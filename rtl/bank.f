@@ -27,6 +27,7 @@ rtl/bank/alq_bank.sv
 rtl/bank/check/alq_bank_arb_chk.sv
 rtl/bank/check/alq_bank_pipe_chk.sv
 rtl/bank/check/alq_tracker_chk.sv
+rtl/bank/check/alq_tracker_read_chk.sv
 rtl/bank/check/alq_snoop_engine_chk.sv
 rtl/bank/check/alq_bank_chk.sv
 rtl/bank/check/alq_subbank_chk.sv

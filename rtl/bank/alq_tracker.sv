@@ -356,7 +356,7 @@ module alq_tracker
         mem_read_q[entry] <= 1'b0;
       end else if (cmd_hit != '0 && cmd.mem_read) begin
         mem_read_q[entry] <= 1'b1;
-      end else if (read_pick[entry] && mem_bank_rd_ready_i) begin
+      end else if (read_pick[entry]) begin
         mem_read_q[entry] <= 1'b0;
       end
     end

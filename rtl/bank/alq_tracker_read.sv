@@ -16,47 +16,52 @@ module alq_tracker_read
     input logic mem_bank_rd_ready_i
 );
 
-  logic [Trackers-1:0] read_request;
-  logic [Trackers-1:0] read_held_q;
-  logic read_hold_q;
-  logic [EntryW-1:0] read_entry;
+  logic [Trackers-1:0] read_grant;
+  logic offer_free;
+  logic offer_load;
+  mem_rd_req_t offer_next;
+  logic offer_valid_q;
+  mem_rd_req_t offer_q;
 
-  // a memory read held off by memory stays the only requester until it is accepted, so the arbiter
-  // moves on past it like past any other accepted read
-  assign read_request = read_hold_q ? (mem_read_i & read_held_q) : mem_read_i;
+  // the offer register takes the next read when it is empty or its read is accepted
+  assign offer_free = !offer_valid_q || mem_bank_rd_ready_i;
+  assign offer_load = offer_free && mem_read_i != '0;
 
   alq_arb_rr #(
       .N(Trackers)
   ) u_read_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(read_request),
-      .grant_o  (read_pick_o),
-      .accept_i (mem_bank_rd_ready_i)
+      .request_i(mem_read_i),
+      .grant_o  (read_grant),
+      .accept_i (offer_free)
   );
+
+  always_comb begin
+    offer_next = '0;
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      offer_next.entry = offer_next.entry | (EntryW'(entry) & {EntryW{read_grant[entry]}});
+      offer_next.line = offer_next.line |
+          (line_i[entry] & {$bits(line_addr_t) {read_grant[entry]}});
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_hold_q <= 1'b0;
-      read_held_q <= '0;
-    end else begin
-      read_hold_q <= bank_mem_rd_valid_o && !mem_bank_rd_ready_i;
-      read_held_q <= read_pick_o;
+      offer_valid_q <= 1'b0;
+    end else if (offer_free) begin
+      offer_valid_q <= mem_read_i != '0;
     end
   end
 
-  always_comb begin
-    read_entry = '0;
-    bank_mem_rd_o = '0;
-    for (int unsigned entry = 0; entry < Trackers; entry++) begin
-      if (read_pick_o[entry]) begin
-        read_entry = read_entry | EntryW'(entry);
-        bank_mem_rd_o.line = line_i[entry];
-      end
+  always_ff @(posedge clk_i) begin
+    if (offer_load) begin
+      offer_q <= offer_next;
     end
-    bank_mem_rd_o.entry = read_entry;
   end
 
-  assign bank_mem_rd_valid_o = mem_read_i != '0;
+  assign read_pick_o = offer_free ? read_grant : '0;
+  assign bank_mem_rd_valid_o = offer_valid_q;
+  assign bank_mem_rd_o = offer_q;
 
 endmodule
