@@ -59,14 +59,15 @@ module alq_snoop_engine
   port_vec_t cur_send_q;
   snp_op_e cur_opcode_q;
   logic [EntryW-1:0] cur_id_q;
-  logic cur_victim_line_q;
+  line_addr_t cur_line_q;
+  logic cur_free;
 
   logic [Trackers-1:0] send_request;
   logic [Trackers-1:0] send_pick;
   logic [IndexW-1:0] send_index;
   snp_op_e send_opcode;
   logic [EntryW-1:0] send_id;
-  logic send_victim_line;
+  line_addr_t send_line;
   logic [Trackers-1:0] complete;
   logic [Trackers-1:0] done_pick;
   logic [IndexW-1:0] done_index;
@@ -100,6 +101,10 @@ module alq_snoop_engine
 
   assign sent = cur_valid_q ? (cur_send_q & port_vec_t'(egr_bank_snp_ready_i)) : '0;
   assign unsent_ports = cur_send_q & ~sent;
+
+  // The message register keeps the ports that have yet to take it and is free once the last
+  // of them takes it, so the next message is loaded in that same cycle.
+  assign cur_free = !cur_valid_q || unsent_ports == '0;
 
   for (genvar entry = 0; entry < Trackers; entry++) begin : g_record
     logic [NumPipes-1:0] load;
@@ -157,7 +162,7 @@ module alq_snoop_engine
         if (done_pick[entry]) begin
           busy_q[entry] <= 1'b0;
         end
-        if (!cur_valid_q && send_pick[entry]) begin
+        if (cur_free && send_pick[entry]) begin
           unsent_q[entry] <= 1'b0;
         end
         wait_q[entry] <= wait_q[entry] & ~answered;
@@ -202,19 +207,21 @@ module alq_snoop_engine
       .rst_ni   (rst_ni),
       .request_i(send_request),
       .grant_o  (send_pick),
-      .accept_i (!cur_valid_q)
+      .accept_i (cur_free)
   );
 
+  // the line is read from the tracker, which holds it unchanged while the entry snoops
   always_comb begin
     send_index = '0;
     send_opcode = snp_op_e'('0);
     send_id = '0;
-    send_victim_line = 1'b0;
+    send_line = '0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
       if (send_pick[entry]) begin
         send_index = send_index | IndexW'(entry);
         send_opcode = snp_op_e'(send_opcode | opcode_q[entry]);
-        send_victim_line = send_victim_line | back_invalidate_q[entry];
+        send_line = send_line | (back_invalidate_q[entry] ? trk_snp_vline_i[entry]
+            : trk_snp_line_i[entry]);
         send_id = send_id | (back_invalidate_q[entry] && victim_valid_q[entry] ?
             EntryW'(VictimIdBase) + EntryW'(victim_q[entry]) : EntryW'(entry));
       end
@@ -225,7 +232,7 @@ module alq_snoop_engine
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
       cur_send_q  <= '0;
-    end else if (!cur_valid_q) begin
+    end else if (cur_free) begin
       cur_valid_q <= send_request != '0;
       cur_send_q  <= '0;
       for (int unsigned entry = 0; entry < Trackers; entry++) begin
@@ -240,19 +247,18 @@ module alq_snoop_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (!cur_valid_q) begin
+    if (cur_free && send_request != '0) begin
       cur_q <= send_index;
       cur_opcode_q <= send_opcode;
       cur_id_q <= send_id;
-      cur_victim_line_q <= send_victim_line;
+      cur_line_q <= send_line;
     end
   end
 
-  // the line is read from the tracker, which holds it unchanged while the entry snoops
   always_comb begin
     bank_egr_snp_o = '0;
     bank_egr_snp_o.opcode = cur_opcode_q;
-    bank_egr_snp_o.line = cur_victim_line_q ? trk_snp_vline_i[cur_q] : trk_snp_line_i[cur_q];
+    bank_egr_snp_o.line = cur_line_q;
     bank_egr_snp_o.id = {BankId, cur_id_q};
   end
 

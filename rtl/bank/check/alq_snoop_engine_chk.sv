@@ -101,6 +101,40 @@ module alq_snoop_engine_chk
     ));
   end
 
+  // every target takes the message of its record exactly once
+  port_vec_t take;
+  port_vec_t [Trackers-1:0] taken_q;
+
+  assign take = port_vec_t'(bank_egr_snp_valid_o) & port_vec_t'(egr_bank_snp_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Trackers; entry++) begin
+        if (cur_valid_q && 32'(cur_q) == entry) begin
+          taken_q[entry] <= taken_q[entry] | take;
+        end
+      end
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (pipe_snp_valid_i[pipe]) begin
+          taken_q[pipe_snp_i[pipe].entry[$clog2(Trackers)-1:0]] <= '0;
+        end
+      end
+    end
+  end
+
+  snoop_taken_once :
+  assert property (@(posedge clk_i) disable iff (idle)
+      take != '0 |-> cur_valid_q && (take & taken_q[cur_q]) == '0
+      && (take & ~targets_q[cur_q]) == '0);
+
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_entry
+    snoop_taken_by_every_target :
+    assert property (@(posedge clk_i) disable iff (idle)
+        busy_past[entry] && !busy_q[entry] |-> taken_q[entry] == targets_q[entry]);
+  end
+
 endmodule
 
 bind alq_snoop_engine alq_snoop_engine_chk #(
