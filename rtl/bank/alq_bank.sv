@@ -91,6 +91,9 @@ module alq_bank
   logic trk_maint_busy;
   logic data_maint_busy;
   logic data_maint_released;
+  logic [NumPipes-1:0] pipe_maint_rsp_valid;
+  logic [NumPipes-1:0] pipe_maint_retry;
+  maint_op_t [NumPipes-1:0] pipe_maint_rsp_op;
 
   assign bank_maint_busy_o = trk_maint_busy || data_maint_busy;
 
@@ -427,9 +430,9 @@ module alq_bank
         .maint_pipe_valid_i          (maint_bank_valid_i[pipe]),
         .maint_pipe_op_i             (maint_bank_op_i[pipe]),
         .pipe_maint_take_o           (bank_maint_take_o[pipe]),
-        .pipe_maint_result_valid_o   (bank_maint_rsp_valid_o[pipe]),
-        .pipe_maint_retry_o          (bank_maint_retry_o[pipe]),
-        .pipe_maint_op_o             (bank_maint_rsp_op_o[pipe])
+        .pipe_maint_result_valid_o   (pipe_maint_rsp_valid[pipe]),
+        .pipe_maint_retry_o          (pipe_maint_retry[pipe]),
+        .pipe_maint_op_o             (pipe_maint_rsp_op[pipe])
     );
 
     // rsp messages, sized for every operation in flight
@@ -447,6 +450,25 @@ module alq_bank
         .pop_data_o  (rsp_queue[pipe]),
         .count_o     (rsp_queue_count[pipe])
     );
+  end
+
+  // maintenance responses, a cycle after P3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_maint_rsp_valid_o <= '0;
+      bank_maint_retry_o <= '0;
+    end else begin
+      bank_maint_rsp_valid_o <= pipe_maint_rsp_valid;
+      bank_maint_retry_o <= pipe_maint_retry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (pipe_maint_rsp_valid[pipe]) begin
+        bank_maint_rsp_op_o[pipe] <= pipe_maint_rsp_op[pipe];
+      end
+    end
   end
 
   // rsp outputs, each pipe's queue head offered until taken

@@ -35,7 +35,7 @@ module alq_maint
     input mem_wr_done_t [Banks-1:0] mem_maint_wr_done_i
 );
 
-  // a result arrives four cycles after its take and is counted out a cycle later, so six
+  // a result arrives five cycles after its take and is counted out a cycle later, so six
   // operations in a pipe or waiting for reissue keep a lane issuing every cycle
   localparam int unsigned LaneDepth = 6;
   localparam int unsigned CountW = $clog2(LaneDepth + 1);

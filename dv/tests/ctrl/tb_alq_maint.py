@@ -13,7 +13,7 @@ CMD = PKG.maint_cmd_t
 CLEAN, INVALIDATE, CLEAN_INVAL = 12, 13, 14
 KIND_OPCODE = {1: CLEAN, 2: INVALIDATE, 3: CLEAN_INVAL}
 BY_ADDR, BY_SET_WAY, ALL = 0, 1, 2
-RESULT_DELAY = 4
+RESULT_DELAY = 5
 
 
 def bank_of(line):
@@ -24,7 +24,7 @@ def bank_of(line):
 
 
 class Banks:
-    """Lookup pipes as the engine sees them: a take when offered, a result four cycles later, some of
+    """Lookup pipes as the engine sees them: a take when offered, a result five cycles later, some of
     them returned for reissue, a busy flag that stays up for a while after some decisions, and after
     the drain for as long as the victim writes open at that moment."""
 

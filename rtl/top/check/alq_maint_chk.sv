@@ -43,7 +43,7 @@ module alq_maint_chk
       maint_bank_drain_o != '0 |-> maint_ctrl_busy_o && maint_bank_valid_o == '0
       && bank_maint_rsp_valid_i == '0 && !maint_ctrl_done_o);
 
-  // lanes: a take is offered, and every result comes four cycles after its take
+  // lanes: a take is offered, and every result comes five cycles after its take
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
       valid_only_when_busy :
@@ -57,12 +57,12 @@ module alq_maint_chk
       result_after_take :
       assert property (@(posedge clk_i) disable iff (!armed)
           bank_maint_rsp_valid_i[bank][pipe] |-> $past(
-          bank_maint_take_i[bank][pipe], 4
+          bank_maint_take_i[bank][pipe], 5
       ));
 
       take_gives_result :
       assert property (@(posedge clk_i) disable iff (!armed)
-          bank_maint_take_i[bank][pipe] |-> ##4 bank_maint_rsp_valid_i[bank][pipe]);
+          bank_maint_take_i[bank][pipe] |-> ##5 bank_maint_rsp_valid_i[bank][pipe]);
     end
   end
 
