@@ -371,9 +371,12 @@ are modules of their own.
        for re-entry. Each pipe picks round robin among the entries of its
        sets, and re-entries go ahead of new requests.
    * - Memory reads
-     - A miss entry that needs memory raises a read. One read is offered to
-       the memory interface at a time, round robin, and held until
-       accepted.
+     - A miss entry that needs memory raises a read. The reads are picked
+       round robin into a one-entry offer register, which drives the memory
+       interface and holds its read until accepted. The register takes the
+       next read in the cycle in which its read is accepted, so a read is
+       offered from the second cycle after its P3 and one read a cycle can
+       leave.
    * - Drain
      - After a prefetch fill, a writeback install or the DaAtomic of an
        atomic the line is released at once, but the entry is kept until its
@@ -461,13 +464,17 @@ Snoop engine
 ~~~~~~~~~~~~
 
 The snoop engine keeps one record per tracker entry, loaded at P3 with the
-targets and the snoop type. The line is not copied. The message takes it from
-the tracker entry, its victim line for a back-invalidation and its request
-line otherwise, which the tracker holds unchanged until the snoop completes. A hit ReadShared sends SnpDown to
+targets and the snoop type. The line is not copied into the record. A hit ReadShared sends SnpDown to
 another owner. A ReadUnique or Upgrade sends SnpFwd to another owner, or
 SnpInv to the other sharers. The engine picks one record at a time, round
-robin, offers its message to all its targets at once and keeps offering it
-to those whose egress has not yet taken it. Each
+robin, and loads its message into the message register, which drives the
+egresses. The line is read from the tracker entry at the pick, its victim
+line for a back-invalidation and its request line otherwise, and the
+tracker holds it unchanged until the snoop completes. The register offers
+the message to all its targets at once and keeps offering it to those whose
+egress has not yet taken it. It is free once the last of them takes the
+message, and the next message is loaded in that cycle, so a snoop leaves
+from the second cycle after its P3 and a bank can send one snoop a cycle. Each
 response clears its port's bit and merges data, dirty and keep-shared into
 the record. A response counts on its last flit, and a response to a record
 that does not wait for that port is a protocol error.
@@ -1054,9 +1061,11 @@ a maintenance operation and a new request are both offered, the pipe issues
 them in turn, so that traffic keeps half of the pipe during a walk and a
 request at the head of its queue waits at most one slot per older request.
 An operation that P3 cannot decide yet (same-set tag write, no tracker entry,
-no victim entry, full sub-bank queue) is returned to the engine. The engine
+no victim entry, full sub-bank queue) is returned to the engine. The bank
+registers the response of every operation, so the engine receives it a
+cycle after P3. The engine
 keeps up to six operations per pipe in flight or waiting for reissue, which
-covers the five cycles from a take to the count of its result, and holds a
+covers the six cycles from a take to the count of its result, and holds a
 returned one for eight cycles while the walk goes on past it.
 
 At P2 an operation by set and way takes its line address from the tag of its
@@ -2186,9 +2195,10 @@ cells. The arbiter fell from 18,108 to 17,413 cells and the lookup pipe from
 saves about 157,000 cells over the block.
 
 The snoop engine no longer keeps its own copy of the line address of each
-tracker entry (2,016 bits a bank). It reads the entry's line or victim line
-from the tracker with the index of the message in flight, which saved 9,883
-cells and 2,322 flip-flops per bank, the completion registers included.
+tracker entry (2,016 bits a bank). It reads the picked entry's line or victim
+line from the tracker into its message register, and the copies it dropped
+saved 9,883 cells and 2,322 flip-flops per bank, the completion registers
+included.
 
 A DaAtomic command used to carry its operation and operands (133 bits
 beside the word offset) through the sub-bank command queues, so the 32 queue

@@ -8,7 +8,8 @@ were found by the protocol models, and findings S1 to S3 by the use case 5
 tests in simulation. Findings D1 to D8 come from the review of three later
 changes, made before each was built: hits on victim entries whose memory
 write is in flight, per-ID completion in the I/O slave, and the free of a
-draining tracker entry at its sub-bank credit. The model runs named here are those of
+draining tracker entry at its sub-bank credit. Finding D9 comes from the review of
+the registered memory read, snoop and maintenance response outputs of the bank. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -342,3 +343,16 @@ and must fail with the counterexample whose length is given there.
      - None needed, because each sub-bank belongs to one lookup pipe and at
        most one command enters its queue a cycle. The mapping is asserted.
      - tracker checker assertion ``drain_on_own_subbank``
+   * - D9
+     - A snoop to two sharers is held in the new output register with both
+       valids. One sharer's egress takes it at once and the other's only 40
+       cycles later, so the first sharer takes the same SnpInv again in
+       every cycle in which it is ready, and the grant can be sent while the
+       second sharer still holds the line in S.
+     - high
+     - The register keeps the targets that have yet to take the message and
+       clears each on its own valid and ready. It is free when none is left
+       or the last one takes the message in this cycle, and that free is the
+       engine's ready, so a bank can send one snoop a cycle.
+     - ``dv/tests/bank`` ``snoop_held_at_one_sharer``, snoop engine checker
+       assertions ``snoop_taken_once`` and ``snoop_taken_by_every_target``
