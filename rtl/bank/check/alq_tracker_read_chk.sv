@@ -7,6 +7,7 @@ module alq_tracker_read_chk
     input logic clk_i,
     input logic rst_ni,
     input logic [Trackers-1:0] mem_read_i,
+    input line_addr_t [Trackers-1:0] line_i,
     input logic [Trackers-1:0] read_pick_o,
     input logic bank_mem_rd_valid_o,
     input mem_rd_req_t bank_mem_rd_o,
@@ -42,6 +43,12 @@ module alq_tracker_read_chk
       Trackers
   )-1:0]]);
 
+  offer_line_of_entry :
+  assert property (@(posedge clk_i) disable iff (idle)
+      bank_mem_rd_valid_o |-> bank_mem_rd_o.line == line_i[bank_mem_rd_o.entry[$clog2(
+      Trackers
+  )-1:0]]);
+
 endmodule
 
 bind alq_tracker_read alq_tracker_read_chk #(
@@ -50,6 +57,7 @@ bind alq_tracker_read alq_tracker_read_chk #(
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .mem_read_i         (mem_read_i),
+    .line_i             (line_i),
     .read_pick_o        (read_pick_o),
     .bank_mem_rd_valid_o(bank_mem_rd_valid_o),
     .bank_mem_rd_o      (bank_mem_rd_o),
