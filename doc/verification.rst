@@ -209,6 +209,26 @@ Bank tests
      - An Atomic is answered ``RspAtomicResult`` with ``StatusUnsupported``
        and sends no snoop. This checks the interim answer and is removed when
        the atomic unit is built.
+   * - ``atomic_slots_full``
+     - Atomics from every port to lines of one pipe fill its eight operand
+       slots, and the next atomics must wait at their ingress heads and then
+       complete with the line checker's values. The test counts the cycles
+       with every slot held and an atomic waiting, and the intake checker's
+       ``atomic_wait_bounded`` allows a waiting atomic at most seven atomics
+       of other ports taken before its own.
+   * - ``snoop_held_at_one_sharer``
+     - A ReadUnique of a line shared by two other ports, with one sharer's
+       snoop ready held low for 60 cycles. The other sharer must take exactly
+       one SnpInv, the test asserts that it did so while the first was held,
+       and the ReadUnique is granted M only after both answers.
+   * - ``writeback_ahead_keeps_free_way``
+     - A WriteBack that hits at P3 while a miss to its set, which has one
+       free way, is at P2, at leads of -1 to 3 cycles (full size only,
+       because it needs three ways). Memory must see no write and no snoop,
+       and every line of the set must still hit. The test asserts that one
+       lead placed the miss one cycle behind the WriteBack. With the bank
+       intake no lead does, so it is an expected failure that still checks
+       the other leads.
    * - ``same_line_pairs``
      - Requests to one line from two ports in every feasible ordered pair of
        ReadShared, ReadUnique, Upgrade, WriteBack and Evict, presented in the
@@ -539,6 +559,20 @@ Top-level tests
        on shared-memory multiprocessors, as its section "A 4-state (MESI)
        Write-Back Invalidation Protocol" runs it. Each step must give the
        chapter's states and data source.
+   * - ``atomic_backlog_fairness``
+     - Ports 0 to 6 each keep 16 far atomics open to lines of one pipe of one
+       bank, more than its eight operand slots, while port 7 sends single
+       fetch-and-adds to a hot word and loads. At most 88 fetch-and-adds sent
+       after one of port 7's may come before it in the word's order, and each
+       completes within the 20,000-cycle bound. The test asserts that most of
+       port 7's fetch-and-adds were sent while more than eight atomics of
+       other ports were open at the pipe.
+   * - ``atomic_refused_state_top``
+     - An atomic on a word with an injected double-bit error, on a clean and
+       on a dirty line, gets ``StatusPoisoned`` with zero data and one
+       uncorrectable-error report. A later whole-cache flush writes the dirty
+       line once and the clean line never, and memory must equal the model's
+       image.
    * - ``atomic_result``
      - A far fetch-and-add takes the owner's dirty data, returns the old
        value and leaves no L1 holder, and a later read gets GrantE with the
@@ -1104,9 +1138,12 @@ lines. Every AW transfer is recorded per line.
 The fill of ``flush_time_full_cache`` writes some lines to memory before the
 flush, although no set receives more than 16 lines. In the last run 58 lines,
 each in a different set, were written during the fill and never read again,
-so the flush found 32,710 dirty lines and wrote exactly those. This is the
+so the flush found 32,710 dirty lines and wrote exactly those. This was the
 fault that ``fill_evicts_nothing`` shows at a quarter of the size, where 7 of
-the 8,192 lines were written during the fill. It is an expected failure.
+the 8,192 lines were written during the fill. P2 kept the victim way of the
+operation at P3 from a miss even when that operation hit, so a miss behind a
+WriteBack hit took an occupied way. Both tests pass since P2 no longer
+excludes that way.
 The ``maint`` group takes about 20 minutes on one worker, most of it in the
 two fills of ``flush_time_full_cache``.
 
@@ -1121,8 +1158,6 @@ AW transfer of the memory masters is recorded per line, and each trial
 checks that the write was still open when the load was sent. The load is
 sent 1, 2, 4, 8, 16 and 32 cycles after the AW, each time on a new line, and
 each test reports how many of the six loads refilled from the victim entry.
-All three tests are expected failures. In every trial the load waited for the
-B and then read the line from memory, with the right value.
 
 .. list-table:: Victims in flight tests
    :header-rows: 1
