@@ -303,8 +303,8 @@ and must fail with the counterexample whose length is given there.
      - high
      - The record sees the same-cycle issue through a bypass and wins over
        the clear of the tail.
-     - ``dv/tests/io_port`` ``chain_meets_issue``, checker assertions
-       ``a_wait_live`` and ``a_one_head``
+     - ``dv/tests/io_port`` ``chain_meets_issue``, assertions
+       ``a_wait_live`` and ``a_one_head`` of the per-ID chain checker
    * - D4
      - I/O writes of different IDs now commit in any order, which the
        message model with one I/O write stream cannot show.

@@ -40,7 +40,8 @@ The RTL is SystemVerilog and the testbench is cocotb on Verilator.
 - MESI with exclusive-on-first-read, cache-to-cache supply by SnpFwd, upgrades
   that turn into read-exclusives when they lose a race, WriteBack with the
   WriteBackGo pull, Evict, and completion acknowledgments.
-- Per bank: oldest-first arbitration with replay, two lookup pipes, one active
+- Per bank: a two-entry intake queue per source and pipe, oldest-first
+  arbitration with replay, two lookup pipes, one active
   transaction per line with chaining, back-invalidation on inclusive eviction,
   tree pseudo-LRU under per-port and per-I/O-class way masks, victim refill
   from the victim buffer, also while the victim's memory write is open.
@@ -105,10 +106,12 @@ prefetcher and bank, each at full size, and the bank's arbiter, lookup pipe,
 data path, victim buffer and atomic unit at the bank's parameters), because
 the whole top, more than 1.9 million cells by the sum of the units, is too
 large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
-`alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and
-`alq_bank` at 64 sets, 4 ways, 8 trackers and 4 victims, from one config and
-SDC in `syn/`, runs one case of the unit's own testbench on each routed
-netlist, and checks every report with `syn/check_reports.py`. Every signal
+`alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
+bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
+4 victims, from one config and SDC in `syn/`, checks that each routed netlist
+leaves reset with every control output known, runs one case of the unit's own
+testbench on it where the build names one, and checks every report with
+`syn/check_reports.py`. Every signal
 between units has a budget in `syn/budgets.tcl`, from which the SDC sets each
 port's input and output delays, so that two unit runs that pass mean the path
 between them fits the cycle (architecture chapter, Synthesis, Budgets between
@@ -124,12 +127,8 @@ requirements.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.250 with the bank intake, 3.241 on the tracker and data path changes alone | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
-| Use case 1, first data beat of an uncontended hit | at most 14 cycles | 12 cycles | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.908 on the tracker and data path changes alone, and passed on the merged design, but with memory writes at 0.738 a cycle in the window (see the known issues) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
-| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | rate met, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
-| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.241 on the tracker and data path changes alone, and passed on the merged design | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
-| Use case 1, first data beat of an uncontended hit | at most 14 cycles | 11 cycles | `make test` (`use_case1_hit_latency`) |
+| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.250 with the bank intake, before the bank's outputs were registered, and passed on the merged design | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
+| Use case 1, first data beat of an uncontended hit | at most 14 cycles | 12 cycles, one more than before the bank intake | `make test` (`use_case1_hit_latency`) |
 | Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.899, in a window where every miss evicts a dirty line (memory writes 0.897 a cycle) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
 | Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.899, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
@@ -137,16 +136,15 @@ requirements.
 | I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput_read_miss`) |
 | I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
 | I/O slave alone, full-line reads that miss with the banks answering after 150 to 190 cycles, R beats per cycle over the middle 80% of the beats, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_jitter_throughput`) |
-| Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.173, 0.994 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.171, 0.981 with the bank intake (0.249, 0.173, 0.994 before) | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
-| Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,769 cycles before this release's bank changes, and passed on the merged design, with the lines written equal to the lines dirty in the model | `make test` (`flush_time_full_cache`) |
+| Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,769 cycles on an earlier design, and passed on the merged design, with the lines written equal to the lines dirty in the model and no line evicted during the fill | `make test` (`flush_time_full_cache`) |
 | Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,473 cycles | `make test` (`flush_time_full_cache`) |
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 27,212 cells, 0, 0, setup +29.5 ps and +140.5 ps, hold +72.5 ps and +21.9 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl:`, 1 h 34 min), on the version before the split into three modules |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -203 ps (missed) from the ingress request inputs to the arbiter's pop outputs, +474 ps from register to register; 387,154 cells, 54,111 flip-flops, 101 macros, on the design before this release's bank changes | `make synth` (`alq_bank:alq_bank:`) |
-| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more, except the port ingress at -375 ps (missed) | `make synth`, see the table below |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -935 ps (missed) under the budgets between units, on the design before the bank intake and the registered outputs, which remove its four failing paths (see the known issues); +512 ps from register to register; 379,545 cells, 52,754 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 1 h 43 min) |
+| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
@@ -195,7 +193,7 @@ changes of this release were merged into one design. The control row
 predates its split into three modules and the forwarded-atomic counter. The victim buffer, atomic unit, tracker
 and snoop engine rows predate the hits on victims in flight, the
 forwarded-atomic count, the free of a drained entry at its credit and the
-registered acknowledgment, and the snoop engine's and-or encoder. In the
+registered acknowledgment, and the snoop engine's and-or encoder, and the tracker, snoop engine and lookup pipe rows also predate the registered memory read offer, the snoop message register that holds its line, and the move of P3 into its own module. In the
 lookup pipe the tail's release is registered at P2, so no tracker input
 reaches the pick between the head and chained decisions at P3. Its worst
 path now runs from the registered free count to the tracker command.
@@ -206,14 +204,14 @@ path now runs from the registered free count to the tracker command.
 |---|---|
 | The prefetcher places no prefetch in the use case 2 window | With about 47 of the 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so `use_case2_streaming_prefetch` meets the rate but fails its check of used prefetches, and is an expected failure. At the target rate fewer than 36 busy trackers would need less than 169 cycles of tracker time per line, below the memory round trip and the WriteBack together (architecture chapter, Prefetcher). |
 | The trackers and then the slot store's write port limit use case 2 | A line holds trackers for 210 cycles (183 for the miss, 27 for the WriteBack), so a bank carries 0.229 lines a cycle at most. Memory data takes the single slot write port in 45% of cycles and a snoop or WriteBack beat waits for it in 37% (`make profile`). |
-| A miss can evict a line while its set still has a free way | `fill_evicts_nothing` (expected failure) writes 7 of 8,192 lines to memory during a fill of 16 new lines into each of 128 sets of every bank, and the fill of `flush_time_full_cache` wrote 58 of 32,768, so the dirty flush then writes 32,710 lines. The small `set_fill_evicts_nothing` passes, so the fault needs tracker pressure. The likely cause is that P2 excludes the victim way of the operation at P3 also when that operation hits or is replayed. Not fixed. |
+| The bank test of a miss behind a WriteBack hit no longer reaches its case | `writeback_ahead_keeps_free_way` (`dv/tests/bank`, full size) checks that a miss at P2 behind a WriteBack hit at P3 takes the set's free way. With the bank intake its leads place the miss seven cycles ahead of the WriteBack or two to three behind it, never one, so it fails its own check that the case occurred and is an expected failure. It passed before the intake, and `fill_evicts_nothing` and the full flush, which showed the fault at the top level, pass. |
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
-| The full-size bank misses 480 MHz by 203 ps after synthesis | The whole bank gave 387,154 cells, 54,111 flip-flops, 101 macros and a worst slack of -203 ps (`make synth`, `alq_bank:alq_bank:`, 2 h 34 min beside the tests), on the design before the hits on victims in flight, the free of a drained entry at its credit, the registered acknowledgment and release at P2, and the operand slots of the data path. Its ten worst paths all run from the request inputs from the port ingress (`ing_bank_req_i`) through the bank arbiter's oldest-first choice to its pop outputs (`bank_ing_req_pop_o`), with a quarter of the period outside at each end, so about 1,230 ps of logic. Under the budgets between units this path has less room still. From register to register the worst slack is +474 ps, in the tracker's wait state. Earlier runs stalled in the state machine extraction of Yosys on the snoop engine's register of the completed entry, which a priority mux of constant indices made look like a state machine. It is now an and-or encoder, and the extraction takes seconds. The previous complete run gave -759 ps on a design before the maintenance operations, the operand shrink and the tracker pipelining. |
-| `make pnr` has not passed | `alq_ctrl` is routed (see the results), on its version before the split into three modules and the forwarded-atomic counter. The memory interface at reduced size (`alq_mem_if_t16`) stopped in clock tree synthesis in its first attempt, because hold repair reached the resizer's buffer limit (`RSZ-0060`) under the 100 ps minimum delay of every port. The reduced bank was not started, because its layout needs about 18 GB beside the whole-bank synthesis, and its parts were not routed one by one either. |
+| The full-size bank misses 480 MHz after synthesis | The whole bank under the budgets between units gave -935 ps, 379,545 cells, 52,754 flip-flops and 101 macros (`make synth`, `alq_bank:alq_bank:`, 1 h 43 min), on the design before the bank intake and the registered outputs. Four paths failed, all through ports: the memory read request (`bank_mem_rd_o`, -858 ps, the round-robin pick of 48 tracker entries and the line select), the maintenance response (`bank_maint_retry_o`, -476 ps, from P3), the ingress request to its pop (-453 ps, through the arbiter) and the snoop (`bank_egr_snp_o`, -171 ps, the line read from the tracker). From register to register the worst slack was +512 ps. The intake queues take the pop off the arbiter, and the memory read, the snoop and the maintenance response now leave flops. A whole-bank run of that design has not finished, so the bank's slack at full size after these changes is not known. The previous runs gave -203 ps under a quarter period at every port and -759 ps on an older design. |
+| `make pnr` has not passed | The port delays are now taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers, where it stopped at the resizer's buffer limit before. Its run and a new run of `alq_ctrl` on its three-module design had not finished detailed routing when the release was made, so neither has final figures, and the routed `alq_ctrl` of the results is the one before the split. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters, none of which has been placed yet. On the synthesized netlist of `alq_mem_if_t16`, `random_traffic` fails at 83 ns ("bank 0: done for idle tag 1"), and the case has not been run on the RTL at these parameters, so its cause is not known. Unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% with its per-line and per-ID state and its head and output registers. |
-| `alq_tracker.sv` and `alq_bank_pipe.sv` are past the 600-line split guide | The tracker holds the entry phases of every request kind. The lookup pipe keeps 626 lines of logic after P1 and P2 moved into `alq_bank_lookup`. |
+| A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged from the entry's valid bit, so an invalid entry that a maintenance operation blocks counts as free, and the request replays every few cycles until the operation releases it. |
 | A write of the I/O slave that waits for an older write of its line holds back the sending of every later write | Writes are sent to the banks in the order of their last W beats, one at a time, which keeps the deadlock rules of the interface specification. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
