@@ -589,9 +589,9 @@ then written to memory once on eviction.
    * - to one word
      - 0.249
    * - to one line, alternating between its two halves
-     - 0.173
+     - 0.171
    * - to 64 lines, one atomic a line in flight
-     - 0.994
+     - 0.981
 
 Snoops
 ~~~~~~
