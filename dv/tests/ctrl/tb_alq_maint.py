@@ -14,6 +14,7 @@ CLEAN, INVALIDATE, CLEAN_INVAL = 12, 13, 14
 KIND_OPCODE = {1: CLEAN, 2: INVALIDATE, 3: CLEAN_INVAL}
 BY_ADDR, BY_SET_WAY, ALL = 0, 1, 2
 RESULT_DELAY = 5
+LANE_DEPTH = 6
 
 
 def bank_of(line):
@@ -43,6 +44,9 @@ class Banks:
         self.errors = []
         self.write_errors = set()
         self.drains = []
+        self.in_pipe = [0] * self.lanes
+        self.returned = [[] for _ in range(self.lanes)]
+        self.most_held = 0
 
     def error(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -69,21 +73,32 @@ class Banks:
                     take |= 1 << lane
                     op = OP.unpack((ops >> (lane * OP.width)) & ((1 << OP.width) - 1))
                     self.pending.append((self.cycle + RESULT_DELAY, lane, op))
+                    if op in self.returned[lane]:
+                        self.returned[lane].remove(op)
+                    self.in_pipe[lane] += 1
             result_valid = 0
             retry = 0
             returned = 0
             while self.pending and self.pending[0][0] <= self.cycle:
                 _, lane, op = self.pending.popleft()
                 result_valid |= 1 << lane
+                self.in_pipe[lane] -= 1
                 returned |= OP.pack(op) << (lane * OP.width)
                 if self.rng.random() < self.retry_rate:
                     retry |= 1 << lane
                     self.retries += 1
+                    self.returned[lane].append(op)
                 else:
                     self.decided.append((self.cycle, lane, op))
                     if self.rng.random() < 0.3:
                         bank = lane // PIPES
                         self.busy_until[bank] = max(self.busy_until[bank], self.cycle + self.rng.randint(1, 40))
+            # a lane holds at most six operations in the pipe or waiting for reissue
+            for lane in range(self.lanes):
+                held = self.in_pipe[lane] + len(self.returned[lane])
+                self.most_held = max(self.most_held, held)
+                if held > LANE_DEPTH:
+                    self.error(f"lane {lane} holds {held} operations")
             busy = sum(1 << bank for bank in range(self.banks) if self.busy_until[bank] >= self.cycle)
             done_valid = 0
             done = 0
@@ -216,3 +231,28 @@ async def walk_rate_and_write_error(dut):
     banks.write_errors = set()
     await command(dut, banks, 1, BY_ADDR, line=0x1234)
     assert not int(dut.maint_ctrl_wr_err_o.value), "write error not cleared by the next command"
+
+
+@cocotb.test()
+async def walk_fills_every_lane(dut):
+    """A walk with most results returned for reissue keeps its lanes full, and no lane takes more
+    operations than it can hold for reissue."""
+    banks = await start(dut, 11, retry_rate=0.6, take_rate=1.0)
+    sets, ways = int(dut.Sets.value), int(dut.Ways.value)
+    dut.init_done_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.ctrl_maint_cmd_i.value = CMD.pack(kind=1, target=ALL)
+    dut.ctrl_maint_start_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.ctrl_maint_start_i.value = 0
+    for _ in range(40000):
+        await FallingEdge(dut.clk_i)
+        if not int(dut.maint_ctrl_busy_o.value):
+            break
+    assert not int(dut.maint_ctrl_busy_o.value), "the walk did not complete"
+    seen = sorted(((lane // PIPES), (op.line >> 2) & (sets - 1), op.way) for _, lane, op in banks.decided)
+    expected = sorted((bank, set_index, way) for bank in range(banks.banks) for set_index in range(sets)
+                      for way in range(ways))
+    assert seen == expected, "the walk missed or repeated a way"
+    assert banks.most_held == LANE_DEPTH, f"no lane reached {LANE_DEPTH} operations (most {banks.most_held})"
+    assert not banks.errors, banks.errors[:5]
