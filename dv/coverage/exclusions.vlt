@@ -12,3 +12,7 @@ coverage_off -file "*rtl/common/syn/alq_rf_1r1w.sv" -lines 28-41
 // and last_phase by the bank data tests through the sub-bank queue timing.
 coverage_off -file "*rtl/top/alq_io_pkg.sv" -lines 51-68
 coverage_off -file "*rtl/bank/alq_subbank.sv" -lines 62-68
+
+// the line helpers are static functions of a parameterized class, whose declaration line Verilator
+// counts as a block that never runs
+coverage_off -file "*rtl/bank/alq_bank_pkg.sv" -lines 155-172
