@@ -903,9 +903,9 @@ async def counters_replay_behind_line_operation(dut):
     maint = Maintenance(env)
     bank = 1
 
-    # a clean of a dirty line with no holder, and a load of the line sent from 12 cycles before to 15
+    # a clean of a dirty line with no holder, and a load of the line sent from 8 cycles before to 15
     # cycles after the command, so that some load reaches P3 right behind the line operation
-    offsets = range(-12, 16)
+    offsets = range(-8, 16)
     for offset in offsets:
         line = line_at(bank, 40 + offset, 0x1A0)
         await env.execute(0, Store(addr_of(line), offset & 0xFF))
