@@ -942,8 +942,8 @@ counts a demand request only when the prefetch of its own line was placed.
        flush. Every count is exact. The banks count no lookup and no replay,
        and bank 2 counts the three snoops of the operations.
    * - ``counters_replay_behind_line_operation``
-     - A load of a dirty line with no holder, sent from 12 cycles before to 15
-       cycles after a clean of the line, for 28 lines of one bank. Every load
+     - A load of a dirty line with no holder, sent from 8 cycles before to 15
+       cycles after a clean of the line, for 24 lines of one bank. Every load
        hits, so ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay
        and at most one a load, and every other replay count stays zero.
    * - ``counters_errors``
