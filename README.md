@@ -157,7 +157,7 @@ requirements.
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 17), grant (22), snoop (33) and its answer (34) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`); cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover`, outside CI |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,435 of 3,439) and 99.7% of branch arms (3,379 of 3,389), every bin hit but the two listed gaps | `make coverage` (168 runs) |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,789 of 3,793) and 99.8% of branch arms (3,766 of 3,775), every bin hit but the two listed gaps | `make coverage` |
 
 ### Synthesis of the units
 
@@ -224,4 +224,4 @@ path now runs from the registered free count to the tracker command.
 | The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. Its cover run reaches a chained request at step 3 and its wake at step 5. |
 | The whole-bank proof with free lines reaches no fill, grant or snoop | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads. `alq_bank:one_line` checks 40 cycles, past the first snoop answer, but only with both ports on line 0, so it chooses no victim. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) shows no failure in its first 29 cycles and was stopped there, because each further cycle took several minutes of solver time. Its earlier failure at cycle 24 came from the proof script, which had folded the answer checker's watched line into separate unknowns. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. On 8 cores with `CORES=8`, beside a whole-bank synthesis and two layouts, it took 51 minutes on the merged design: lint 250 s, elaboration 1,151 s, proofs 799 s (the whole-bank proof 650 s of it), mutants 1,850 s, and the suite with coverage 3,085 s, most of it behind the top build and the longest top-level groups (`maint`, `stress`). `.ci/run` on a fresh clone with an empty HOME then took 34 minutes with nothing else heavy running: lint 162 s, elaboration 731 s, proofs 493 s, mutants 1,292 s, and the suite with coverage 2,004 s (286 passed, 6 expected failures). |
+| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone with an empty HOME, on 8 cores with nothing else heavy running, took 42 minutes on this design: lint 147 s, elaboration 743 s, proofs 1,588 s (the whole-bank runs `alq_bank:bmc` and `alq_bank:one_line` most of it), mutants 1,164 s, and the suite with coverage 2,356 s (300 passed, 3 expected failures). |
