@@ -1,0 +1,27 @@
+import pytest
+from sim_util import run_sim
+
+PARTS = {
+    "victim_buffer": (
+        "alq_victim_buffer",
+        "tb_victim_buffer_unit",
+        ["rtl/bank/alq_data_pkg.sv", "rtl/bank/alq_victim_buffer.sv", "rtl/bank/check/alq_victim_buffer_chk.sv"],
+        {"Victims": 4},
+        31,
+    ),
+}
+
+
+@pytest.mark.parametrize("part", PARTS)
+def test_bank_part(part, monkeypatch):
+    toplevel, module, sources, parameters, seed = PARTS[part]
+    for name, setting in parameters.items():
+        monkeypatch.setenv(name, str(setting))
+    run_sim(
+        toplevel=toplevel,
+        test_module=module,
+        build_dir=f"build/bank_parts/{part}",
+        sources=sources,
+        parameters=parameters,
+        seed=seed,
+    )
