@@ -1,14 +1,21 @@
 import os
+import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 from tb.bank_adapter import pack_array
+from tb.bank_pkg import Layout
 
 CLOCK_NS = 2
 TRACKERS = 48
 VICTIM_ID_BASE = 48
+AGE_BITS = 16
+
+BANK_REQ = Layout("bank_req_t", [
+    ("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4), ("amo_size64", 1),
+    ("amo_slot", 3), ("mask_index", 3), ("io_full", 1), ("age", AGE_BITS)])
 
 
 def parameter(name, default):
@@ -68,3 +75,51 @@ async def start(dut, idle):
     await ClockCycles(dut.clk_i, 3)
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
+
+
+class CycleBench:
+    """Inputs are driven at the falling edge and the cycle's transfers are read once they settle."""
+
+    def __init__(self, dut, seed, counts):
+        self.dut = dut
+        self.random = random.Random(seed)
+        self.cycle = 0
+        self.generating = True
+        self.last_single = None
+        self.counts = dict.fromkeys(counts, 0)
+
+    async def run(self, cycles, limit):
+        for cycle in range(limit):
+            self.cycle = cycle
+            self.generating = cycle < cycles
+            self.drive()
+            await ReadOnly()
+            self.observe()
+            await FallingEdge(self.dut.clk_i)
+            if not self.generating and self.idle():
+                self.cycle += 1
+                return
+        raise AssertionError(f"not idle after {limit} cycles: {self.busy()}")
+
+    def check_pair_offer(self, valid, offered, free):
+        """The lowest free entry goes to pipe 0 and the highest to pipe 1, and a single one to each in turn."""
+        if not free:
+            assert valid == [0, 0], f"cycle {self.cycle}: offers {valid} with no entry free"
+            self.last_single = None
+        elif len(free) == 1:
+            assert sum(valid) == 1, f"cycle {self.cycle}: single free entry {free} offered as {valid}"
+            pipe = valid.index(1)
+            assert offered[pipe] == free[0], f"cycle {self.cycle}: offered {offered[pipe]}, free {free}"
+            if self.last_single is not None:
+                assert pipe != self.last_single, f"cycle {self.cycle}: single entry offered to pipe {pipe} twice"
+                self.counts["single_turns"] += 1
+            self.last_single = pipe
+        else:
+            assert valid == [1, 1] and offered == [free[0], free[-1]], (
+                f"cycle {self.cycle}: offers {valid} {offered}, free {free}")
+            self.last_single = None
+
+    def check_counts(self, name, least):
+        self.dut._log.info("%s counts %s", name, self.counts)
+        for count, minimum in least.items():
+            assert self.counts[count] >= minimum, f"{count}: {self.counts[count]} seen, at least {minimum} expected"

@@ -1,12 +1,11 @@
-import random
 from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
 
 from part_bench import (
     TRACKERS,
+    CycleBench,
     VICTIM_ID_BASE,
     bits,
     check_width,
@@ -74,12 +73,13 @@ class Entry:
         return array_in and snoop_in
 
 
-class VictimBench:
+class VictimBench(CycleBench):
     def __init__(self, dut, victims, seed):
-        self.dut = dut
+        super().__init__(dut, seed, [
+            "alloc", "both_pipes", "single_turns", "writes", "clean_finish", "array_after_snoop",
+            "snoop_after_array", "refills", "refill_in_flight", "refill_at_match_end", "copies", "frees",
+            "given_up", "drain_only"])
         self.victims = victims
-        self.random = random.Random(seed)
-        self.cycle = 0
         self.entries = {}
         self.open_writes = [0] * victims
         self.answered_cycle = [-10] * victims
@@ -101,12 +101,6 @@ class VictimBench:
         self.last_written_stamp = -1
         self.matchable_before = [0] * victims
         self.matchable_now = [0] * victims
-        self.last_single_pipe = None
-        self.allocating = True
-        self.counts = dict.fromkeys(
-            ["alloc", "both_pipes", "single_turns", "writes", "clean_finish", "array_after_snoop",
-             "snoop_after_array", "refills", "refill_in_flight", "refill_at_match_end", "copies", "frees",
-             "given_up", "drain_only"], 0)
 
     # decisions at the falling edge, from the state the flops hold
 
@@ -167,23 +161,8 @@ class VictimBench:
     def check_offers(self):
         offer_valid = bits(value(self.dut.free_valid_o), PIPES)
         offer_index = fields_of(value(self.dut.free_index_o), 4, PIPES)
-        free = [victim for victim in range(self.victims) if victim not in self.entries]
-        if not free:
-            assert offer_valid == [0, 0], f"cycle {self.cycle}: offer with no free entry"
-            self.last_single_pipe = None
-        elif len(free) == 1:
-            assert sum(offer_valid) == 1, f"cycle {self.cycle}: single free entry offered as {offer_valid}"
-            pipe = offer_valid.index(1)
-            assert offer_index[pipe] == free[0], f"cycle {self.cycle}: offered {offer_index[pipe]}, free {free}"
-            if self.last_single_pipe is not None:
-                assert pipe != self.last_single_pipe, f"cycle {self.cycle}: single entry offered to pipe {pipe} twice"
-                self.counts["single_turns"] += 1
-            self.last_single_pipe = pipe
-        else:
-            assert offer_valid == [1, 1], f"cycle {self.cycle}: {len(free)} free, offers {offer_valid}"
-            assert offer_index == [free[0], free[-1]], (
-                f"cycle {self.cycle}: offers {offer_index}, free {free}")
-            self.last_single_pipe = None
+        self.check_pair_offer(offer_valid, offer_index,
+                              [victim for victim in range(self.victims) if victim not in self.entries])
         return offer_valid, offer_index
 
     # stimulus
@@ -197,7 +176,7 @@ class VictimBench:
         rate = 0.35 if (self.cycle // 100) % 2 == 0 else 0.04
         allocations = [None] * PIPES
         for pipe in range(PIPES):
-            if self.allocating and offer_valid[pipe] and self.random.random() < rate:
+            if self.generating and offer_valid[pipe] and self.random.random() < rate:
                 allocations[pipe] = self.new_entry(offer_index[pipe])
         dut.alloc_valid_i.value = sum(1 << pipe for pipe in range(PIPES) if allocations[pipe])
         dut.alloc_i.value = pack_layout_array(ALLOC, [allocation or {} for allocation in allocations])
@@ -416,20 +395,8 @@ class VictimBench:
     def idle(self):
         return not (self.entries or self.done_queue or self.beats_expected or self.copies_in_transit)
 
-    async def run(self, cycles, limit):
-        for cycle in range(limit):
-            self.cycle = cycle
-            self.allocating = cycle < cycles
-            self.drive()
-            await ReadOnly()
-            self.observe()
-            await FallingEdge(self.dut.clk_i)
-            if not self.allocating and self.idle():
-                self.cycle += 1
-                self.check_state()
-                return
-        raise AssertionError(f"not idle after {limit} cycles: entries {sorted(self.entries)}, "
-                             f"{len(self.done_queue)} writes unanswered")
+    def busy(self):
+        return f"entries {sorted(self.entries)}, {len(self.done_queue)} writes unanswered"
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
@@ -439,10 +406,8 @@ async def random_victims(dut):
     await start(dut, IDLE)
     bench = VictimBench(dut, victims, cocotb.RANDOM_SEED)
     await bench.run(cycles=1000, limit=5000)
-
-    counts = bench.counts
-    dut._log.info("victim buffer counts %s", counts)
-    for name, least in [("alloc", 100), ("both_pipes", 2), ("writes", 60), ("clean_finish", 10),
-                        ("refills", 20), ("copies", 20), ("refill_in_flight", 1), ("array_after_snoop", 5),
-                        ("snoop_after_array", 3), ("single_turns", 20), ("drain_only", 5), ("given_up", 1)]:
-        assert counts[name] >= least, f"{name}: {counts[name]} seen, at least {least} expected"
+    bench.check_state()
+    bench.check_counts("victim buffer", {
+        "alloc": 100, "both_pipes": 2, "writes": 60, "clean_finish": 10, "refills": 20, "copies": 20,
+        "refill_in_flight": 1, "array_after_snoop": 5, "snoop_after_array": 3, "single_turns": 20,
+        "drain_only": 5, "given_up": 1})

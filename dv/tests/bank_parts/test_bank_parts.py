@@ -9,6 +9,14 @@ PARTS = {
         {"Victims": 4},
         31,
     ),
+    "bank_arb": (
+        "alq_bank_arb",
+        "tb_bank_arb_unit",
+        ["rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_bank_intake.sv", "rtl/bank/alq_bank_arb.sv",
+         "rtl/bank/check/alq_bank_intake_chk.sv", "rtl/bank/check/alq_bank_arb_chk.sv"],
+        {},
+        32,
+    ),
 }
 
 
