@@ -17,6 +17,16 @@ PARTS = {
         {},
         32,
     ),
+    "tracker": (
+        "alq_tracker",
+        "tb_tracker_unit",
+        ["rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_tracker_io.sv", "rtl/bank/alq_tracker_bypass.sv",
+         "rtl/bank/alq_tracker_offer.sv", "rtl/bank/alq_tracker_pick.sv", "rtl/bank/alq_tracker_read.sv",
+         "rtl/bank/alq_tracker.sv", "rtl/bank/check/alq_tracker_chk.sv", "rtl/bank/check/alq_tracker_read_chk.sv",
+         "rtl/bank/check/alq_tracker_order_chk.sv"],
+        {"Trackers": 8},
+        33,
+    ),
 }
 
 

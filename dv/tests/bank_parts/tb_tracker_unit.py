@@ -1,0 +1,418 @@
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from part_bench import (
+    BANK_REQ,
+    CycleBench,
+    bits,
+    check_width,
+    fields_of,
+    pack_layout_array,
+    parameter,
+    start,
+    unpack_layout_array,
+    value,
+)
+from tb.bank_pkg import Layout
+
+PIPES = 2
+PORTS = 8
+LANES = 3
+PIPE_STAGES = 3
+STALL_LIMIT = 60
+
+PHASE_CHAINED, PHASE_FILL, PHASE_SNOOP, PHASE_ACK = 1, 2, 3, 4
+KIND_WAKE, KIND_RESUME, KIND_FILL = 1, 2, 3
+SLOT_MEM_FILL, SLOT_SRSP_DATA = 0, 1
+OP_READ_SHARED, OP_READ_UNIQUE = 0, 1
+
+TRK_CMD = Layout("trk_cmd_t", [
+    ("valid", 1), ("entry", 6), ("alloc", 1), ("line", 42), ("opcode", 4), ("src", 4), ("txn", 5),
+    ("phase", 3), ("way_valid", 1), ("way", 4), ("chain", 1), ("prev", 6), ("mem_read", 1),
+    ("victim_lock", 1), ("victim_line", 42), ("release_line", 1), ("takeover", 1), ("drain_count", 3),
+    ("subbank", 3), ("repost", 1), ("repost_kind", 3), ("repost_wait", 3), ("mask_index", 3),
+    ("io_full", 1), ("io_ready", 1), ("io_mem_write", 1), ("io_bypass", 1)])
+PIPE_OP = Layout("pipe_op_t", [
+    ("kind", 3), ("req", BANK_REQ), ("entry", 6), ("way_valid", 1), ("way", 4), ("fill_error", 1),
+    ("snoop_data", 1), ("snoop_dirty", 1), ("snoop_targets", 8), ("snoop_keep", 8)])
+SNOOP_RESULT = Layout("snp_result_t", [("data", 1), ("dirty", 1), ("keep", 8)])
+SLOT_EVENT = Layout("slot_event_t", [("src", 2), ("entry", 6), ("error", 1), ("poisoned", 1)])
+READ_REQUEST = Layout("mem_rd_req_t", [("line", 42), ("entry", 6)])
+
+IDLE = {
+    "pipe_trk_cmd_i": 0, "pipe_trk_take_i": 0, "srsp_trk_ack_valid_i": 0, "srsp_trk_ack_entry_i": 0,
+    "snp_trk_done_valid_i": 0, "snp_trk_done_entry_i": 0, "snp_trk_done_back_invalidate_i": 0,
+    "snp_trk_result_i": 0, "snp_trk_targets_i": 0, "data_trk_event_valid_i": 0, "data_trk_event_i": 0,
+    "data_pipe_credit_i": 0, "wait_events_i": 0, "wait_recent_i": 0, "mem_bank_rd_ready_i": 0,
+    "data_trk_commit_valid_i": 0, "data_trk_commit_entry_i": 0, "data_trk_io_wr_ready_i": 0,
+    "data_trk_io_accept_valid_i": 0, "data_trk_io_accept_entry_i": 0,
+}
+
+
+@dataclass
+class Transaction:
+    entry: int
+    line: int
+    src: int
+    txn: int
+    opcode: int
+    allocated: int
+    phase: int = PHASE_CHAINED
+    way_valid: int = 0
+    way: int = 0
+    fill_error: int = 0
+    victim_lock: bool = False
+    victim_line: int = 0
+    unlocked: bool = True
+    read_wanted: int | None = None
+    read_taken: bool = False
+    snoop: dict = field(default_factory=dict)
+    reenter_kind: int | None = None
+    reenter_from: int = 0
+    acked: int | None = None
+    released: int | None = None
+
+
+class TrackerBench(CycleBench):
+    def __init__(self, dut, trackers, seed):
+        super().__init__(dut, seed, [
+            "alloc", "both_pipes", "single_turns", "chained", "wakes", "takeovers", "wakes_after_error",
+            "fills", "fill_errors", "reads", "resumes", "resume_data_late", "reposts", "unlock_after_ack",
+            "unlock_before_ack", "acks", "frees"])
+        self.trackers = trackers
+        self.live = {}
+        self.freed_at = dict.fromkeys(range(trackers), -10)
+        self.allocated_at = dict.fromkeys(range(trackers), -20)
+        self.chains = {}
+        self.lines = [[self.random.getrandbits(39) << 3 | pipe << 2 | self.random.getrandbits(2) for _ in range(4)]
+                      for pipe in range(PIPES)]
+        self.in_pipe = [[] for _ in range(PIPES)]
+        self.ack_due = []
+        self.done_due = []
+        self.fill_due = []
+        self.data_due = []
+
+    # offers come from registers: entries free in the previous cycle, less those allocated then
+
+    def offer_pool(self):
+        return sorted(entry for entry in range(self.trackers)
+                      if entry not in self.live and self.freed_at[entry] <= self.cycle - 2
+                      and self.allocated_at[entry] < self.freed_at[entry])
+
+    def check_offers(self):
+        valid = bits(value(self.dut.trk_alloc_valid_o), PIPES)
+        offered = fields_of(value(self.dut.trk_alloc_entry_o), 6, PIPES)
+        count = value(self.dut.trk_free_count_o)
+        if self.cycle < 2:
+            return [0, 0], offered
+        pool = self.offer_pool()
+        assert count == len(pool), f"cycle {self.cycle}: free count {count}, model {len(pool)} ({pool})"
+        self.check_pair_offer(valid, offered, pool)
+        return valid, offered
+
+    # the lookup pipes: new requests and the P3 outcome of re-entries
+
+    def new_request(self, pipe, entry):
+        line = self.random.choice(self.lines[pipe])
+        chain = self.chains.get(line, [])
+        # a tail that releases its line now cannot be chained onto, and the line is busy until then
+        if chain and self.live[chain[-1]].released == self.cycle:
+            return None
+        transaction = Transaction(entry, line, self.random.randrange(PORTS), self.random.getrandbits(5),
+                                  self.random.choice([OP_READ_SHARED, OP_READ_UNIQUE]), self.cycle)
+        command = {"valid": 1, "entry": entry, "alloc": 1, "line": line, "opcode": transaction.opcode,
+                   "src": transaction.src, "txn": transaction.txn}
+        if chain:
+            command.update(phase=PHASE_CHAINED, chain=1, prev=chain[-1])
+            transaction.phase = PHASE_CHAINED
+            self.counts["chained"] += 1
+        else:
+            self.start_flow(transaction, command, fresh=True)
+        return transaction, command
+
+    def start_flow(self, transaction, command, fresh):
+        transaction.way = self.random.randrange(16)
+        transaction.way_valid = 1
+        command.update(way_valid=1, way=transaction.way)
+        if not fresh or self.random.random() < 0.6:
+            transaction.phase = PHASE_FILL
+            transaction.read_wanted = self.cycle
+            transaction.read_taken = False
+            command.update(phase=PHASE_FILL, mem_read=1)
+            if fresh and self.random.random() < 0.4:
+                transaction.victim_lock = True
+                transaction.unlocked = False
+                transaction.victim_line = self.random.getrandbits(42)
+                command.update(victim_lock=1, victim_line=transaction.victim_line)
+                self.done_due.append((self.cycle + self.random.randint(3, 40), transaction.entry, True))
+        else:
+            transaction.phase = PHASE_SNOOP
+            transaction.snoop = {"data": self.random.getrandbits(1), "dirty": self.random.getrandbits(1),
+                                 "keep": self.random.getrandbits(8), "targets": self.random.getrandbits(8) | 1,
+                                 "done": None, "data_in": None}
+            command.update(phase=PHASE_SNOOP)
+            self.done_due.append((self.cycle + self.random.randint(2, 20), transaction.entry, False))
+            if transaction.snoop["data"]:
+                self.data_due.append((self.cycle + self.random.randint(1, 25), transaction.entry))
+
+    def p3_outcome(self, transaction, kind):
+        command = {"valid": 1, "entry": transaction.entry, "line": transaction.line, "opcode": transaction.opcode}
+        if self.random.random() < 0.15:
+            command.update(repost=1, repost_kind=kind, repost_wait=0, phase=transaction.phase)
+            transaction.reenter_kind = kind
+            transaction.reenter_from = self.cycle + 1
+            self.counts["reposts"] += 1
+            return command
+        if kind == KIND_WAKE and not transaction.way_valid:
+            # the way went with a failed fill, so the woken request misses again
+            self.start_flow(transaction, command, fresh=False)
+            return command
+        transaction.phase = PHASE_ACK
+        command.update(phase=PHASE_ACK, way_valid=transaction.way_valid, way=transaction.way)
+        self.ack_due.append((self.cycle + self.random.randint(1, 12), transaction.entry))
+        return command
+
+    def drive(self):
+        dut = self.dut
+        self.check_view()
+        valid, offered = self.check_offers()
+
+        commands = [{} for _ in range(PIPES)]
+        self.new = [None] * PIPES
+        for pipe in range(PIPES):
+            if self.in_pipe[pipe] and self.in_pipe[pipe][0][0] == self.cycle:
+                _, transaction, kind = self.in_pipe[pipe].pop(0)
+                commands[pipe] = self.p3_outcome(transaction, kind)
+            elif self.generating and valid[pipe] and self.random.random() < 0.5:
+                made = self.new_request(pipe, offered[pipe])
+                if made:
+                    self.new[pipe] = made[0]
+                    commands[pipe] = made[1]
+        dut.pipe_trk_cmd_i.value = pack_layout_array(TRK_CMD, commands)
+        self.takes = [self.random.random() < 0.8 for _ in range(PIPES)]
+        dut.pipe_trk_take_i.value = sum(1 << pipe for pipe in range(PIPES) if self.takes[pipe])
+
+        # acknowledgments, one per port
+        acks = {}
+        for item in sorted(self.ack_due):
+            due, entry = item
+            port = self.live[entry].src
+            if due <= self.cycle and port not in acks:
+                acks[port] = entry
+                self.ack_due.remove(item)
+        dut.srsp_trk_ack_valid_i.value = sum(1 << port for port in acks)
+        dut.srsp_trk_ack_entry_i.value = sum(entry << (6 * port) for port, entry in acks.items())
+        self.acks = acks
+
+        # snoop completions and back-invalidations, one a cycle. An unlock is kept off the cycle
+        # after the acknowledgment, which lies between the two rules for freeing.
+        self.done = None
+        for item in sorted(self.done_due):
+            due, entry, back_invalidate = item
+            if due <= self.cycle and not (back_invalidate and self.live[entry].acked == self.cycle - 1):
+                self.done = item
+                self.done_due.remove(item)
+                break
+        dut.snp_trk_done_valid_i.value = int(self.done is not None)
+        dut.snp_trk_done_entry_i.value = self.done[1] if self.done else 0
+        dut.snp_trk_done_back_invalidate_i.value = int(self.done[2]) if self.done else 0
+        results = [{} for _ in range(self.trackers)]
+        targets = [0] * self.trackers
+        for entry, transaction in self.live.items():
+            if transaction.snoop:
+                results[entry] = transaction.snoop
+                targets[entry] = transaction.snoop["targets"]
+        dut.snp_trk_result_i.value = pack_layout_array(SNOOP_RESULT, results)
+        dut.snp_trk_targets_i.value = sum(target << (8 * entry) for entry, target in enumerate(targets))
+
+        # slot events: memory fills on lane 0, snoop data on lane 1
+        events = [{} for _ in range(LANES)]
+        self.fill = next((item for item in sorted(self.fill_due) if item[0] <= self.cycle), None)
+        if self.fill:
+            self.fill_due.remove(self.fill)
+            events[0] = {"src": SLOT_MEM_FILL, "entry": self.fill[1], "error": self.fill[2]}
+        self.data = next((item for item in sorted(self.data_due) if item[0] <= self.cycle), None)
+        if self.data:
+            self.data_due.remove(self.data)
+            events[1] = {"src": SLOT_SRSP_DATA, "entry": self.data[1]}
+        dut.data_trk_event_valid_i.value = int(self.fill is not None) | int(self.data is not None) << 1
+        dut.data_trk_event_i.value = pack_layout_array(SLOT_EVENT, events)
+        dut.mem_bank_rd_ready_i.value = int(self.random.random() < 0.6)
+
+    def check_view(self):
+        dut = self.dut
+        release = bits(value(dut.trk_release_o), self.trackers)
+        vlock = bits(value(dut.trk_vlock_o), self.trackers)
+        for entry in range(self.trackers):
+            transaction = self.live.get(entry)
+            releasing = transaction is not None and transaction.released == self.cycle
+            assert release[entry] == releasing, f"cycle {self.cycle}: entry {entry} release {release[entry]}"
+            if transaction is not None and transaction.allocated < self.cycle:
+                assert vlock[entry] == (not transaction.unlocked), (
+                    f"cycle {self.cycle}: entry {entry} victim lock {vlock[entry]}")
+        assert not value(dut.trk_err_valid_o), f"cycle {self.cycle}: protocol error raised"
+
+    # what the tracker did this cycle
+
+    def observe(self):
+        dut = self.dut
+        self.cycle_commands()
+        for entry in self.acks.values():
+            transaction = self.live[entry]
+            transaction.acked = self.cycle
+            transaction.released = self.cycle + 1
+            self.counts["acks"] += 1
+        release_next = bits(value(dut.trk_release_next_o), self.trackers)
+        assert release_next == [int(entry in self.acks.values()) for entry in range(self.trackers)], (
+            f"cycle {self.cycle}: release ahead {release_next} for acknowledgments to {sorted(self.acks.values())}")
+
+        if self.done is not None:
+            _, entry, back_invalidate = self.done
+            transaction = self.live[entry]
+            if back_invalidate:
+                transaction.unlocked = True
+                self.counts["unlock_after_ack" if transaction.acked is not None else "unlock_before_ack"] += 1
+            else:
+                transaction.snoop["done"] = self.cycle
+                self.resume_ready(transaction)
+        if self.data is not None:
+            transaction = self.live[self.data[1]]
+            transaction.snoop["data_in"] = self.cycle
+            self.resume_ready(transaction)
+        if self.fill is not None:
+            transaction = self.live[self.fill[1]]
+            transaction.fill_error = self.fill[2]
+            transaction.reenter_kind = KIND_FILL
+            transaction.reenter_from = self.cycle + 1
+            self.counts["fills"] += 1
+            self.counts["fill_errors"] += self.fill[2]
+        self.releases_and_frees()
+
+        if value(dut.bank_mem_rd_valid_o) and value(dut.mem_bank_rd_ready_i):
+            self.read_taken(READ_REQUEST.unpack(value(dut.bank_mem_rd_o)))
+
+        offers = bits(value(dut.trk_pipe_valid_o), PIPES)
+        ops = unpack_layout_array(PIPE_OP, value(dut.trk_pipe_op_o), PIPES)
+        for pipe in range(PIPES):
+            if offers[pipe]:
+                self.check_reentry(pipe, ops[pipe])
+        self.check_stalls(offers)
+
+    def cycle_commands(self):
+        for pipe, transaction in enumerate(self.new):
+            if transaction is None:
+                continue
+            self.live[transaction.entry] = transaction
+            self.allocated_at[transaction.entry] = self.cycle
+            self.chains.setdefault(transaction.line, []).append(transaction.entry)
+            self.counts["alloc"] += 1
+        if all(self.new):
+            self.counts["both_pipes"] += 1
+
+    def releases_and_frees(self):
+        for entry, transaction in list(self.live.items()):
+            if transaction.released == self.cycle:
+                chain = self.chains[transaction.line]
+                assert chain[0] == entry
+                chain.pop(0)
+                if chain:
+                    successor = self.live[chain[0]]
+                    successor.way_valid = int(transaction.way_valid and not transaction.fill_error)
+                    successor.way = transaction.way
+                    successor.reenter_kind = KIND_WAKE
+                    successor.reenter_from = self.cycle + 1
+                    self.counts["wakes"] += 1
+                    self.counts["takeovers" if successor.way_valid else "wakes_after_error"] += 1
+                else:
+                    del self.chains[transaction.line]
+            if transaction.released is not None and transaction.released <= self.cycle and transaction.unlocked:
+                del self.live[entry]
+                self.freed_at[entry] = self.cycle
+                self.counts["frees"] += 1
+
+    def resume_ready(self, transaction):
+        snoop = transaction.snoop
+        if snoop["done"] is not None and (not snoop["data"] or snoop["data_in"] is not None):
+            transaction.reenter_kind = KIND_RESUME
+            transaction.reenter_from = self.cycle + 1
+            if snoop["data"] and snoop["data_in"] > snoop["done"]:
+                self.counts["resume_data_late"] += 1
+
+    def read_taken(self, request):
+        transaction = self.live.get(request.entry)
+        assert transaction is not None and transaction.read_wanted is not None and not transaction.read_taken, (
+            f"cycle {self.cycle}: memory read for entry {request.entry} that wants none")
+        assert request.line == transaction.line, f"cycle {self.cycle}: read of entry {request.entry} for line {request.line:#x}, model {transaction.line:#x}"
+        assert self.cycle >= transaction.read_wanted + 2, f"cycle {self.cycle}: read offered too early"
+        transaction.read_taken = True
+        self.counts["reads"] += 1
+        self.fill_due.append((self.cycle + self.random.randint(2, 30), request.entry,
+                              int(self.random.random() < 0.15)))
+
+    def check_reentry(self, pipe, op):
+        transaction = self.live.get(op.entry)
+        assert transaction is not None and transaction.reenter_kind is not None, (
+            f"cycle {self.cycle}: pipe {pipe} offered entry {op.entry}, which has no re-entry")
+        assert self.cycle >= transaction.reenter_from, f"cycle {self.cycle}: entry {op.entry} re-entered early"
+        assert (transaction.line >> 2) & 1 == pipe, f"cycle {self.cycle}: entry {op.entry} offered to pipe {pipe}"
+        expected = {"kind": transaction.reenter_kind, "line": transaction.line, "src": transaction.src,
+                    "txn": transaction.txn, "opcode": transaction.opcode, "way_valid": transaction.way_valid}
+        seen = {"kind": op.kind, "line": op.req.line, "src": op.req.src, "txn": op.req.txn,
+                "opcode": op.req.opcode, "way_valid": op.way_valid}
+        if transaction.way_valid:
+            expected["way"], seen["way"] = transaction.way, op.way
+        if transaction.reenter_kind == KIND_FILL:
+            expected["fill_error"], seen["fill_error"] = transaction.fill_error, op.fill_error
+        if transaction.reenter_kind == KIND_RESUME:
+            snoop = transaction.snoop
+            expected.update(data=snoop["data"], dirty=snoop["dirty"], keep=snoop["keep"], targets=snoop["targets"])
+            seen.update(data=op.snoop_data, dirty=op.snoop_dirty, keep=op.snoop_keep, targets=op.snoop_targets)
+        assert seen == expected, f"cycle {self.cycle}: entry {op.entry} re-entry {seen}, model {expected}"
+        if self.takes[pipe]:
+            if transaction.reenter_kind == KIND_RESUME:
+                self.counts["resumes"] += 1
+            self.in_pipe[pipe].append((self.cycle + PIPE_STAGES, transaction, transaction.reenter_kind))
+            transaction.reenter_kind = None
+
+    def check_stalls(self, offers):
+        for entry, transaction in self.live.items():
+            if transaction.reenter_kind is not None and self.cycle > transaction.reenter_from:
+                assert self.cycle - transaction.reenter_from < STALL_LIMIT, (
+                    f"cycle {self.cycle}: entry {entry} waits to re-enter since {transaction.reenter_from}")
+                assert offers[(transaction.line >> 2) & 1], (
+                    f"cycle {self.cycle}: entry {entry} waits to re-enter and its pipe is offered nothing")
+            if transaction.read_wanted is not None and not transaction.read_taken:
+                assert self.cycle - transaction.read_wanted < STALL_LIMIT, (
+                    f"cycle {self.cycle}: entry {entry} waits for its memory read")
+
+    def idle(self):
+        return not self.live and not any(self.in_pipe)
+
+    def busy(self):
+        return f"entries {sorted(self.live)} still busy"
+
+    async def unknown_acknowledgment(self):
+        dut = self.dut
+        dut.srsp_trk_ack_valid_i.value = 1
+        dut.srsp_trk_ack_entry_i.value = self.trackers
+        await ReadOnly()
+        assert value(dut.trk_err_valid_o), f"acknowledgment to entry {self.trackers} not reported"
+        await FallingEdge(dut.clk_i)
+        dut.srsp_trk_ack_valid_i.value = 0
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def random_transactions(dut):
+    trackers = parameter("Trackers", 48)
+    check_width(dut.trk_release_o, trackers, "Trackers")
+    await start(dut, IDLE)
+    bench = TrackerBench(dut, trackers, cocotb.RANDOM_SEED)
+    await bench.run(cycles=800, limit=4000)
+    await bench.unknown_acknowledgment()
+
+    bench.check_counts("tracker", {
+        "alloc": 100, "both_pipes": 5, "single_turns": 5, "chained": 20, "wakes": 20, "takeovers": 10,
+        "wakes_after_error": 1, "fills": 40, "fill_errors": 3, "reads": 40, "resumes": 20, "resume_data_late": 3,
+        "reposts": 10, "unlock_after_ack": 3, "unlock_before_ack": 3})
