@@ -27,6 +27,13 @@ PARTS = {
         {"Trackers": 8},
         33,
     ),
+    "snoop_engine": (
+        "alq_snoop_engine",
+        "tb_snoop_engine_unit",
+        ["rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_snoop_engine.sv", "rtl/bank/check/alq_snoop_engine_chk.sv"],
+        {"Trackers": 8, "Victims": 4},
+        34,
+    ),
 }
 
 
