@@ -28,10 +28,10 @@ PNR_BUILDS ?= \
 	alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks \
 	alq_mem_if_t16:alq_mem_if:Trackers=16,ReadsOutstanding=32,WritesOutstanding=32:mem_if/tb_alq_mem_if/random_traffic \
 	alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/back_to_back_forwarding \
-	alq_bank_arb:alq_bank_arb:: \
-	alq_victim_buffer_v4:alq_victim_buffer:Victims=4: \
-	alq_tracker_t8:alq_tracker:Trackers=8: \
-	alq_snoop_engine_t8_v4:alq_snoop_engine:Trackers=8,Victims=4: \
+	alq_bank_arb:alq_bank_arb::bank_parts/tb_bank_arb_unit/random_issue \
+	alq_victim_buffer_v4:alq_victim_buffer:Victims=4:bank_parts/tb_victim_buffer_unit/random_victims \
+	alq_tracker_t8:alq_tracker:Trackers=8:bank_parts/tb_tracker_unit/random_transactions \
+	alq_snoop_engine_t8_v4:alq_snoop_engine:Trackers=8,Victims=4:bank_parts/tb_snoop_engine_unit/random_snoops \
 	alq_bank_pipe_s64_w4_t8:alq_bank_pipe:Sets=64,Ways=4,Trackers=8,Victims=4: \
 	alq_bank_data_s64_w4_t8:alq_bank_data:Sets=64,Ways=4,Trackers=8,Victims=4:
 
