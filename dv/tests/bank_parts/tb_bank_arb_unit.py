@@ -263,7 +263,8 @@ class ArbiterBench(CycleBench):
             offered = BANK_REQ.unpack(value(dut.arb_pipe_req_o))
             matches = [(index, request) for index, request in self.choices
                        if all(getattr(offered, name) == request.fields[name] for name in COMPARED)]
-            assert matches, f"cycle {self.cycle}: offered {offered}, model {[request.fields for _, request in self.choices]}"
+            assert matches, (
+                f"cycle {self.cycle}: offered {offered}, model {[request.fields for _, request in self.choices]}")
             self.winner = matches[0]
             index, request = self.winner
             if request.atomic and self.taken:

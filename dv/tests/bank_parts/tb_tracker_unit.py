@@ -206,8 +206,9 @@ class TrackerBench(CycleBench):
         dut.srsp_trk_ack_entry_i.value = sum(entry << (6 * port) for port, entry in acks.items())
         self.acks = acks
 
-        # snoop completions and back-invalidations, one a cycle. An unlock is kept off the cycle
-        # after the acknowledgment, which lies between the two rules for freeing.
+        # snoop completions and unlocks, one a cycle
+        # An unlock is kept off the cycle after the acknowledgment, in which the entry is neither
+        # in Ack nor yet in Unlock, so the cycle of its free is not given by either rule.
         self.done = None
         for item in sorted(self.done_due):
             due, entry, back_invalidate = item
@@ -344,7 +345,9 @@ class TrackerBench(CycleBench):
         transaction = self.live.get(request.entry)
         assert transaction is not None and transaction.read_wanted is not None and not transaction.read_taken, (
             f"cycle {self.cycle}: memory read for entry {request.entry} that wants none")
-        assert request.line == transaction.line, f"cycle {self.cycle}: read of entry {request.entry} for line {request.line:#x}, model {transaction.line:#x}"
+        assert request.line == transaction.line, (
+            f"cycle {self.cycle}: read of entry {request.entry} for line {request.line:#x}, "
+            f"model {transaction.line:#x}")
         assert self.cycle >= transaction.read_wanted + 2, f"cycle {self.cycle}: read offered too early"
         transaction.read_taken = True
         self.counts["reads"] += 1

@@ -370,9 +370,11 @@ class VictimBench(CycleBench):
         entry = self.entries.get(victim)
         assert entry is not None and 0 <= victim < self.victims, f"cycle {self.cycle}: write with tag {request['tag']}"
         assert entry.needs_write() and not entry.written, f"cycle {self.cycle}: entry {victim} written without need"
-        assert request["line"] == entry.line, f"cycle {self.cycle}: entry {victim} written to line {request['line']:#x}"
+        assert request["line"] == entry.line, (
+            f"cycle {self.cycle}: entry {victim} written to line {request['line']:#x}")
         assert entry.released and entry.settled(), f"cycle {self.cycle}: entry {victim} written before it settled"
-        assert entry.stamp >= self.last_written_stamp, f"cycle {self.cycle}: entry {victim} written out of creation order"
+        assert entry.stamp >= self.last_written_stamp, (
+            f"cycle {self.cycle}: entry {victim} written out of creation order")
         older = [other for other, item in self.entries.items()
                  if item.stamp < entry.stamp and item.needs_write() and not item.written]
         assert not older, f"cycle {self.cycle}: entry {victim} written ahead of older entries {older}"
