@@ -66,6 +66,7 @@ class Transaction:
     victim_lock: bool = False
     victim_line: int = 0
     unlocked: bool = True
+    unlocked_at: int | None = None
     read_wanted: int | None = None
     read_taken: bool = False
     snoop: dict = field(default_factory=dict)
@@ -80,7 +81,7 @@ class TrackerBench(CycleBench):
         super().__init__(dut, seed, [
             "alloc", "both_pipes", "single_turns", "chained", "wakes", "takeovers", "wakes_after_error",
             "fills", "fill_errors", "reads", "resumes", "resume_data_late", "reposts", "unlock_after_ack",
-            "unlock_before_ack", "acks", "frees"])
+            "unlock_before_ack", "unlock_with_release", "acks", "frees"])
         self.trackers = trackers
         self.live = {}
         self.freed_at = dict.fromkeys(range(trackers), -10)
@@ -207,12 +208,10 @@ class TrackerBench(CycleBench):
         self.acks = acks
 
         # snoop completions and unlocks, one a cycle
-        # An unlock is kept off the cycle after the acknowledgment, in which the entry is neither
-        # in Ack nor yet in Unlock, so the cycle of its free is not given by either rule.
         self.done = None
         for item in sorted(self.done_due):
             due, entry, back_invalidate = item
-            if due <= self.cycle and not (back_invalidate and self.live[entry].acked == self.cycle - 1):
+            if due <= self.cycle:
                 self.done = item
                 self.done_due.remove(item)
                 break
@@ -265,6 +264,10 @@ class TrackerBench(CycleBench):
             transaction.acked = self.cycle
             transaction.released = self.cycle + 1
             self.counts["acks"] += 1
+            pending = [item for item in self.done_due if item[1] == entry and item[2]]
+            if pending and self.random.random() < 0.35:
+                self.done_due.remove(pending[0])
+                self.done_due.append((transaction.released, entry, True))
         release_next = bits(value(dut.trk_release_next_o), self.trackers)
         assert release_next == [int(entry in self.acks.values()) for entry in range(self.trackers)], (
             f"cycle {self.cycle}: release ahead {release_next} for acknowledgments to {sorted(self.acks.values())}")
@@ -274,7 +277,12 @@ class TrackerBench(CycleBench):
             transaction = self.live[entry]
             if back_invalidate:
                 transaction.unlocked = True
-                self.counts["unlock_after_ack" if transaction.acked is not None else "unlock_before_ack"] += 1
+                transaction.unlocked_at = self.cycle
+                if transaction.acked is None:
+                    self.counts["unlock_before_ack"] += 1
+                else:
+                    with_release = self.cycle == transaction.released
+                    self.counts["unlock_with_release" if with_release else "unlock_after_ack"] += 1
             else:
                 transaction.snoop["done"] = self.cycle
                 self.resume_ready(transaction)
@@ -328,6 +336,10 @@ class TrackerBench(CycleBench):
                     self.counts["takeovers" if successor.way_valid else "wakes_after_error"] += 1
                 else:
                     del self.chains[transaction.line]
+            # An unlock in the release cycle finds the entry still in Ack, and the entry is freed
+            # in the next cycle, its first in Unlock.
+            if transaction.unlocked_at == transaction.released == self.cycle:
+                continue
             if transaction.released is not None and transaction.released <= self.cycle and transaction.unlocked:
                 del self.live[entry]
                 self.freed_at[entry] = self.cycle
@@ -418,4 +430,4 @@ async def random_transactions(dut):
     bench.check_counts("tracker", {
         "alloc": 100, "both_pipes": 5, "single_turns": 5, "chained": 20, "wakes": 20, "takeovers": 10,
         "wakes_after_error": 1, "fills": 40, "fill_errors": 3, "reads": 40, "resumes": 20, "resume_data_late": 3,
-        "reposts": 10, "unlock_after_ack": 3, "unlock_before_ack": 3})
+        "reposts": 10, "unlock_after_ack": 1, "unlock_before_ack": 3, "unlock_with_release": 1})
