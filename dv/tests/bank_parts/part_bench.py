@@ -1,0 +1,125 @@
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+
+from tb.bank_adapter import pack_array
+from tb.bank_pkg import Layout
+
+CLOCK_NS = 2
+TRACKERS = 48
+VICTIM_ID_BASE = 48
+AGE_BITS = 16
+
+BANK_REQ = Layout("bank_req_t", [
+    ("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4), ("amo_size64", 1),
+    ("amo_slot", 3), ("mask_index", 3), ("io_full", 1), ("age", AGE_BITS)])
+
+
+def parameter(name, default):
+    """A build parameter, given to the testbench in the environment under its own name."""
+    return int(os.environ.get(name, default))
+
+
+def pack_layout_array(layout, elements):
+    return pack_array([layout.pack(element) for element in elements], layout.width)
+
+
+def unpack_layout_array(layout, word, count):
+    return [layout.unpack(element) for element in fields_of(word, layout.width, count)]
+
+
+def bits(word, count):
+    return [(word >> index) & 1 for index in range(count)]
+
+
+def fields_of(word, field_bits, count):
+    mask = (1 << field_bits) - 1
+    return [(word >> (index * field_bits)) & mask for index in range(count)]
+
+
+def known_fields(signal, field_bits, count):
+    """Fields of an array port, None where a field holds X, as a data register does before its first load."""
+    text = str(signal.value)
+    fields = []
+    for index in range(count):
+        end = len(text) - index * field_bits
+        chunk = text[end - field_bits:end]
+        fields.append(int(chunk, 2) if set(chunk) <= {"0", "1"} else None)
+    return fields
+
+
+def value(signal):
+    """A port as an integer. A gate netlist leaves X on outputs that nothing has set yet."""
+    resolved = signal.value
+    if not resolved.is_resolvable:
+        raise AssertionError(f"{signal._name} is not known: {resolved}")
+    return int(resolved)
+
+
+def check_width(signal, expected, parameter_name):
+    assert len(signal) == expected, (
+        f"{signal._name} has {len(signal)} bits, {parameter_name} gives {expected}: "
+        f"set {parameter_name} in the environment to the build's value"
+    )
+
+
+async def start(dut, idle):
+    for name, level in idle.items():
+        getattr(dut, name).value = level
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+
+class CycleBench:
+    """Inputs are driven at the falling edge and the cycle's transfers are read once they settle."""
+
+    def __init__(self, dut, seed, counts):
+        self.dut = dut
+        self.random = random.Random(seed)
+        self.cycle = 0
+        self.generating = True
+        self.last_single = None
+        self.counts = dict.fromkeys(counts, 0)
+
+    async def run(self, cycles, limit):
+        for cycle in range(limit):
+            self.cycle = cycle
+            self.generating = cycle < cycles
+            self.drive()
+            await ReadOnly()
+            self.observe()
+            await FallingEdge(self.dut.clk_i)
+            if not self.generating and self.idle():
+                self.cycle += 1
+                return
+        raise AssertionError(f"not idle after {limit} cycles: {self.busy()}")
+
+    def check_pair_offer(self, valid, offered, free):
+        """The lowest free entry goes to pipe 0 and the highest to pipe 1, and a single one to each in turn."""
+        if not free:
+            assert valid == [0, 0], f"cycle {self.cycle}: offers {valid} with no entry free"
+            self.last_single = None
+        elif len(free) == 1:
+            assert sum(valid) == 1, f"cycle {self.cycle}: single free entry {free} offered as {valid}"
+            pipe = valid.index(1)
+            assert offered[pipe] == free[0], f"cycle {self.cycle}: offered {offered[pipe]}, free {free}"
+            if self.last_single is not None:
+                assert pipe != self.last_single, f"cycle {self.cycle}: single entry offered to pipe {pipe} twice"
+                self.counts["single_turns"] += 1
+            self.last_single = pipe
+        else:
+            assert valid == [1, 1] and offered == [free[0], free[-1]], (
+                f"cycle {self.cycle}: offers {valid} {offered}, free {free}")
+            self.last_single = None
+
+    def check_counts(self, name, least):
+        self.dut._log.info("%s counts %s", name, self.counts)
+        for count, minimum in least.items():
+            assert self.counts[count] >= minimum, f"{count}: {self.counts[count]} seen, at least {minimum} expected"

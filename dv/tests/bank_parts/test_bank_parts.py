@@ -1,0 +1,52 @@
+import pytest
+from sim_util import run_sim
+
+PARTS = {
+    "victim_buffer": (
+        "alq_victim_buffer",
+        "tb_victim_buffer_unit",
+        ["rtl/bank/alq_data_pkg.sv", "rtl/bank/alq_victim_buffer.sv", "rtl/bank/check/alq_victim_buffer_chk.sv"],
+        {"Victims": 4},
+        31,
+    ),
+    "bank_arb": (
+        "alq_bank_arb",
+        "tb_bank_arb_unit",
+        ["rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_bank_intake.sv", "rtl/bank/alq_bank_arb.sv",
+         "rtl/bank/check/alq_bank_intake_chk.sv", "rtl/bank/check/alq_bank_arb_chk.sv"],
+        {},
+        32,
+    ),
+    "tracker": (
+        "alq_tracker",
+        "tb_tracker_unit",
+        ["rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_tracker_io.sv", "rtl/bank/alq_tracker_bypass.sv",
+         "rtl/bank/alq_tracker_offer.sv", "rtl/bank/alq_tracker_pick.sv", "rtl/bank/alq_tracker_read.sv",
+         "rtl/bank/alq_tracker.sv", "rtl/bank/check/alq_tracker_chk.sv", "rtl/bank/check/alq_tracker_read_chk.sv",
+         "rtl/bank/check/alq_tracker_order_chk.sv"],
+        {"Trackers": 8},
+        33,
+    ),
+    "snoop_engine": (
+        "alq_snoop_engine",
+        "tb_snoop_engine_unit",
+        ["rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_snoop_engine.sv", "rtl/bank/check/alq_snoop_engine_chk.sv"],
+        {"Trackers": 8, "Victims": 4},
+        34,
+    ),
+}
+
+
+@pytest.mark.parametrize("part", PARTS)
+def test_bank_part(part, monkeypatch):
+    toplevel, module, sources, parameters, seed = PARTS[part]
+    for name, setting in parameters.items():
+        monkeypatch.setenv(name, str(setting))
+    run_sim(
+        toplevel=toplevel,
+        test_module=module,
+        build_dir=f"build/bank_parts/{part}",
+        sources=sources,
+        parameters=parameters,
+        seed=seed,
+    )
