@@ -432,7 +432,9 @@ module alq_mem_if
   );
 
   assign wr_issue = aw_space ? aw_grant : '0;
-  assign aw_push.id = MemIdW'({aw_grant[1], wr_hold_slot_q[aw_grant[1]]});
+  // The bank bit is placed at the top of the id, as on AR, because B takes the bank from
+  // there. A smaller write pool leaves zero bits between bank and slot.
+  assign aw_push.id = {aw_grant[1], (MemIdW - 1)'(wr_hold_slot_q[aw_grant[1]])};
   assign aw_push.line = wr_hold_q[aw_grant[1]].line;
 
   alq_fifo #(

@@ -1,3 +1,4 @@
+import os
 import random
 from collections import Counter, deque
 
@@ -8,8 +9,10 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 LINE_BITS = 42
 BEAT_BITS = 256
 WORDS = 4
-ENTRIES = 48
+TRACKERS = 48
+WRITES_OUTSTANDING = 96
 TAGS = 64
+ID_BANK_SHIFT = 6
 BURST_LEN = 1
 BURST_SIZE = 5
 BURST_INCR = 1
@@ -27,6 +30,22 @@ WR_REQ = [("line", LINE_BITS), ("tag", 6)]
 WR_DAT = [("beat", 1), ("poison", WORDS), ("data", BEAT_BITS)]
 WR_DONE = [("tag", 6), ("error", 1)]
 ERR = [("kind", 3), ("line", LINE_BITS), ("word", 3), ("syndrome", 8)]
+
+
+def design_parameter(dut, name, default):
+    # A netlist keeps no parameters, so its runner passes the build's values as ALQ_PARAM_<name>.
+    # On the RTL the two must agree.
+    passed = os.environ.get(f"ALQ_PARAM_{name}")
+    try:
+        value = int(getattr(dut, name).value)
+    except AttributeError:
+        value = None
+    if passed is not None and value is not None:
+        assert int(passed) == value, f"{name} is {value} in the design but {passed} in ALQ_PARAM_{name}"
+    if value is None:
+        value = default if passed is None else int(passed)
+    dut._log.info("%s %d", name, value)
+    return value
 
 
 def width(layout):
@@ -66,8 +85,10 @@ def initial_line(line):
 class AxiMemory:
     """AXI4 slave: reads and writes by ID, out of order and interleaved, with error lines."""
 
-    def __init__(self, rng, latency, ready_rate, bad_read, bad_write, write_latency=None):
+    def __init__(self, rng, latency, ready_rate, bad_read, bad_write, entries, write_slots, write_latency=None):
         self.rng = rng
+        self.entries = entries
+        self.write_slots = write_slots
         self.latency = latency
         self.write_latency = write_latency or latency
         self.ready_rate = ready_rate
@@ -144,6 +165,8 @@ class AxiMemory:
         if int(dut.m_axi_arvalid_o.value) and self.arready:
             line = self.check_address(dut, "ar")
             ident = int(dut.m_axi_arid_o.value)
+            assert ident >> ID_BANK_SHIFT == line & 1, f"arid {ident:#x} names the other bank"
+            assert ident & ((1 << ID_BANK_SHIFT) - 1) < self.entries, f"arid {ident:#x} names no tracker entry"
             assert not any(read["id"] == ident for read in self.reads), f"arid {ident} reused"
             assert self.write_lines[line] == 0, f"read of line {line:#x} overtook a write"
             pattern = self.bad_read.get(line, (RESP_OKAY, RESP_OKAY))
@@ -153,6 +176,8 @@ class AxiMemory:
         if int(dut.m_axi_awvalid_o.value) and self.awready:
             line = self.check_address(dut, "aw")
             ident = int(dut.m_axi_awid_o.value)
+            assert ident >> ID_BANK_SHIFT == line & 1, f"awid {ident:#x} names the other bank"
+            assert ident & ((1 << ID_BANK_SHIFT) - 1) < self.write_slots, f"awid {ident:#x} outside the write pool"
             assert not any(write["id"] == ident for write in self.writes), f"awid {ident} reused"
             assert all(aw["id"] != ident for aw in self.aw), f"awid {ident} reused"
             assert self.write_lines[line] == 0, f"write of line {line:#x} overtook a write"
@@ -218,9 +243,10 @@ class AxiMemory:
 class BankModel:
     """One bank: misses by tracker entry and victim writes by tag, under the bank's own rules."""
 
-    def __init__(self, rng, bank, lines, memory, read_rate, write_rate, wdat_rate):
+    def __init__(self, rng, bank, lines, memory, entries, read_rate, write_rate, wdat_rate):
         self.rng = rng
         self.bank = bank
+        self.entries = entries
         self.lines = lines
         # lines that fail a write are never read back, because their content is unknown
         self.read_lines = [line for line in lines if line not in memory.bad_write]
@@ -236,7 +262,7 @@ class BankModel:
         self.reset()
 
     def reset(self):
-        self.free_entries = list(range(ENTRIES))
+        self.free_entries = list(range(self.entries))
         self.free_tags = list(range(TAGS))
         self.reads = {}
         self.writes = {}
@@ -373,6 +399,8 @@ class Bench:
                  write_rate=0.3, wdat_rate=0.8, bad_lines=2, write_latency=None):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.trackers = design_parameter(dut, "Trackers", TRACKERS)
+        self.writes_outstanding = design_parameter(dut, "WritesOutstanding", WRITES_OUTSTANDING)
         pools = [line_pool(self.rng, bank, lines_per_bank) for bank in range(2)]
         bad_read = {}
         bad_write = {}
@@ -383,9 +411,10 @@ class Bench:
                 )
             for line in pools[bank][bad_lines : 2 * bad_lines]:
                 bad_write[line] = self.rng.choice([RESP_SLVERR, RESP_DECERR])
-        self.memory = AxiMemory(self.rng, latency, ready_rate, bad_read, bad_write, write_latency)
+        self.memory = AxiMemory(self.rng, latency, ready_rate, bad_read, bad_write, self.trackers,
+                                self.writes_outstanding // 2, write_latency)
         self.banks = [
-            BankModel(self.rng, bank, pools[bank], self.memory, read_rate, write_rate, wdat_rate)
+            BankModel(self.rng, bank, pools[bank], self.memory, self.trackers, read_rate, write_rate, wdat_rate)
             for bank in range(2)
         ]
         self.release = False
@@ -564,7 +593,7 @@ async def reset_under_traffic(dut):
 
 @cocotb.test()
 async def write_pool_full(dut):
-    # slow write responses fill each bank's 48 write ids, and no line is written twice so that
+    # slow write responses fill each bank's write ids, and no line is written twice so that
     # no write waits behind an older write of its line
     bench = Bench(dut, seed=67, lines_per_bank=1500, latency=(250, 300), ready_rate=1.0, read_rate=0.1,
                   write_rate=1.0, wdat_rate=1.0, bad_lines=2)
@@ -576,7 +605,7 @@ async def write_pool_full(dut):
         await bench.step()
         peak = max(peak, len(bench.memory.writes) + len(bench.memory.aw))
     dut._log.info("peak writes outstanding %d", peak)
-    assert peak == 96, f"peak of {peak} writes outstanding"
+    assert peak == bench.writes_outstanding, f"peak of {peak} writes outstanding"
     await bench.drain()
     bench.check_counts()
 

@@ -5,7 +5,8 @@ module alq_mem_if_chk
     parameter int unsigned WriteSlots = MemWritesOutstanding / 2,
     localparam int unsigned Ids = 2 ** MemIdW,
     localparam int unsigned CountW = $clog2(Ids + 1),
-    localparam int unsigned Entries = 2 ** EntryW
+    localparam int unsigned Entries = 2 ** EntryW,
+    localparam int unsigned SlotW = $clog2(WriteSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -227,7 +228,8 @@ module alq_mem_if_chk
       end
     end
 
-    assign issue_older = aw_push_slot < (MemIdW - 1)'(WriteSlots) ? older_q[aw_push_slot] : '0;
+    assign issue_older = aw_push_slot < (MemIdW - 1)'(WriteSlots) ?
+        older_q[aw_push_slot[SlotW-1:0]] : '0;
 
     // A read records the writes open when it was accepted, by its tracker entry, and a write
     // taken in the same cycle counts as older.
