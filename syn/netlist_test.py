@@ -2,6 +2,7 @@
 import argparse
 import os
 import sys
+import time
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -9,12 +10,13 @@ from cocotb_tools.runner import get_runner
 
 
 def main():
-    parser = argparse.ArgumentParser(description="run one unit testbench case on a routed netlist in Icarus")
+    parser = argparse.ArgumentParser(description="run one unit testbench case on a gate-level netlist in Icarus")
     parser.add_argument("--top", required=True)
     parser.add_argument("--test-dir", required=True, type=Path)
     parser.add_argument("--module", required=True)
     parser.add_argument("--testcase", required=True)
     parser.add_argument("--build-dir", required=True, type=Path)
+    parser.add_argument("--parameters", default="", help="the build's parameters, NAME=VALUE,NAME=VALUE")
     parser.add_argument("--env", action="append", default=[], help="NAME=VALUE for the testbench")
     parser.add_argument("sources", nargs="+", type=Path)
     args = parser.parse_args()
@@ -28,10 +30,18 @@ def main():
     build_dir.mkdir(parents=True, exist_ok=True)
     results = build_dir / "results.xml"
     results.unlink(missing_ok=True)
-    extra_env = dict(item.split("=", 1) for item in args.env)
+    # the netlist has lost its parameters, so the testbench reads the build's values from ALQ_PARAM_<name>
+    extra_env = {}
+    for item in filter(None, args.parameters.split(",")):
+        name, separator, value = item.partition("=")
+        if not separator or not name or not value:
+            sys.exit(f"error: parameter {item!r} is not NAME=VALUE")
+        extra_env[f"ALQ_PARAM_{name}"] = value
+    extra_env.update(item.split("=", 1) for item in args.env)
 
     # the runner hands its own sys.path to the simulator
     sys.path[:0] = [str(test_dir), str(dv_dir)]
+    start = time.monotonic()
     runner = get_runner("icarus")
     runner.build(
         sources=[source.resolve() for source in args.sources],
@@ -61,7 +71,7 @@ def main():
     failed = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]
     if not cases or failed:
         sys.exit(f"error: {args.testcase} on {args.top}: {len(cases)} run, failed {failed}")
-    print(f"{args.testcase} pass")
+    print(f"{args.testcase} pass in {time.monotonic() - start:.0f} s")
 
 
 if __name__ == "__main__":

@@ -41,7 +41,28 @@ SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7s
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 SYN_MACRO_MODELS = $(abspath $(SYN_HOME)/../dv)/tests/common/asap7_macro_models.sv
 
-.PHONY: synth pnr
+# Gate-level steps on one netlist, reset from X and then the build's test case at the build's
+# parameters. The loop that expands this sets the entry's fields, netlist, gate, log and summary.
+define SYN_GATE_STEPS
+mkdir -p $$gate; \
+$(PYTHON) $(SYN_HOME)/netlist_tb.py $$netlist $$top > $$gate/alq_netlist_tb.v && \
+$(ICARUS) -g2012 -o $$gate/alq_netlist_tb.vvp $$gate/alq_netlist_tb.v $$netlist \
+  $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
+vvp -n $$gate/alq_netlist_tb.vvp > $$gate/alq_netlist_tb.out 2>&1 && \
+grep -q "^control outputs with x: 0$$" $$gate/alq_netlist_tb.out && \
+echo "reset_from_x pass" >> $$summary || echo "fail reset from x" >> $$summary; \
+IFS=/ read -r test_dir test_module test_case <<< "$$test"; \
+if [ -z "$$test" ]; then \
+  echo "netlist_test none" >> $$summary; \
+else \
+  $(PYTHON) $(SYN_HOME)/netlist_test.py --top $$top --test-dir $(SYN_HOME)/../dv/tests/$$test_dir \
+    --module $$test_module --testcase $$test_case --parameters "$$params" \
+    --build-dir $$gate/netlist_test $$netlist $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
+  echo "netlist_test pass" >> $$summary || echo "fail netlist test $$test_case" >> $$summary; \
+fi
+endef
+
+.PHONY: synth pnr netlist
 
 synth pnr:
 	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "error: no asap7 platform under $(FLOW_HOME)" >&2; exit 1; }
@@ -70,21 +91,9 @@ synth pnr:
 	      RUN_LOG_NAME_STEM=alq_timing run >> $$log 2>&1 || echo "fail timing" >> $$summary; \
 	  fi; \
 	  if [ $@ = pnr ] && [ -f $$results/6_final.v ]; then \
-	    $(PYTHON) $(SYN_HOME)/netlist_tb.py $$results/6_final.v $$top > $$results/alq_netlist_tb.v && \
-	    $(ICARUS) -g2012 -o $$results/alq_netlist_tb.vvp $$results/alq_netlist_tb.v $$results/6_final.v \
-	      $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
-	    vvp -n $$results/alq_netlist_tb.vvp > $$results/alq_netlist_tb.out 2>&1 && \
-	    grep -q "^control outputs with x: 0$$" $$results/alq_netlist_tb.out && \
-	    echo "reset_from_x pass" >> $$summary || echo "fail reset from x" >> $$summary; \
-	    IFS=/ read -r test_dir test_module test_case <<< "$$test"; \
-	    if [ -z "$$test" ]; then \
-	      echo "netlist_test none" >> $$summary; \
-	    else \
-	      $(PYTHON) $(SYN_HOME)/netlist_test.py --top $$top --test-dir $(SYN_HOME)/../dv/tests/$$test_dir \
-	        --module $$test_module --testcase $$test_case --build-dir $$results/netlist_test \
-	        $$results/6_final.v $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
-	      echo "netlist_test pass" >> $$summary || echo "fail netlist test $$test_case" >> $$summary; \
-	    fi; \
+	    netlist=$$results/6_final.v; \
+	    gate=$$results/gate_final; \
+	    $(SYN_GATE_STEPS); \
 	  fi; \
 	  { echo "$$name $$(date -u -d @$$(( $$(date +%s) - start )) +%H:%M:%S)"; \
 	    sed 's/^/  /' $$summary 2>/dev/null || echo "  fail no result"; } | tee -a $(SYN_WORK)/$@_summary.txt; \
@@ -92,5 +101,37 @@ synth pnr:
 	    status=1; \
 	    sed 's/^/  check: /' $$reports/alq_check.txt | tee -a $(SYN_WORK)/$@_summary.txt; \
 	  fi; \
+	done; \
+	exit $$status
+
+# the same steps on the synthesized netlist of every routed build, for use before its layout
+netlist:
+	@for tool in $(ICARUS) vvp; do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool not found on PATH" >&2; exit 1; }; \
+	done
+	@status=0; \
+	rm -f $(SYN_WORK)/$@_summary.txt; \
+	for entry in $(PNR_BUILDS); do \
+	  IFS=: read -r name top params test <<< "$$entry"; \
+	  log=$(SYN_WORK)/$$name.$@.log; \
+	  results=$(SYN_WORK)/results/asap7/alq/$$name; \
+	  summary=$(SYN_WORK)/reports/asap7/alq/$$name/alq_$@.txt; \
+	  gate=$$results/gate_synth; \
+	  mkdir -p $$(dirname $$summary); \
+	  rm -f $$summary $$log; \
+	  echo "$@ $$name ($$top $$params), log $$log"; \
+	  start=$$(date +%s); \
+	  netlist=; \
+	  for candidate in 1_synth.v 1_2_yosys.v; do \
+	    [ -f $$results/$$candidate ] && { netlist=$$results/$$candidate; break; }; \
+	  done; \
+	  if [ -z "$$netlist" ]; then \
+	    echo "fail no synthesized netlist, run make synth SYNTH_BUILDS=$$name:$$top:$$params" >> $$summary; \
+	  else \
+	    $(SYN_GATE_STEPS); \
+	  fi; \
+	  { echo "$$name $$(date -u -d @$$(( $$(date +%s) - start )) +%H:%M:%S)"; \
+	    sed 's/^/  /' $$summary; } | tee -a $(SYN_WORK)/$@_summary.txt; \
+	  ! grep -q "^fail" $$summary || status=1; \
 	done; \
 	exit $$status
