@@ -17,6 +17,10 @@ MASK64 = (1 << 64) - 1
 MASK32 = (1 << 32) - 1
 RSP_ATOMIC_RESULT = 4
 
+# written for the default parameters, so a netlist built at others is refused
+if any(name.startswith("ALQ_PARAM_") for name in os.environ):
+    raise RuntimeError("tb_atomic_unit runs only at the default parameters of alq_atomic")
+
 CMD = [
     ("opcode", 3), ("set", 9), ("way", 4), ("entry", 6), ("line", 42), ("grant_valid", 1),
     ("dst", 3), ("to_io", 1), ("grant_opcode", 2), ("txn", 5), ("id", 8), ("status", 2),

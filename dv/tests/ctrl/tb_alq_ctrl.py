@@ -1,4 +1,5 @@
 import logging
+import os
 import random
 
 import cocotb
@@ -13,6 +14,10 @@ BANKS = 4
 MASTERS = 2
 IO_CLASSES = 4
 LINE_BITS = 42
+
+# written for the default parameters, so a netlist built at others is refused
+if any(name.startswith("ALQ_PARAM_") for name in os.environ):
+    raise RuntimeError("tb_alq_ctrl runs only at the default parameters of alq_ctrl")
 
 # bank_events_t, first field most significant
 EVENT_FIELDS = [
