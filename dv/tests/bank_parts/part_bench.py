@@ -19,8 +19,8 @@ BANK_REQ = Layout("bank_req_t", [
 
 
 def parameter(name, default):
-    """A build parameter, given to the testbench in the environment under its own name."""
-    return int(os.environ.get(name, default))
+    """A build parameter, which a netlist no longer holds, so its runner passes it as ALQ_PARAM_<name>."""
+    return int(os.environ.get(f"ALQ_PARAM_{name}", default))
 
 
 def pack_layout_array(layout, elements):
@@ -62,7 +62,7 @@ def value(signal):
 def check_width(signal, expected, parameter_name):
     assert len(signal) == expected, (
         f"{signal._name} has {len(signal)} bits, {parameter_name} gives {expected}: "
-        f"set {parameter_name} in the environment to the build's value"
+        f"set ALQ_PARAM_{parameter_name} to the build's value"
     )
 
 

@@ -41,7 +41,7 @@ PARTS = {
 def test_bank_part(part, monkeypatch):
     toplevel, module, sources, parameters, seed = PARTS[part]
     for name, setting in parameters.items():
-        monkeypatch.setenv(name, str(setting))
+        monkeypatch.setenv(f"ALQ_PARAM_{name}", str(setting))
     run_sim(
         toplevel=toplevel,
         test_module=module,
