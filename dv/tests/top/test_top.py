@@ -195,6 +195,28 @@ EXPECTED_FAILURES["counters_replay_behind_line_operation"] = (
     "loads sent from 12 cycles before, so the test no longer reaches its case. Every value and every other "
     "counter still matches")
 
+# every source of one pipe backed up, line operations racing requests, atomics behind a held snoop
+GROUPS["intake"] = {
+    "modules": ["tb_top_intake"],
+    "seed": 33,
+}
+CASES["intake"] = [
+    "intake_every_source_one_set",
+    "clean_races_every_port",
+    "invalidate_races_loads",
+    "clean_races_open_ways",
+    "invalidate_races_open_ways",
+    "atomics_meet_held_snoop",
+]
+EXPECTED_FAILURES["clean_races_every_port"] = (
+    "with port 0 confined to the one way that holds a line shared by ports 0 and 1, a clean-and-invalidate by "
+    "address whose SnpInv meets requests of the line from all eight ports, sent 4 cycles after the command write, "
+    "completes and leaves all eight requests unanswered after 5,000 cycles")
+EXPECTED_FAILURES["invalidate_races_loads"] = (
+    "with port 0 confined to the one way that holds a line shared by ports 0 and 1, an invalidate by address whose "
+    "SnpInv meets ReadShared requests of the line from all eight ports, sent 8 cycles after the command write, "
+    "completes and leaves all eight requests unanswered past the 20,000-cycle bound")
+
 # event counters against the testbench's own count
 GROUPS["counters"] = {
     "modules": ["tb_top_counters"],
