@@ -1178,6 +1178,109 @@ each test reports how many of the six loads refilled from the victim entry.
        clean-and-invalidate by address, as the specification's table of
        maintenance meetings describes.
 
+Bank intake and line races
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``intake`` group loads one lookup pipe from every source at once, and
+races line operations and atomics against requests to their line. The intake
+FIFOs are not visible at the ports, so a port is taken as backed up in a
+cycle in which it has a request waiting, holds no req credit and has received
+none for four cycles. Its sixteen requests then sit in its ingress, all in the
+queue of one pipe, and the bank has not popped that queue's head, which it
+does whenever the port's intake FIFO holds fewer than two entries. The end of
+a line operation is taken from the rise of ``irq_o``, with maintenance done
+enabled and no error raised.
+
+.. list-table:: Bank intake tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``intake_every_source_one_set``
+     - Eight ports load and store 40 lines of one set of bank 2 (240
+       operations a port, 35% stores) from L1 models of 256 lines that keep
+       up to 32 misses open. The DMA master writes and reads the same lines,
+       partial and full, with eight bursts open, and the control port runs
+       clean and clean-and-invalidate by address and by set and way on the
+       set, one after another. All eight ports must be backed up together
+       for at least 100 cycles, some of them with I/O bursts open and an
+       operation busy, and snoops must be answered with data. Every line is
+       read back at the end.
+   * - ``clean_races_every_port``
+     - A clean by address, a clean-and-invalidate by address and one by set
+       and way, each with its racers sent at every offset from 5 cycles
+       before to 8 cycles after the command write. The bank changes with the
+       offset, and the line is dirty in the L2 with no holder, modified in
+       an L1 or shared by two, so that every bank meets every state. Every
+       port sends a load, store or fetch-and-add to the line, and every port
+       but port 0 sends another to a second line of the set. Port 0 sets up
+       the line and is confined to one way, which the other ports may not
+       use, so that the operation by set and way finds the line. A dirty
+       line must be written to memory exactly once and a shared one at most
+       once. Each operation must meet requests of its line both open at the
+       command and sent while it is busy.
+   * - ``invalidate_races_loads``
+     - The same races for invalidate by address and by set and way, on a
+       line shared by two L1s and clean in the L2, with only loads to the
+       line, which must never be written to memory.
+   * - ``clean_races_open_ways``, ``invalidate_races_open_ways``
+     - The races by address of the two tests above, with every way open to
+       every port.
+   * - ``atomics_meet_held_snoop``
+     - Port 0 holds a line in M and its snoop answers are held, while the
+       line is snooped for a fetch-and-add or a load from port 1, for a
+       clean, or for port 0's own miss to another line of the set, which
+       back-invalidates it because port 0 is confined to one way. Every port
+       then sends a 64-bit fetch-and-add to word 0 and a 32-bit one to the
+       upper half of word 4, and the answers are released 8 or 48 cycles
+       later, on each bank. Both words must read back as the exact sums of
+       their operands and port 0's store must be kept. Every port without a
+       request of its own open on the line must have sent its atomic while
+       the snoop was held.
+
+.. list-table:: Bank intake figures, measured by ``make test``
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Cycles with all eight ports backed up together
+     - 1,357 of 3,939 cycles of traffic, 1,158 of them with I/O bursts open
+       and an operation busy
+   * - Snoops during the one-set traffic
+     - 833, of which 444 were answered with data
+   * - Racing requests open at the command, and sent while the operation
+       was busy, in the 14 trials of each operation by address
+     - 5 and 9 trials for every operation
+   * - ``BANK_REPLAY_BEHIND_MAINT`` by bank at the end of
+       ``clean_races_open_ways`` and of ``invalidate_races_open_ways``
+     - 4, 3, 2, 4 and 3, 1, 1, 1
+   * - Trials of ``atomics_meet_held_snoop`` in which every free port sent
+       its atomic while the snoop was held
+     - 8 of 8 for each snoop cause
+
+The prefetcher is not among the sources of ``intake_every_source_one_set``,
+because a stream strides at most 63 lines and cannot stay in one set.
+
+``intake_every_source_one_set``, ``clean_races_open_ways``,
+``invalidate_races_open_ways`` and ``atomics_meet_held_snoop`` pass.
+``clean_races_every_port`` and ``invalidate_races_loads`` are expected
+failures, because the block stops answering requests of the raced line. In
+both, the line is shared by ports 0 and 1 and held in the one way to which
+port 0 is confined. The case is a clean-and-invalidate by address with its
+racers sent 4 cycles after the command write, and an invalidate by address
+with its racers sent 8 cycles after it. The operation completes, but none
+of the eight requests to the line is answered, and the trial stops after
+5,000 cycles. In a separate run of the invalidate case, the SnpInv reached
+both holders in the cycle in which seven of the eight racing requests were
+sent, and the requests were still open at the 20,000-cycle completion
+bound. The bank had counted two replays behind the line operation, and none
+of its counts changed over 500 cycles while the requests waited. The same
+race passed with every way open to every port and with only ports
+1 to 7 kept out of the way, and stopped with port 0 alone confined. These
+separate runs are not part of ``make test``. The group took 141 seconds on
+one pytest worker, and no case took longer than 33 seconds.
+
 Mixed random traffic
 ~~~~~~~~~~~~~~~~~~~~
 
