@@ -1278,8 +1278,8 @@ bound. The bank had counted two replays behind the line operation, and none
 of its counts changed over 500 cycles while the requests waited. The same
 race passed with every way open to every port and with only ports
 1 to 7 kept out of the way, and stopped with port 0 alone confined. These
-separate runs are not part of ``make test``. The group took 141 seconds on
-one pytest worker, and no case took longer than 33 seconds.
+separate runs are not part of ``make test``. The group took 130 and 141 seconds
+in two runs on one pytest worker, and no case took longer than 40 seconds.
 
 Mixed random traffic
 ~~~~~~~~~~~~~~~~~~~~
