@@ -469,9 +469,6 @@ class HeldSnoop:
         assert all(op.status == Status.OK for _, op in atomics), f"{name}: an atomic was not performed"
 
         # the two words must hold the exact sums, and the owner's store must survive
-        # an L1 keeps one request a line open, so the port that sent the trigger sends its atomics later
-        senders = {entry[1] for entry in self.watch.requests(line, arrived, released) if entry[2] == ReqOp.ATOMIC}
-        expected = set(range(NUM_PORTS)) - ({1} if cause in ("atomic", "load") else set())
         check = [Load(base), Load(base + 8), Load(base + 8 * AMO_HIGH_WORD)]
         for op in check:
             await env.execute(7, op)
@@ -479,6 +476,10 @@ class HeldSnoop:
         assert low == expected_low, f"{name}: word 0 is {low:#x}, the sum of the fetch-and-adds gives {expected_low:#x}"
         assert high >> 32 == expected_high, f"{name}: upper half of word {AMO_HIGH_WORD} is {high >> 32:#x}, expected {expected_high:#x}"
         assert kept == stored, f"{name}: the owner's store {stored:#x} became {kept:#x}"
+
+        # an L1 keeps one request a line open, so the port that sent the trigger sends its atomics later
+        senders = {entry[1] for entry in self.watch.requests(line, arrived, released) if entry[2] == ReqOp.ATOMIC}
+        expected = set(range(NUM_PORTS)) - ({1} if cause in ("atomic", "load") else set())
         self.trials[cause] += 1
         self.met[cause] += senders >= expected
         await env.wait_idle()
