@@ -37,42 +37,12 @@ module alq_bank_decide_env
     input logic refused_clean
 );
 
-  logic row_write;
-  logic [WayW-1:0] row_way;
-  dir_entry_t row_dir;
-  logic plru_touch;
-  logic tag_write;
-  trk_cmd_t trk_cmd;
-  logic snp_valid;
-  snp_req_t snp;
-  logic data_valid;
-  darr_cmd_t data;
-  logic vb_alloc_valid;
-  vb_alloc_t vb_alloc;
-  logic vb_refill_valid;
-  vb_refill_t vb_refill_out;
-  logic vb_unmatch_valid;
-  logic [3:0] vb_unmatch;
-  logic slot_clear_valid;
-  logic [EntryW-1:0] slot_clear_entry;
-  logic replay_valid;
-  replay_cause_e replay_cause;
-  wait_e replay_wait;
-  logic rsp_valid;
-  bank_rsp_t rsp;
-  logic lookup;
-  logic hit_event;
-  logic miss;
-  logic writeback;
-  logic back_invalidate;
-  logic victim_hit;
-  logic protocol_error;
-  logic atomic_clean;
+  p3_decision_t decision;
 
   // the state row as the pipe reads it
-  dir_entry_t hit_dir;
-  dir_entry_t op_way_dir;
-  dir_entry_t victim_dir;
+  dir_entry_t   hit_dir;
+  dir_entry_t   op_way_dir;
+  dir_entry_t   victim_dir;
 
   assign hit_dir = way_dirs[hit_way[0]];
   assign op_way_dir = way_dirs[op.way[0]];
@@ -109,37 +79,7 @@ module alq_bank_decide_env
       .queue_used_i      (queue_used),
       .amo_i             (amo),
       .refused_clean_i   (refused_clean),
-      .row_write_o       (row_write),
-      .row_way_o         (row_way),
-      .row_dir_o         (row_dir),
-      .plru_touch_o      (plru_touch),
-      .tag_write_o       (tag_write),
-      .trk_cmd_o         (trk_cmd),
-      .snp_valid_o       (snp_valid),
-      .snp_o             (snp),
-      .data_valid_o      (data_valid),
-      .data_o            (data),
-      .vb_alloc_valid_o  (vb_alloc_valid),
-      .vb_alloc_o        (vb_alloc),
-      .vb_refill_valid_o (vb_refill_valid),
-      .vb_refill_o       (vb_refill_out),
-      .vb_unmatch_valid_o(vb_unmatch_valid),
-      .vb_unmatch_o      (vb_unmatch),
-      .slot_clear_valid_o(slot_clear_valid),
-      .slot_clear_entry_o(slot_clear_entry),
-      .replay_valid_o    (replay_valid),
-      .replay_cause_o    (replay_cause),
-      .replay_wait_o     (replay_wait),
-      .rsp_valid_o       (rsp_valid),
-      .rsp_o             (rsp),
-      .lookup_o          (lookup),
-      .hit_o             (hit_event),
-      .miss_o            (miss),
-      .writeback_o       (writeback),
-      .back_invalidate_o (back_invalidate),
-      .victim_hit_o      (victim_hit),
-      .protocol_error_o  (protocol_error),
-      .atomic_clean_o    (atomic_clean)
+      .decision_o        (decision)
   );
 
   alq_bank_dir_chk #(
@@ -151,15 +91,15 @@ module alq_bank_decide_env
       .decide_valid(1'b1),
       .op          (op),
       .way_dirs    (way_dirs),
-      .row_write   (row_write),
-      .row_way     (row_way),
-      .row_dir     (row_dir),
-      .data_valid  (data_valid),
-      .data        (data),
-      .rsp_valid   (rsp_valid),
-      .rsp         (rsp),
-      .snp_valid   (snp_valid),
-      .snp         (snp)
+      .row_write   (decision.outcome.row_write),
+      .row_way     (decision.outcome.row_way),
+      .row_dir     (decision.outcome.row_dir),
+      .data_valid  (decision.outcome.data_valid),
+      .data        (decision.outcome.data),
+      .rsp_valid   (decision.outcome.rsp_valid),
+      .rsp         (decision.outcome.rsp),
+      .snp_valid   (decision.outcome.snp_valid),
+      .snp         (decision.outcome.snp)
   );
 
   // reset in the first cycle only
@@ -220,11 +160,5 @@ module alq_bank_decide_env
       assume ((op.snoop_keep & ~op.snoop_targets) == '0);
     end
   end
-
-  logic unused;
-  assign unused = ^{plru_touch, tag_write, trk_cmd, vb_alloc_valid, vb_alloc, vb_refill_valid,
-                    vb_refill_out, vb_unmatch_valid, vb_unmatch, slot_clear_valid,
-                    slot_clear_entry, replay_valid, replay_cause, replay_wait, lookup, hit_event,
-                    miss, writeback, back_invalidate, victim_hit, protocol_error, atomic_clean};
 
 endmodule

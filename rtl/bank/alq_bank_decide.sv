@@ -44,40 +44,7 @@ module alq_bank_decide
     input amo_args_t amo_i,
     input logic refused_clean_i,
 
-    // directory row update
-    output logic row_write_o,
-    output logic [WayW-1:0] row_way_o,
-    output dir_entry_t row_dir_o,
-    output logic plru_touch_o,
-    output logic tag_write_o,
-
-    output trk_cmd_t trk_cmd_o,
-    output logic snp_valid_o,
-    output snp_req_t snp_o,
-    output logic data_valid_o,
-    output darr_cmd_t data_o,
-    output logic vb_alloc_valid_o,
-    output vb_alloc_t vb_alloc_o,
-    output logic vb_refill_valid_o,
-    output vb_refill_t vb_refill_o,
-    output logic vb_unmatch_valid_o,
-    output logic [3:0] vb_unmatch_o,
-    output logic slot_clear_valid_o,
-    output logic [EntryW-1:0] slot_clear_entry_o,
-    output logic replay_valid_o,
-    output replay_cause_e replay_cause_o,
-    output wait_e replay_wait_o,
-    output logic rsp_valid_o,
-    output bank_rsp_t rsp_o,
-
-    output logic lookup_o,
-    output logic hit_o,
-    output logic miss_o,
-    output logic writeback_o,
-    output logic back_invalidate_o,
-    output logic victim_hit_o,
-    output logic protocol_error_o,
-    output logic atomic_clean_o
+    output p3_decision_t decision_o
 );
 
   logic from_port;
@@ -98,6 +65,7 @@ module alq_bank_decide
   decision_t request;
   decision_t maint;
   decision_t decision;
+  logic lookup;
 
   // requester
   assign from_port = (op_i.req.src < SrcW'(Ports));
@@ -497,46 +465,22 @@ module alq_bank_decide
   // A request is looked up once, at the pass that decides it at the head of its line, which
   // for a chained request is its wake. Replays, re-entries and line operations are not lookups.
   always_comb begin
-    lookup_o = 1'b0;
+    lookup = 1'b0;
     if (!maint_op && !decision.retry && !decision.protocol_error
         && (op_i.kind == KindWake || (op_i.kind == KindRequest && !decision.trk_cmd.chain))) begin
-      lookup_o = 1'b1;
+      lookup = 1'b1;
     end
   end
 
-  assign hit_o = lookup_o && hit_i;
-  assign miss_o = lookup_o && !hit_i;
-
-  assign row_write_o = decision.row_write;
-  assign row_way_o = decision.row_way;
-  assign row_dir_o = decision.row_dir;
-  assign plru_touch_o = decision.plru_touch;
-  assign tag_write_o = decision.tag_write;
-  assign trk_cmd_o = decision.trk_cmd;
-  assign snp_valid_o = decision.snp_valid;
-  assign snp_o = decision.snp;
-  assign data_valid_o = decision.data_valid;
-  assign data_o = decision.data;
-  assign vb_alloc_valid_o = decision.vb_alloc_valid;
-  assign vb_alloc_o = decision.vb_alloc;
-  assign vb_refill_valid_o = decision.vb_refill_valid;
-  assign vb_refill_o = decision.vb_refill;
-  assign vb_unmatch_valid_o = decision.vb_unmatch_valid;
-  assign vb_unmatch_o = decision.vb_unmatch;
-  assign slot_clear_valid_o = decision.slot_clear_valid;
-  assign slot_clear_entry_o = entry;
-  assign replay_valid_o = decision.retry && (op_i.kind == KindRequest);
-  assign replay_cause_o = decision.retry_cause;
-  assign replay_wait_o = decision.retry_wait;
-  assign rsp_valid_o = decision.rsp_valid;
-  assign rsp_o = decision.rsp;
-  assign writeback_o = decision.writeback;
-  assign back_invalidate_o = decision.back_invalidate;
-  assign victim_hit_o = decision.victim_hit;
-  assign protocol_error_o = decision.protocol_error;
+  assign decision_o.outcome = decision;
+  assign decision_o.slot_clear_entry = entry;
+  assign decision_o.replay_valid = decision.retry && (op_i.kind == KindRequest);
+  assign decision_o.lookup = lookup;
+  assign decision_o.hit = lookup && hit_i;
+  assign decision_o.miss = lookup && !hit_i;
 
   // an atomic that finds its line clean, which the data path restores if the atomic is refused
-  assign atomic_clean_o = decision.data_valid && decision.data.opcode == DaAtomic
+  assign decision_o.atomic_clean = decision.data_valid && decision.data.opcode == DaAtomic
       && !((op_i.kind inside {KindRequest, KindWake}) ? hit_dir_i.dirty : op_way_dir_i.dirty);
 
   logic unused;

@@ -100,40 +100,6 @@ module alq_bank_p3
     dir_entry_t [Ways-1:0] dir;
   } state_row_t;
 
-  typedef struct packed {
-    logic row_write;
-    logic [WayW-1:0] row_way;
-    dir_entry_t row_dir;
-    logic plru_touch;
-    logic tag_write;
-    trk_cmd_t trk_cmd;
-    logic snp_valid;
-    snp_req_t snp;
-    logic data_valid;
-    darr_cmd_t data;
-    logic atomic_clean;
-    logic vb_alloc_valid;
-    vb_alloc_t vb_alloc;
-    logic vb_refill_valid;
-    vb_refill_t vb_refill;
-    logic vb_unmatch_valid;
-    logic [3:0] vb_unmatch;
-    logic slot_clear_valid;
-    logic [EntryW-1:0] slot_clear_entry;
-    logic replay_valid;
-    replay_cause_e replay_cause;
-    wait_e replay_wait;
-    logic rsp_valid;
-    bank_rsp_t rsp;
-    logic lookup;
-    logic hit;
-    logic miss;
-    logic writeback;
-    logic back_invalidate;
-    logic victim_hit;
-    logic protocol_error;
-  } p3_decision_t;
-
   typedef line_fields#(SetBits) fields;
 
   state_row_t p3_row;
@@ -154,9 +120,10 @@ module alq_bank_p3
   pipe_op_t p3_chain_op;
   logic p3_maint_request;
 
-  p3_decision_t decision;
-  logic vb_free_elsewhere;
   p3_decision_t [1:0] decisions;
+  p3_decision_t chosen;
+  decision_t decision;
+  logic vb_free_elsewhere;
   logic [PlruW-1:0] plru_next;
   logic [Ways-1:0] plru_victim_unused;
   logic [WayBits-1:0] plru_way_unused;
@@ -237,37 +204,7 @@ module alq_bank_p3
         .queue_used_i      (p3_queue_used_i),
         .amo_i             (p3_amo_i),
         .refused_clean_i   (data_pipe_refused_clean_i),
-        .row_write_o       (decisions[chained].row_write),
-        .row_way_o         (decisions[chained].row_way),
-        .row_dir_o         (decisions[chained].row_dir),
-        .plru_touch_o      (decisions[chained].plru_touch),
-        .tag_write_o       (decisions[chained].tag_write),
-        .trk_cmd_o         (decisions[chained].trk_cmd),
-        .snp_valid_o       (decisions[chained].snp_valid),
-        .snp_o             (decisions[chained].snp),
-        .data_valid_o      (decisions[chained].data_valid),
-        .data_o            (decisions[chained].data),
-        .vb_alloc_valid_o  (decisions[chained].vb_alloc_valid),
-        .vb_alloc_o        (decisions[chained].vb_alloc),
-        .vb_refill_valid_o (decisions[chained].vb_refill_valid),
-        .vb_refill_o       (decisions[chained].vb_refill),
-        .vb_unmatch_valid_o(decisions[chained].vb_unmatch_valid),
-        .vb_unmatch_o      (decisions[chained].vb_unmatch),
-        .slot_clear_valid_o(decisions[chained].slot_clear_valid),
-        .slot_clear_entry_o(decisions[chained].slot_clear_entry),
-        .replay_valid_o    (decisions[chained].replay_valid),
-        .replay_cause_o    (decisions[chained].replay_cause),
-        .replay_wait_o     (decisions[chained].replay_wait),
-        .rsp_valid_o       (decisions[chained].rsp_valid),
-        .rsp_o             (decisions[chained].rsp),
-        .lookup_o          (decisions[chained].lookup),
-        .hit_o             (decisions[chained].hit),
-        .miss_o            (decisions[chained].miss),
-        .writeback_o       (decisions[chained].writeback),
-        .back_invalidate_o (decisions[chained].back_invalidate),
-        .victim_hit_o      (decisions[chained].victim_hit),
-        .protocol_error_o  (decisions[chained].protocol_error),
-        .atomic_clean_o    (decisions[chained].atomic_clean)
+        .decision_o        (decisions[chained])
     );
   end
 
@@ -275,10 +212,12 @@ module alq_bank_p3
   // offered to the other pipe can take it a cycle later, so it waits for no event.
   assign vb_free_elsewhere = !data_pipe_vb_free_valid_i && !(&data_pipe_vb_valid_i);
 
+  assign chosen = decisions[p3_chain_select];
+
   always_comb begin
-    decision = decisions[p3_chain_select];
-    if (decision.replay_cause == ReplayNoVictim && vb_free_elsewhere) begin
-      decision.replay_wait = WaitNone;
+    decision = chosen.outcome;
+    if (decision.retry_cause == ReplayNoVictim && vb_free_elsewhere) begin
+      decision.retry_wait = WaitNone;
       decision.trk_cmd.repost_wait = WaitNone;
     end
   end
@@ -318,24 +257,24 @@ module alq_bank_p3
   assign pipe_data_vb_alloc_o = decision.vb_alloc;
   assign pipe_data_vb_refill_o = decision.vb_refill;
   assign pipe_data_unmatch_o = decision.vb_unmatch;
-  assign pipe_data_slot_clear_entry_o = decision.slot_clear_entry;
+  assign pipe_data_slot_clear_entry_o = chosen.slot_clear_entry;
   assign pipe_rsp_o = decision.rsp;
-  assign pipe_arb_replay_valid_o = p3_valid_i && decision.replay_valid && !p3_maint_request;
+  assign pipe_arb_replay_valid_o = p3_valid_i && chosen.replay_valid && !p3_maint_request;
   assign pipe_arb_replay_o.req = p3_op_i.req;
-  assign pipe_arb_replay_o.cause = decision.replay_cause;
-  assign pipe_arb_replay_o.wait_on = decision.replay_wait;
+  assign pipe_arb_replay_o.cause = decision.retry_cause;
+  assign pipe_arb_replay_o.wait_on = decision.retry_wait;
   assign pipe_err_valid_o = p3_valid_i && decision.protocol_error;
   assign pipe_snp_valid_o = p3_valid_i && decision.snp_valid;
   assign pipe_data_cmd_valid_o = p3_valid_i && decision.data_valid;
-  assign pipe_data_atomic_clean_o = p3_valid_i && decision.atomic_clean;
+  assign pipe_data_atomic_clean_o = p3_valid_i && chosen.atomic_clean;
   assign pipe_data_vb_alloc_valid_o = p3_valid_i && decision.vb_alloc_valid;
   assign pipe_data_vb_refill_valid_o = p3_valid_i && decision.vb_refill_valid;
   assign pipe_data_unmatch_valid_o = p3_valid_i && decision.vb_unmatch_valid;
   assign pipe_data_slot_clear_valid_o = p3_valid_i && decision.slot_clear_valid;
   assign pipe_rsp_valid_o = p3_valid_i && decision.rsp_valid;
-  assign pipe_lookup_o = p3_valid_i && decision.lookup;
-  assign pipe_hit_o = p3_valid_i && decision.hit;
-  assign pipe_miss_o = p3_valid_i && decision.miss;
+  assign pipe_lookup_o = p3_valid_i && chosen.lookup;
+  assign pipe_hit_o = p3_valid_i && chosen.hit;
+  assign pipe_miss_o = p3_valid_i && chosen.miss;
   assign pipe_writeback_o = p3_valid_i && decision.writeback;
   assign pipe_back_invalidate_o = p3_valid_i && decision.back_invalidate;
   assign pipe_victim_hit_o = p3_valid_i && decision.victim_hit;
@@ -345,7 +284,7 @@ module alq_bank_p3
   // maintenance results, a returned operation goes back to the engine
   assign p3_maint_request = p3_op_i.kind == KindRequest && p3_op_i.req.src == SrcMaint;
   assign pipe_maint_result_valid_o = p3_valid_i && p3_maint_request;
-  assign pipe_maint_retry_o = decision.replay_valid;
+  assign pipe_maint_retry_o = chosen.replay_valid;
   assign pipe_maint_op_o.opcode = p3_op_i.req.opcode;
   assign pipe_maint_op_o.by_way = p3_op_i.way_valid;
   assign pipe_maint_op_o.line = p3_op_i.req.line;
@@ -353,11 +292,11 @@ module alq_bank_p3
 
   assign state_write_row_o = state_write_row;
   assign tag_write_o = p3_valid_i && decision.tag_write;
-  assign pipe_arb_amo_release_o = p3_valid_i && !decision.replay_valid && p3_op_i.kind == KindRequest
+  assign pipe_arb_amo_release_o = p3_valid_i && !chosen.replay_valid && p3_op_i.kind == KindRequest
       && p3_op_i.req.opcode == OpAtomic && p3_op_i.req.src < SrcW'(Ports);
 
   logic unused;
   assign unused = ^{plru_victim_unused, plru_way_unused, plru_none_unused, p3_hit_dir.owner,
-                    decision.row_way};
+                    decision.row_way, decision.retry, decision.way_wait};
 
 endmodule

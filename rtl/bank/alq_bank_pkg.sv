@@ -148,6 +148,17 @@ package alq_bank_pkg;
     logic            protocol_error;
   } decision_t;
 
+  // a decision as P3 takes it, with the lookup events
+  typedef struct packed {
+    decision_t         outcome;
+    logic [EntryW-1:0] slot_clear_entry;
+    logic              replay_valid;
+    logic              lookup;
+    logic              hit;
+    logic              miss;
+    logic              atomic_clean;
+  } p3_decision_t;
+
   // Fields of a line address in a bank of 2**SetBits sets, two sets to a state row. The class
   // only scopes functions whose widths follow the parameter, so it needs no file of its own.
   /* verilator lint_off DECLFILENAME */
