@@ -263,7 +263,14 @@ module alq_snoop_engine
   end
 
   assign bank_egr_snp_valid_o = cur_valid_q ? cur_send_q[Ports-1:0] : '0;
-  assign snp_sent_o = cur_valid_q && unsent_ports == '0;
+  // the sent event leaves a flop, so the egress ready ends inside this unit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_sent_o <= 1'b0;
+    end else begin
+      snp_sent_o <= cur_valid_q && unsent_ports == '0;
+    end
+  end
 
   // completions, one a cycle, handed over from registers
   alq_arb_rr #(
