@@ -217,8 +217,10 @@ module alq_snoop_engine
     send_id = '0;
     send_line = '0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      // The index is and-or encoded, as the completed entry is below, to keep cur_q out of
+      // state machine extraction.
+      send_index = send_index | (IndexW'(entry) & {IndexW{send_pick[entry]}});
       if (send_pick[entry]) begin
-        send_index = send_index | IndexW'(entry);
         send_opcode = snp_op_e'(send_opcode | opcode_q[entry]);
         send_line = send_line | (back_invalidate_q[entry] ? trk_snp_vline_i[entry]
             : trk_snp_line_i[entry]);
