@@ -1925,6 +1925,13 @@ Synthesis
 ASAP7 and times it at the slow corner (WC) before placement, under the
 budgets between units below. Cells exclude the macros.
 
+Yosys takes a register for a state machine when its next value is chosen
+among constants and its readers only compare it with constants. A tracker
+index loaded from a priority mux of the 48 entry numbers meets both
+conditions, and its extraction stalls the whole-bank run. An entry index
+taken from a one-hot pick into a register is therefore built as an and-or
+encoder (the snoop engine's message and completion entries).
+
 Budgets between units
 ~~~~~~~~~~~~~~~~~~~~~
 
