@@ -224,11 +224,11 @@ Bank tests
    * - ``writeback_ahead_keeps_free_way``
      - A WriteBack that hits at P3 while a miss to its set, which has one
        free way, is at P2, at leads of -1 to 3 cycles (full size only,
-       because it needs three ways). Memory must see no write and no snoop,
-       and every line of the set must still hit. The test asserts that one
-       lead placed the miss one cycle behind the WriteBack. With the bank
-       intake no lead does, so it is an expected failure that still checks
-       the other leads.
+       because it needs three ways). The pair is sent 20 cycles after the
+       bank is quiet, so that the install pass of the last filler's WriteBack
+       has left the pipe. Memory must see no write and no snoop, and every
+       line of the set must still hit. The test asserts that one lead placed
+       the miss one cycle behind the WriteBack.
    * - ``same_line_pairs``
      - Requests to one line from two ports in every feasible ordered pair of
        ReadShared, ReadUnique, Upgrade, WriteBack and Evict, presented in the

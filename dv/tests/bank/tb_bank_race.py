@@ -19,6 +19,9 @@ LIMIT = 5000
 NEXT_DECISION = 2
 BEHIND_MAINT = PKG.ReplayBehindMaint
 
+# the install pass of a WriteBack re-enters the pipe a few cycles after its data is taken
+INSTALL_SETTLE = 20
+
 
 async def started(dut, **options):
     name = inspect.stack()[1].function
@@ -172,7 +175,9 @@ async def set_fill_evicts_nothing(dut):
 @cocotb.test()
 async def writeback_ahead_keeps_free_way(dut):
     """A WriteBack that hits at P3 while a miss to its set is at P2 leaves the set's last free way
-    to the miss, which evicts nothing. Needs at least three ways."""
+    to the miss, which evicts nothing. Needs at least three ways. The pair waits for the install pass
+    of the last filler's WriteBack, because that re-entry takes the issue slot ahead of any request
+    and the intake's extra cycle had placed it between the two."""
     env = await started(dut)
     ways = env.adapter.ways
     owner, filler_port, reader = 0, 1, 2
@@ -190,6 +195,7 @@ async def writeback_ahead_keeps_free_way(dut):
             env.agents[filler_port].store(line)
             await env.release(line)
         await env.drain()
+        await env.cycles(INSTALL_SETTLE)
 
         decisions = []
 
