@@ -943,11 +943,10 @@ counts a demand request only when the prefetch of its own line was placed.
        and bank 2 counts the three snoops of the operations.
    * - ``counters_replay_behind_line_operation``
      - A load of a dirty line with no holder, sent from 8 cycles before to 15
-       cycles after a clean of the line, for 24 lines of one bank. Every load
-       hits, so ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay
-       and at most one a load, and every other replay count stays zero. Since
-       the bank intake no load is replayed behind the clean, so the test is an
-       expected failure.
+       cycles after the start of the register write that commands a clean of
+       the line, for 24 lines of one bank. Every load hits, so
+       ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay and at most
+       one a load, and every other replay count stays zero.
    * - ``counters_errors``
      - Injected single-bit and double-bit errors, three failed line reads,
        two failed writes and five protocol errors. The request with an

@@ -899,12 +899,15 @@ async def counters_maintenance(dut):
 
 @cocotb.test()
 async def counters_replay_behind_line_operation(dut):
+    """Offsets count from the start of the command's register write. Counted from its end, the
+    write left a two-cycle gap in the sweep, and the intake, which delays the load by a cycle but
+    not the line operation, had moved the load that follows the clean into that gap."""
     env, tally, check = await counting(dut, memory_config=FAST_MEMORY)
     maint = Maintenance(env)
     bank = 1
 
     # a clean of a dirty line with no holder, and a load of the line sent from 8 cycles before to 15
-    # cycles after the command, so that some load reaches P3 right behind the line operation
+    # cycles after its command write starts, so that some load reaches P3 right behind the clean
     offsets = range(-8, 16)
     for offset in offsets:
         line = line_at(bank, 40 + offset, 0x1A0)
@@ -916,10 +919,12 @@ async def counters_replay_behind_line_operation(dut):
         if offset < 0:
             env.l1s[1 + offset % 7].submit(load)
             await env.cycles(-offset)
-        await maint.start(CLEAN, BY_ADDRESS, line, aim=False)
-        if offset >= 0:
+        command = cocotb.start_soon(maint.start(CLEAN, BY_ADDRESS, line, aim=False))
+        if offset > 0:
             await env.cycles(offset)
+        if offset >= 0:
             env.l1s[1 + offset % 7].submit(load)
+        await command
         await maint.wait()
         assert await env.wait_for(lambda: load.done, 5_000), f"load {offset} cycles after the clean not done"
     await env.wait_idle()

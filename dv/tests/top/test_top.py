@@ -189,12 +189,6 @@ CASES["atomic_refused"] = [
     "atomic_refused_state_top",
 ]
 
-EXPECTED_FAILURES["counters_replay_behind_line_operation"] = (
-    "since the bank intake queues, none of the 24 loads sent from 8 cycles before to 15 cycles after the clean "
-    "of its line is replayed behind the line operation (BANK_REPLAY_BEHIND_MAINT counts 0), also with the "
-    "loads sent from 12 cycles before, so the test no longer reaches its case. Every value and every other "
-    "counter still matches")
-
 # event counters against the testbench's own count
 GROUPS["counters"] = {
     "modules": ["tb_top_counters"],
