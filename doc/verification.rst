@@ -224,11 +224,11 @@ Bank tests
    * - ``writeback_ahead_keeps_free_way``
      - A WriteBack that hits at P3 while a miss to its set, which has one
        free way, is at P2, at leads of -1 to 3 cycles (full size only,
-       because it needs three ways). Memory must see no write and no snoop,
-       and every line of the set must still hit. The test asserts that one
-       lead placed the miss one cycle behind the WriteBack. With the bank
-       intake no lead does, so it is an expected failure that still checks
-       the other leads.
+       because it needs three ways). The pair is sent 20 cycles after the
+       bank is quiet, so that the install pass of the last filler's WriteBack
+       has left the pipe. Memory must see no write and no snoop, and every
+       line of the set must still hit. The test asserts that one lead placed
+       the miss one cycle behind the WriteBack.
    * - ``same_line_pairs``
      - Requests to one line from two ports in every feasible ordered pair of
        ReadShared, ReadUnique, Upgrade, WriteBack and Evict, presented in the
@@ -943,11 +943,10 @@ counts a demand request only when the prefetch of its own line was placed.
        and bank 2 counts the three snoops of the operations.
    * - ``counters_replay_behind_line_operation``
      - A load of a dirty line with no holder, sent from 8 cycles before to 15
-       cycles after a clean of the line, for 24 lines of one bank. Every load
-       hits, so ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay
-       and at most one a load, and every other replay count stays zero. Since
-       the bank intake no load is replayed behind the clean, so the test is an
-       expected failure.
+       cycles after the start of the register write that commands a clean of
+       the line, for 24 lines of one bank. Every load hits, so
+       ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay and at most
+       one a load, and every other replay count stays zero.
    * - ``counters_errors``
      - Injected single-bit and double-bit errors, three failed line reads,
        two failed writes and five protocol errors. The request with an
