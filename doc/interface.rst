@@ -879,9 +879,15 @@ Meeting on one address or resource
      - the oldest first by arrival cycle, a replayed request keeping its age;
        same-cycle arrivals in a free order. A request at the head of its
        queue is therefore issued after at most the requests older than it at
-       that pipe: 8 per source and 8 replayed, 88 at full size. A port offers
-       one atomic at a time, in arrival order, so an atomic also waits until
-       every older atomic of its port has been issued
+       that pipe. Each of the ten sources holds at most 18 of them (the
+       sixteen request entries of a port and the two entries of its intake
+       FIFO), and 8 more can be replayed, which gives 188 at full size. An
+       atomic enters the intake only with an operand slot, and at most seven
+       atomics of other ports are taken before it. Younger requests of other
+       sources can be issued while it waits for the slot, and the bound holds
+       from its entry on. A port offers one atomic at a time, in arrival
+       order, so an atomic also waits until every older atomic of its port
+       has been issued
    * - a way-mask write while requests are in flight
      - applies to allocations decided after the write; a line is never moved
    * - atomics from several ports to one line
@@ -932,9 +938,10 @@ within 100 cycles and memory answering within 1,000 cycles, a request completes
 within 20,000 cycles of its acceptance, which is the testbench's watchdog bound.
 
 A lock that orders its waiters with one fetch-and-add, such as a ticket lock
-or an array lock, is fair on this block. The fetch-and-add is issued after at
-most the 88 older requests at its pipe, is decided in its line's serial order
-and returns a distinct value, and each port holds at most one place. A port
+or an array lock, is fair on this block. The fetch-and-add takes an operand
+slot after at most seven atomics of other ports, is then issued after at most
+the 188 older requests at its pipe, is decided in its line's serial order and
+returns a distinct value, and each port holds at most one place. A port
 whose fetch-and-add has been answered therefore acquires the lock after at
 most seven acquisitions by other ports. Test&set, test-and-test&set and LR/SC
 locks do not order their waiters, so for them only the completion bound of

@@ -562,7 +562,7 @@ Top-level tests
    * - ``atomic_backlog_fairness``
      - Ports 0 to 6 each keep 16 far atomics open to lines of one pipe of one
        bank, more than its eight operand slots, while port 7 sends single
-       fetch-and-adds to a hot word and loads. At most 88 fetch-and-adds sent
+       fetch-and-adds to a hot word and loads. At most 188 fetch-and-adds sent
        after one of port 7's may come before it in the word's order, and each
        completes within the 20,000-cycle bound. The test asserts that most of
        port 7's fetch-and-adds were sent while more than eight atomics of

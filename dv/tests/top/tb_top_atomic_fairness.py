@@ -19,9 +19,10 @@ OPERAND_SLOTS = 8
 MIN_PROBES = 40
 
 # A request at the head of its queue is issued after at most the requests older than it at its pipe:
-# 8 from each of the ten sources and 8 replayed. The probe's fetch-and-add is the only request of its
-# port, so at most this many requests sent after it can take their place before it in its word's order.
-ISSUED_AHEAD = 10 * 8 + 8
+# 18 from each of the ten sources (sixteen request entries and two intake entries) and 8 replayed. The
+# probe's fetch-and-add is the only request of its port, so at most this many requests sent after it can
+# take their place before it in its word's order.
+ISSUED_AHEAD = 10 * (16 + 2) + 8
 
 
 def pipe_of(line):

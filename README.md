@@ -215,7 +215,6 @@ path now runs from the registered free count to the tracker command.
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged from the entry's valid bit, so an invalid entry that a maintenance operation blocks counts as free, and the request replays every few cycles until the operation releases it. |
 | A write of the I/O slave that waits for an older write of its line holds back the sending of every later write | Writes are sent to the banks in the order of their last W beats, one at a time, which keeps the deadlock rules of the interface specification. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
-| The interface specification's bound of 88 older requests at a pipe predates the bank intake | The lock fairness rule says a fetch-and-add is issued after at most 88 older requests at its pipe. The intake queues hold up to two more requests of each of the ten sources of a pipe, and the bound has not been derived again for them. `atomic_backlog_fairness`, which checks 88 with more than eight atomics of other ports open at the pipe, passes with at most two later atomics ahead of a probe. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
