@@ -1610,8 +1610,8 @@ is open and no snoop of it is unanswered.
        the wake of a chained entry, an I/O write moved ahead of a wake, and a
        reused entry, within the 10 cycles of the bounded run
      - smtbmc yices
-     - reached at steps 3, 5, 9 and 5 of the trace, reset in step 0
-     - 25 s
+     - reached at steps 3, 5, 9 and 6 of the trace, reset in step 0
+     - 18 s
    * - ``alq_tracker:accept_race``
      - ``alq_tracker``, the acceptance race below, with
        ``chained_entry_follows_active_same_line`` and ``woken_after_release``
@@ -1635,13 +1635,14 @@ is open and no snoop of it is unanswered.
        requesting only line 0
      - abc bmc3
      - pass, 40 cycles from reset
-     - 1,206 s, 670 s of processor time, of which Yosys took 324 s
+     - 1,739 s, 723 s of processor time, of which Yosys took 216 s
    * - ``alq_bank:one_line_cover``, by hand
      - ``alq_bank``, a memory read, a fill, a grant on dat, a snoop, its
        answer and an rsp message, with the requests of ``alq_bank:one_line``
      - smtbmc yices
-     - reached at cycles 9, 17, 22, 33 and 34, and the rsp message at 29, reset in cycle 0
-     - 1,395 s, 836 s of processor time
+     - reached at cycles 11, 19, 24, 35 and 36, and the rsp message at 32,
+       reset in cycle 0
+     - 1,892 s, 830 s of processor time
    * - ``alq_bank:prompt``, by hand
      - ``alq_bank``, every property of the three checkers, each port
        presenting a request whenever it has none open
@@ -1790,12 +1791,13 @@ at cycle 9, the first fill at 17, the first grant at 22 and the first rsp
 message at 29, but no snoop in 40 cycles, because a port that held the line
 had to evict it at once and a port in M had no request to present, which ended
 every trace in which a port took M. The ports now wait while they hold a copy.
-The run then passed 40 cycles from reset, and its cover run reached the first
-memory read at cycle 9, the first fill at 17, the first grant at 22, the first
-rsp message at 29, the first snoop at 33 and its answer at 34, which leaves
-five cycles of the bound after the answer. With one line in a set of two ways
-no victim is chosen, so evictions, back-invalidations and requests that meet
-in a set rest on the 14 cycles of ``alq_bank:bmc`` and on the bank tests.
+The run passes 40 cycles from reset, and on the design with the bank intake
+its cover run reaches the first memory read at cycle 11, the first fill at 19,
+the first grant at 24, the first rsp message at 32, the first snoop at 35 and
+its answer at 36, which leaves three cycles of the bound after the answer.
+With one line in a set of two ways no victim is chosen, so evictions,
+back-invalidations and requests that meet in a set rest on the 14 cycles of
+``alq_bank:bmc`` and on the bank tests.
 
 ``alq_bank:prompt`` frees the line again. Before the change to the watched
 line it failed ``exclusive_grant_to_sole_holder`` at cycle 24. Port 0 had been
