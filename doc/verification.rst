@@ -1653,9 +1653,8 @@ is open and no snoop of it is unanswered.
      - ``alq_bank``, a memory read, a fill, a grant on dat, a snoop and its
        answer, with both ports reading line 0 once
      - smtbmc yices
-     - reached at cycles 9, 17, 22, 32 and 33, reset in cycle 0
-     - 32 min, 14 min of processor time, measured before the change to the
-       watched line and not run since
+     - reached at cycles 11, 19, 24, 35 and 36, reset in cycle 0, depth 40
+     - 714 s, 686 s of processor time
    * - ``alq_tracker:prove``, by hand
      - ``alq_tracker``, every property but the two bounds
      - abc pdr
@@ -1776,12 +1775,12 @@ request timing. It uses abc bmc3 on the aiger model, which took a fraction of
 the time of smtbmc at equal depth, and the solver time of each further cycle
 roughly doubles past cycle 10. With the stimulus of the cover run (both ports
 read line 0 once, as early as they can) the bank sends its first memory read
-at cycle 9, decides the first fill at cycle 17, sends the first grant on dat
-at cycle 22 and the first snoop at cycle 32, and takes its answer at cycle 33.
+at cycle 11, decides the first fill at cycle 19, sends the first grant on dat
+at cycle 24 and the first snoop at cycle 35, and takes its answer at cycle 36.
 Cycles 1 to 3 are the state array's clearing walk and the bank's
-initialisation flag, and the first request is issued at cycle 4, so the
-bounded run checks the first decisions and memory reads but no fill, grant or
-snoop.
+initialisation flag. The first requests enter the intake at cycle 4 and the
+first is issued at cycle 5, so the bounded run checks the first decisions and
+memory reads but no fill, grant or snoop.
 
 ``alq_bank:one_line`` is meant to carry the bound past the first snoop and its
 answer. A first form of it kept the timing of ``alq_bank:prompt``, and it

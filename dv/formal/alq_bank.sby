@@ -15,7 +15,7 @@ one_line: depth 40
 one_line_cover: mode cover
 one_line_cover: depth 40
 cover: mode cover
-cover: depth 36
+cover: depth 40
 # a trace of the whole bank takes smtbmc many minutes to write as VCD, so covers leave witness files
 one_line_cover: vcd off
 cover: vcd off
