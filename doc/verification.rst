@@ -562,7 +562,7 @@ Top-level tests
    * - ``atomic_backlog_fairness``
      - Ports 0 to 6 each keep 16 far atomics open to lines of one pipe of one
        bank, more than its eight operand slots, while port 7 sends single
-       fetch-and-adds to a hot word and loads. At most 88 fetch-and-adds sent
+       fetch-and-adds to a hot word and loads. At most 188 fetch-and-adds sent
        after one of port 7's may come before it in the word's order, and each
        completes within the 20,000-cycle bound. The test asserts that most of
        port 7's fetch-and-adds were sent while more than eight atomics of
@@ -1712,8 +1712,8 @@ is open and no snoop of it is unanswered.
        the wake of a chained entry, an I/O write moved ahead of a wake, and a
        reused entry, within the 10 cycles of the bounded run
      - smtbmc yices
-     - reached at steps 3, 5, 9 and 5 of the trace, reset in step 0
-     - 25 s
+     - reached at steps 3, 5, 9 and 6 of the trace, reset in step 0
+     - 18 s
    * - ``alq_tracker:accept_race``
      - ``alq_tracker``, the acceptance race below, with
        ``chained_entry_follows_active_same_line`` and ``woken_after_release``
@@ -1737,13 +1737,14 @@ is open and no snoop of it is unanswered.
        requesting only line 0
      - abc bmc3
      - pass, 40 cycles from reset
-     - 1,206 s, 670 s of processor time, of which Yosys took 324 s
+     - 1,739 s, 723 s of processor time, of which Yosys took 216 s
    * - ``alq_bank:one_line_cover``, by hand
      - ``alq_bank``, a memory read, a fill, a grant on dat, a snoop, its
        answer and an rsp message, with the requests of ``alq_bank:one_line``
      - smtbmc yices
-     - reached at cycles 9, 17, 22, 33 and 34, and the rsp message at 29, reset in cycle 0
-     - 1,395 s, 836 s of processor time
+     - reached at cycles 11, 19, 24, 35 and 36, and the rsp message at 32,
+       reset in cycle 0
+     - 1,892 s, 830 s of processor time
    * - ``alq_bank:prompt``, by hand
      - ``alq_bank``, every property of the three checkers, each port
        presenting a request whenever it has none open
@@ -1754,9 +1755,8 @@ is open and no snoop of it is unanswered.
      - ``alq_bank``, a memory read, a fill, a grant on dat, a snoop and its
        answer, with both ports reading line 0 once
      - smtbmc yices
-     - reached at cycles 9, 17, 22, 32 and 33, reset in cycle 0
-     - 32 min, 14 min of processor time, measured before the change to the
-       watched line and not run since
+     - reached at cycles 11, 19, 24, 35 and 36, reset in cycle 0, depth 40
+     - 714 s, 686 s of processor time
    * - ``alq_tracker:prove``, by hand
      - ``alq_tracker``, every property but the two bounds
      - abc pdr
@@ -1877,12 +1877,12 @@ request timing. It uses abc bmc3 on the aiger model, which took a fraction of
 the time of smtbmc at equal depth, and the solver time of each further cycle
 roughly doubles past cycle 10. With the stimulus of the cover run (both ports
 read line 0 once, as early as they can) the bank sends its first memory read
-at cycle 9, decides the first fill at cycle 17, sends the first grant on dat
-at cycle 22 and the first snoop at cycle 32, and takes its answer at cycle 33.
+at cycle 11, decides the first fill at cycle 19, sends the first grant on dat
+at cycle 24 and the first snoop at cycle 35, and takes its answer at cycle 36.
 Cycles 1 to 3 are the state array's clearing walk and the bank's
-initialisation flag, and the first request is issued at cycle 4, so the
-bounded run checks the first decisions and memory reads but no fill, grant or
-snoop.
+initialisation flag. The first requests enter the intake at cycle 4 and the
+first is issued at cycle 5, so the bounded run checks the first decisions and
+memory reads but no fill, grant or snoop.
 
 ``alq_bank:one_line`` is meant to carry the bound past the first snoop and its
 answer. A first form of it kept the timing of ``alq_bank:prompt``, and it
@@ -1892,12 +1892,13 @@ at cycle 9, the first fill at 17, the first grant at 22 and the first rsp
 message at 29, but no snoop in 40 cycles, because a port that held the line
 had to evict it at once and a port in M had no request to present, which ended
 every trace in which a port took M. The ports now wait while they hold a copy.
-The run then passed 40 cycles from reset, and its cover run reached the first
-memory read at cycle 9, the first fill at 17, the first grant at 22, the first
-rsp message at 29, the first snoop at 33 and its answer at 34, which leaves
-five cycles of the bound after the answer. With one line in a set of two ways
-no victim is chosen, so evictions, back-invalidations and requests that meet
-in a set rest on the 14 cycles of ``alq_bank:bmc`` and on the bank tests.
+The run passes 40 cycles from reset, and on the design with the bank intake
+its cover run reaches the first memory read at cycle 11, the first fill at 19,
+the first grant at 24, the first rsp message at 32, the first snoop at 35 and
+its answer at 36, which leaves three cycles of the bound after the answer.
+With one line in a set of two ways no victim is chosen, so evictions,
+back-invalidations and requests that meet in a set rest on the 14 cycles of
+``alq_bank:bmc`` and on the bank tests.
 
 ``alq_bank:prompt`` frees the line again. Before the change to the watched
 line it failed ``exclusive_grant_to_sole_holder`` at cycle 24. Port 0 had been

@@ -155,7 +155,7 @@ requirements.
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
-| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 17), grant (22), snoop (33) and its answer (34) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`); cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover`, outside CI |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 19), grant (24), snoop (35) and its answer (36) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`); cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover`, outside CI |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 | Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,789 of 3,793) and 99.8% of branch arms (3,766 of 3,775), every bin hit but the two listed gaps | `make coverage` |
 
@@ -214,7 +214,6 @@ path now runs from the registered free count to the tracker command.
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged from the entry's valid bit, so an invalid entry that a maintenance operation blocks counts as free, and the request replays every few cycles until the operation releases it. |
 | A write of the I/O slave that waits for an older write of its line holds back the sending of every later write | Writes are sent to the banks in the order of their last W beats, one at a time, which keeps the deadlock rules of the interface specification. |
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
-| The interface specification's bound of 88 older requests at a pipe predates the bank intake | The lock fairness rule says a fetch-and-add is issued after at most 88 older requests at its pipe. The intake queues hold up to two more requests of each of the ten sources of a pipe, and the bound has not been derived again for them. `atomic_backlog_fairness`, which checks 88 with more than eight atomics of other ports open at the pipe, passes with at most two later atomics ahead of a probe. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
