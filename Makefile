@@ -26,6 +26,8 @@ COMMON_TOPS := \
 	alq_fifo:: \
 	alq_fifo::DEPTH=3,WIDTH=1,FALL_THROUGH=1 \
 	alq_fifo::DEPTH=1 \
+	alq_fifo_head::DEPTH=6,WIDTH=5 \
+	alq_fifo_head::DEPTH=2,WIDTH=1 \
 	alq_sram_sp::DEPTH=256,WIDTH=496 \
 	alq_sram_sp::DEPTH=2048,WIDTH=288 \
 	alq_rf_1r1w::DEPTH=256,WIDTH=239,WRITE_MASK=1 \

@@ -6,6 +6,7 @@ rtl/common/syn/alq_sram_sp.sv
 rtl/common/syn/alq_rf_macro.sv
 rtl/common/syn/alq_rf_1r1w.sv
 rtl/common/alq_fifo.sv
+rtl/common/alq_fifo_head.sv
 rtl/common/alq_credit_tx.sv
 rtl/common/alq_credit_rx.sv
 rtl/common/alq_arb_age.sv

@@ -3,6 +3,7 @@ rtl/common/alq_reset_sync.sv
 rtl/common/alq_sram_sp.sv
 rtl/common/alq_rf_1r1w.sv
 rtl/common/alq_fifo.sv
+rtl/common/alq_fifo_head.sv
 rtl/common/alq_credit_tx.sv
 rtl/common/alq_credit_rx.sv
 rtl/common/alq_arb_age.sv
@@ -15,6 +16,7 @@ rtl/common/alq_chk_arm.sv
 rtl/common/alq_sram_sp_chk.sv
 rtl/common/alq_rf_1r1w_chk.sv
 rtl/common/alq_fifo_chk.sv
+rtl/common/alq_fifo_head_chk.sv
 rtl/common/alq_credit_tx_chk.sv
 rtl/common/alq_credit_rx_chk.sv
 rtl/common/alq_arb_age_chk.sv

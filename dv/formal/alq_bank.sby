@@ -28,11 +28,11 @@ one_line_cover: smtbmc yices
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D FORMAL --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
-prompt: read_slang -D FORMAL -D ALQ_BANK_PROMPT_PORTS --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
-one_line: read_slang -D FORMAL -D ALQ_BANK_ONE_LINE --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
-one_line_cover: read_slang -D FORMAL -D ALQ_BANK_ONE_LINE --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
-cover: read_slang -D FORMAL -D ALQ_BANK_COVER_PATH --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+bmc: read_slang -D FORMAL --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+prompt: read_slang -D FORMAL -D ALQ_BANK_PROMPT_PORTS --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+one_line: read_slang -D FORMAL -D ALQ_BANK_ONE_LINE --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+one_line_cover: read_slang -D FORMAL -D ALQ_BANK_ONE_LINE --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+cover: read_slang -D FORMAL -D ALQ_BANK_COVER_PATH --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 hierarchy -top alq_bank_formal_top
 proc
 # undriven wires become free inputs here, because the clean-up in prep would tie them to x
@@ -65,6 +65,7 @@ rtl/common/alq_reset_sync.sv
 rtl/common/alq_sram_sp.sv
 rtl/common/alq_rf_1r1w.sv
 rtl/common/alq_fifo.sv
+rtl/common/alq_fifo_head.sv
 rtl/common/alq_credit_tx.sv
 rtl/common/alq_credit_rx.sv
 rtl/common/alq_arb_age.sv

@@ -437,7 +437,7 @@ module alq_bank
     );
 
     // rsp messages, sized for every operation in flight
-    alq_fifo #(
+    alq_fifo_head #(
         .DEPTH(RspDepth),
         .WIDTH($bits(bank_rsp_t))
     ) u_rsp_queue (

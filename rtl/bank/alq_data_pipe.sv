@@ -439,7 +439,7 @@ module alq_data_pipe
     end
   end
 
-  alq_fifo #(
+  alq_fifo_head #(
       .DEPTH(LaneDepth),
       .WIDTH($bits(bank_dat_t))
   ) u_lane (

@@ -507,7 +507,7 @@ module alq_victim_buffer
     end
   end
 
-  alq_fifo #(
+  alq_fifo_head #(
       .DEPTH(WriteDepth),
       .WIDTH($bits(write_beat_t))
   ) u_w (

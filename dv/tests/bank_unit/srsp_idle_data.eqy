@@ -1,10 +1,10 @@
 [gold]
-read_slang --keep-hierarchy --top alq_bank -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 rtl/alq_pkg.sv rtl/common/alq_secded_pkg.sv rtl/common/alq_reset_sync.sv rtl/common/alq_sram_sp.sv rtl/common/alq_rf_1r1w.sv rtl/common/alq_fifo.sv rtl/common/alq_credit_tx.sv rtl/common/alq_credit_rx.sv rtl/common/alq_arb_age.sv rtl/common/alq_arb_rr.sv rtl/common/alq_secded_enc.sv rtl/common/alq_secded_dec.sv rtl/common/alq_plru.sv rtl/bank/alq_bank_pkg.sv rtl/bank/alq_data_pkg.sv rtl/bank/alq_tag_array.sv rtl/bank/alq_state_array.sv rtl/bank/alq_bank_intake.sv rtl/bank/alq_bank_arb.sv rtl/bank/alq_bank_decide_request.sv rtl/bank/alq_bank_decide_maint.sv rtl/bank/alq_bank_decide.sv rtl/bank/alq_bank_lookup.sv rtl/bank/alq_bank_p3.sv rtl/bank/alq_bank_pipe.sv rtl/bank/alq_tracker_io.sv rtl/bank/alq_tracker_bypass.sv rtl/bank/alq_tracker_offer.sv rtl/bank/alq_tracker_pick.sv rtl/bank/alq_tracker_read.sv rtl/bank/alq_tracker.sv rtl/bank/alq_snoop_engine.sv rtl/bank/alq_bank_srsp.sv rtl/bank/alq_subbank.sv rtl/bank/alq_slot_store.sv rtl/bank/alq_victim_buffer.sv rtl/bank/alq_atomic.sv rtl/bank/alq_atomic_refusal.sv rtl/bank/alq_data_pipe.sv rtl/bank/alq_bank_data.sv rtl/bank/alq_bank.sv 
+read_slang --keep-hierarchy --top alq_bank -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 rtl/alq_pkg.sv rtl/common/alq_secded_pkg.sv rtl/common/alq_reset_sync.sv rtl/common/alq_sram_sp.sv rtl/common/alq_rf_1r1w.sv rtl/common/alq_fifo.sv rtl/common/alq_fifo_head.sv rtl/common/alq_credit_tx.sv rtl/common/alq_credit_rx.sv rtl/common/alq_arb_age.sv rtl/common/alq_arb_rr.sv rtl/common/alq_secded_enc.sv rtl/common/alq_secded_dec.sv rtl/common/alq_plru.sv rtl/bank/alq_bank_pkg.sv rtl/bank/alq_data_pkg.sv rtl/bank/alq_tag_array.sv rtl/bank/alq_state_array.sv rtl/bank/alq_bank_intake.sv rtl/bank/alq_bank_arb.sv rtl/bank/alq_bank_decide_request.sv rtl/bank/alq_bank_decide_maint.sv rtl/bank/alq_bank_decide.sv rtl/bank/alq_bank_lookup.sv rtl/bank/alq_bank_p3.sv rtl/bank/alq_bank_pipe.sv rtl/bank/alq_tracker_io.sv rtl/bank/alq_tracker_bypass.sv rtl/bank/alq_tracker_offer.sv rtl/bank/alq_tracker_pick.sv rtl/bank/alq_tracker_read.sv rtl/bank/alq_tracker.sv rtl/bank/alq_snoop_engine.sv rtl/bank/alq_bank_srsp.sv rtl/bank/alq_subbank.sv rtl/bank/alq_slot_store.sv rtl/bank/alq_victim_buffer.sv rtl/bank/alq_atomic.sv rtl/bank/alq_atomic_refusal.sv rtl/bank/alq_data_pipe.sv rtl/bank/alq_bank_data.sv rtl/bank/alq_bank.sv 
 
 [gate]
 # the gate drives ones onto srsp_data_o while no flit is picked
 !mkdir -p build/mutants/srsp_idle_data && sed "s/srsp_data_o = '0;/srsp_data_o = '1;/" rtl/bank/alq_bank_srsp.sv > build/mutants/srsp_idle_data/alq_bank_srsp.sv
-read_slang --keep-hierarchy --top alq_bank -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 rtl/alq_pkg.sv rtl/common/alq_secded_pkg.sv rtl/common/alq_reset_sync.sv rtl/common/alq_sram_sp.sv rtl/common/alq_rf_1r1w.sv rtl/common/alq_fifo.sv rtl/common/alq_credit_tx.sv rtl/common/alq_credit_rx.sv rtl/common/alq_arb_age.sv rtl/common/alq_arb_rr.sv rtl/common/alq_secded_enc.sv rtl/common/alq_secded_dec.sv rtl/common/alq_plru.sv rtl/bank/alq_bank_pkg.sv rtl/bank/alq_data_pkg.sv rtl/bank/alq_tag_array.sv rtl/bank/alq_state_array.sv rtl/bank/alq_bank_intake.sv rtl/bank/alq_bank_arb.sv rtl/bank/alq_bank_decide_request.sv rtl/bank/alq_bank_decide_maint.sv rtl/bank/alq_bank_decide.sv rtl/bank/alq_bank_lookup.sv rtl/bank/alq_bank_p3.sv rtl/bank/alq_bank_pipe.sv rtl/bank/alq_tracker_io.sv rtl/bank/alq_tracker_bypass.sv rtl/bank/alq_tracker_offer.sv rtl/bank/alq_tracker_pick.sv rtl/bank/alq_tracker_read.sv rtl/bank/alq_tracker.sv rtl/bank/alq_snoop_engine.sv build/mutants/srsp_idle_data/alq_bank_srsp.sv rtl/bank/alq_subbank.sv rtl/bank/alq_slot_store.sv rtl/bank/alq_victim_buffer.sv rtl/bank/alq_atomic.sv rtl/bank/alq_atomic_refusal.sv rtl/bank/alq_data_pipe.sv rtl/bank/alq_bank_data.sv rtl/bank/alq_bank.sv 
+read_slang --keep-hierarchy --top alq_bank -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 rtl/alq_pkg.sv rtl/common/alq_secded_pkg.sv rtl/common/alq_reset_sync.sv rtl/common/alq_sram_sp.sv rtl/common/alq_rf_1r1w.sv rtl/common/alq_fifo.sv rtl/common/alq_fifo_head.sv rtl/common/alq_credit_tx.sv rtl/common/alq_credit_rx.sv rtl/common/alq_arb_age.sv rtl/common/alq_arb_rr.sv rtl/common/alq_secded_enc.sv rtl/common/alq_secded_dec.sv rtl/common/alq_plru.sv rtl/bank/alq_bank_pkg.sv rtl/bank/alq_data_pkg.sv rtl/bank/alq_tag_array.sv rtl/bank/alq_state_array.sv rtl/bank/alq_bank_intake.sv rtl/bank/alq_bank_arb.sv rtl/bank/alq_bank_decide_request.sv rtl/bank/alq_bank_decide_maint.sv rtl/bank/alq_bank_decide.sv rtl/bank/alq_bank_lookup.sv rtl/bank/alq_bank_p3.sv rtl/bank/alq_bank_pipe.sv rtl/bank/alq_tracker_io.sv rtl/bank/alq_tracker_bypass.sv rtl/bank/alq_tracker_offer.sv rtl/bank/alq_tracker_pick.sv rtl/bank/alq_tracker_read.sv rtl/bank/alq_tracker.sv rtl/bank/alq_snoop_engine.sv build/mutants/srsp_idle_data/alq_bank_srsp.sv rtl/bank/alq_subbank.sv rtl/bank/alq_slot_store.sv rtl/bank/alq_victim_buffer.sv rtl/bank/alq_atomic.sv rtl/bank/alq_atomic_refusal.sv rtl/bank/alq_data_pipe.sv rtl/bank/alq_bank_data.sv rtl/bank/alq_bank.sv 
 
 [script]
 hierarchy -top alq_bank

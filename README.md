@@ -209,7 +209,7 @@ path now runs from the registered free count to the tracker command.
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
 | The full-size bank misses 480 MHz after synthesis | The whole bank under the budgets between units gave -935 ps, 379,545 cells, 52,754 flip-flops and 101 macros (`make synth`, `alq_bank:alq_bank:`, 1 h 43 min), on the design before the bank intake and the registered outputs. Four paths failed, all through ports: the memory read request (`bank_mem_rd_o`, -858 ps, the round-robin pick of 48 tracker entries and the line select), the maintenance response (`bank_maint_retry_o`, -476 ps, from P3), the ingress request to its pop (-453 ps, through the arbiter) and the snoop (`bank_egr_snp_o`, -171 ps, the line read from the tracker). From register to register the worst slack was +512 ps. The intake queues take the pop off the arbiter, and the memory read, the snoop and the maintenance response now leave flops. A whole-bank run of that design was stopped after 35 minutes, more than ten of them in the state machine extraction of Yosys, which took seconds in the run before the output registers. Which register it took for a state machine has not been found, so the bank's slack at full size after these changes is not known. The previous runs gave -203 ps under a quarter period at every port and -759 ps on an older design. |
-| `make pnr` has not passed | The port delays are now taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers, where it stopped at the resizer's buffer limit before. Its run and a new run of `alq_ctrl` on its three-module design stopped in detailed routing, after about two hours each beside the tests, so neither has final figures, and the routed `alq_ctrl` of the results is the one before the split. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters, none of which has been placed yet. On the synthesized netlist of `alq_mem_if_t16`, `random_traffic` fails at 83 ns ("bank 0: done for idle tag 1"), and the case has not been run on the RTL at these parameters, so its cause is not known. Unit runs do not cover clock skew between units. |
+| `make pnr` has not passed | The port delays are now taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers, where it stopped at the resizer's buffer limit before. Its run and a new run of `alq_ctrl` on its three-module design stopped in detailed routing, after about two hours each beside the tests, so neither has final figures, and the routed `alq_ctrl` of the results is the one before the split. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters, none of which has been placed yet. `make netlist` runs the same gate-level steps on the synthesized netlists, where `alq_mem_if_t16` (`random_traffic`), `alq_ctrl` (`way_masks`), `alq_atomic` (`back_to_back_forwarding`) and the four bank parts with testbenches in `dv/tests/bank_parts` pass. Unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged from the entry's valid bit, so an invalid entry that a maintenance operation blocks counts as free, and the request replays every few cycles until the operation releases it. |
 | A write of the I/O slave that waits for an older write of its line holds back the sending of every later write | Writes are sent to the banks in the order of their last W beats, one at a time, which keeps the deadlock rules of the interface specification. |
