@@ -5,11 +5,14 @@ import sys
 # One-bit outputs and these names must leave reset known. Wider payloads
 # (addresses, ids, data) and one-bit fields of an interface with its own valid
 # (done_write_o beside done_valid_o, m_axi_wlast_o beside m_axi_wvalid_o) are
-# qualified by that valid, so an x there is listed only.
+# qualified by that valid, so an x there is listed only. A wide output with a
+# valid of its own name is a payload too (bank_io_ready_o beside bank_io_ready_valid_o).
 CONTROL_NAME = re.compile(r"valid|ready|pop|credit|mask|irq|init")
 
 
 def is_control(name, width, valid_stems):
+    if width and name.endswith("_o") and name[:-1] in valid_stems:
+        return False
     if CONTROL_NAME.search(name):
         return True
     if width:
