@@ -156,6 +156,9 @@ module alq_bank_decide_maint
       decision_o.trk_cmd.phase = PhaseDrain;
       decision_o.trk_cmd.release_line = 1'b1;
       decision_o.trk_cmd.drain_count = queue_used_i + DrainCountW'(decision_o.data_valid);
+      // The next entry of the line inherits this way on its wake. Clear it when the line has
+      // left the way, because a miss then excludes its own held way from the victim choice.
+      decision_o.trk_cmd.way_valid = dir.valid && (op_i.req.opcode == OpClean);
     end
   end
 

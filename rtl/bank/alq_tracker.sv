@@ -162,6 +162,7 @@ module alq_tracker
     trk_cmd_t cmd;
     logic woken;
     logic release_ahead;
+    logic way_left_ahead;
     logic resume;
     logic fill_event;
     logic srsp_event;
@@ -199,10 +200,13 @@ module alq_tracker
     // the release of the entry ahead by a p3 command is matched on its number, to keep the
     // late command off a select of every entry's release
     always_comb begin
-      release_ahead = prev < EntryW'(Trackers) && release_held[prev_index];
+      release_ahead  = prev < EntryW'(Trackers) && release_held[prev_index];
+      way_left_ahead = 1'b0;
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
         if (release_cmd[pipe] && pipe_trk_cmd_i[pipe].entry == prev) begin
           release_ahead = 1'b1;
+          way_left_ahead = !pipe_trk_cmd_i[pipe].way_valid && !pipe_trk_cmd_i[pipe].repost
+              && !pipe_trk_cmd_i[pipe].takeover;
         end
       end
     end
@@ -338,7 +342,9 @@ module alq_tracker
         if (cmd_hit != '0 && !cmd.repost && !cmd.takeover) begin
           way_valid_q[entry] <= cmd.way_valid;
         end else if (woken) begin
-          way_valid_q[entry] <= way_valid_q[prev_index] && !fill_error_q[prev_index];
+          // a release command of the same cycle that gives up the way is not in the register yet
+          way_valid_q[entry] <= way_valid_q[prev_index] && !fill_error_q[prev_index]
+              && !way_left_ahead;
         end else if (bypass_self) begin
           way_valid_q[entry] <= 1'b0;
         end

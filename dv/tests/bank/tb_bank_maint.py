@@ -11,6 +11,7 @@ CLEAN, INVALIDATE, CLEAN_INVAL = 12, 13, 14
 NAMES = {CLEAN: "clean", INVALIDATE: "invalidate", CLEAN_INVAL: "clean-and-invalidate"}
 HELPER = 3
 LIMIT = 5000
+TRIALS = 20
 
 
 async def started(dut, **options):
@@ -384,4 +385,54 @@ async def way_masks_rewritten_under_traffic(dut):
         await env.access(mover, RS, line)
         await env.release(line)
     assert await kept(held), "after the rewrite a miss of the moving port evicted the keeper's way"
+    await env.finish()
+
+
+@cocotb.test()
+async def invalidate_meets_confined_misses(dut):
+    """Requests of every port chained behind an invalidate of a line in the only way open to port 0."""
+    env = await started(dut)
+    adapter = env.adapter
+    lanes = adapter.maint
+    confined = adapter.ways - 1
+    all_ways = (1 << adapter.ways) - 1
+    adapter.set_port_mask(0, 1 << confined)
+    for port in range(1, adapter.ports):
+        adapter.set_port_mask(port, all_ways & ~(1 << confined))
+
+    async def after_snoop(port, line, requests, busy):
+        while env.agents[port].state.get(line) is not None:
+            await env.cycles(1)
+        busy[port] = int(dut.bank_maint_busy_o.value)
+        requests[port] = env.agents[port].issue(RS, line)
+
+    # port 0 refetches the line it lost to the snoop, and the other ports follow at a growing distance
+    first_behind = 0
+    for offset in range(TRIALS):
+        line = env.fresh_line(1)
+        await env.access(0, RS, line)
+        await env.access(1, RS, line)
+        holders = {port for port, agent in enumerate(env.agents) if line in agent.state}
+        assert holders == {0, 1}, f"{line:#x} held by {holders}"
+        start = env.cycle
+        lanes.issue(INVALIDATE, line=line)
+        requests, busy = {}, {}
+        tasks = [cocotb.start_soon(after_snoop(port, line, requests, busy)) for port in (0, 1)]
+        await env.cycles(offset)
+        for port in range(2, adapter.ports):
+            requests[port] = env.agents[port].issue(RS, line)
+        for task in tasks:
+            await task
+        await env.run(*requests.values(), limit=LIMIT)
+        await env.wait_for(lanes.idle, LIMIT, "invalidate completion")
+
+        # port 0 is sent first while the operation holds the line, and misses into its only way
+        confined_request = requests[0]
+        sent_first = all(confined_request.issued < request.issued for port, request in requests.items() if port)
+        if busy[0] and sent_first and env.memory_reads_since(confined_request.issued, line):
+            first_behind += 1
+        assert env.memory_reads_since(start, line), f"offset {offset}: the invalidated line was not read again"
+        await env.release(line)
+    dut._log.info(f"{first_behind} of {TRIALS} trials had port 0 first behind the operation")
+    assert first_behind >= 2, f"port 0 was first behind the operation in {first_behind} trials"
     await env.finish()

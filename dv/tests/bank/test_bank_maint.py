@@ -12,6 +12,7 @@ CASES = [
     "maint_write_error",
     "maint_alternates_with_requests",
     "way_masks_rewritten_under_traffic",
+    "invalidate_meets_confined_misses",
 ]
 
 
