@@ -208,14 +208,6 @@ CASES["intake"] = [
     "invalidate_races_open_ways",
     "atomics_meet_held_snoop",
 ]
-EXPECTED_FAILURES["clean_races_every_port"] = (
-    "with port 0 confined to the one way that holds a line shared by ports 0 and 1, a clean-and-invalidate by "
-    "address whose SnpInv meets requests of the line from all eight ports, sent 4 cycles after the command write, "
-    "completes and leaves all eight requests unanswered after 5,000 cycles")
-EXPECTED_FAILURES["invalidate_races_loads"] = (
-    "with port 0 confined to the one way that holds a line shared by ports 0 and 1, an invalidate by address whose "
-    "SnpInv meets ReadShared requests of the line from all eight ports, sent 8 cycles after the command write, "
-    "completes and leaves all eight requests unanswered past the 20,000-cycle bound")
 
 # event counters against the testbench's own count
 GROUPS["counters"] = {
