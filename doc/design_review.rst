@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work began. Each finding below was
 shown with a concrete failing case and fixed in the architecture, and the
 second group settles cases that the first review left open. Findings N1 to N4
-were found by the protocol models, and findings S1 to S3 by the use case 5
-tests in simulation. Findings D1 to D8 come from the review of three later
-changes, made before each was built: hits on victim entries whose memory
+were found by the protocol models, findings S1 to S3 by the use case 5
+tests in simulation, and finding S4 by the line race tests of the bank
+intake. Findings D1 to D8 come from the review of three later changes, made
+before each was built: hits on victim entries whose memory
 write is in flight, per-ID completion in the I/O slave, and the free of a
 draining tracker entry at its sub-bank credit. Findings D9 and D10 come from
 the review of the bank intake FIFOs and the ingress head registers, and
@@ -273,6 +274,21 @@ and must fail with the counterexample whose length is given there.
      - Only a request or a wake at P3 reserves its victim way.
      - ``dv/tests/bank`` ``set_fill_evicts_nothing`` at both sizes, and
        ``dv/tests/top`` ``set_fill_evicts_nothing``
+   * - S4
+     - Port 0 is confined to the one way that holds a line shared by ports 0
+       and 1, and requests of the line from every port chain behind an
+       invalidate by address of it. The first of them, from port 0, takes the
+       operation's way at its wake although the line has left it. Its miss
+       excludes the way held by its own entry, finds no allowed way and waits
+       for a tracker event, and every other request of the line is chained
+       behind it, so none is answered.
+     - high
+     - A woken line operation that leaves its line invalid releases it
+       without a way, and an entry woken by that release in the same cycle
+       takes no way, so its miss chooses a victim under its own mask.
+     - ``dv/tests/bank`` ``invalidate_meets_confined_misses``, and
+       ``dv/tests/top`` ``clean_races_every_port`` and
+       ``invalidate_races_loads``
    * - D1
      - The directed test of hits on victim entries in flight times its load
        from the AW of the victim's write. If W is taken late, the load meets

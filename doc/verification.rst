@@ -1262,24 +1262,27 @@ enabled and no error raised.
 The prefetcher is not among the sources of ``intake_every_source_one_set``,
 because a stream strides at most 63 lines and cannot stay in one set.
 
-``intake_every_source_one_set``, ``clean_races_open_ways``,
-``invalidate_races_open_ways`` and ``atomics_meet_held_snoop`` pass.
-``clean_races_every_port`` and ``invalidate_races_loads`` are expected
-failures, because the block stops answering requests of the raced line. In
-both, the line is shared by ports 0 and 1 and held in the one way to which
-port 0 is confined. The case is a clean-and-invalidate by address with its
-racers sent 4 cycles after the command write, and an invalidate by address
-with its racers sent 8 cycles after it. The operation completes, but none
-of the eight requests to the line is answered, and the trial stops after
-5,000 cycles. In a separate run of the invalidate case, the SnpInv reached
-both holders in the cycle in which seven of the eight racing requests were
-sent, and the requests were still open at the 20,000-cycle completion
-bound. The bank had counted two replays behind the line operation, and none
-of its counts changed over 500 cycles while the requests waited. The same
-race passed with every way open to every port and with only ports
-1 to 7 kept out of the way, and stopped with port 0 alone confined. These
-separate runs are not part of ``make test``. The group took 130 and 141 seconds
-in two runs on one pytest worker, and no case took longer than 40 seconds.
+Every test of the group passes. ``clean_races_every_port`` and
+``invalidate_races_loads`` stopped answering requests of the raced line
+before a fault of the bank was fixed (Design review, finding S4). In both,
+the line is shared by ports 0 and 1 and held in the one way to which port 0
+is confined. The racing requests chain behind the operation, which
+invalidates the line, and the request of port 0 at the head of the chain
+took the operation's way at its wake although the line had left it. Its
+miss then found its only allowed way held by its own entry and waited for a
+tracker event that never came, with the other requests chained behind it.
+
+The bank test ``invalidate_meets_confined_misses`` (``dv/tests/bank``,
+size small4) repeats the case with port 0 confined to way 1 and the other
+ports kept out of it. In each of 20 trials ports 0 and 1 send a ReadShared
+as soon as the SnpInv has removed their copy, and ports 2 and 3 send theirs
+0 to 19 cycles after the operation is offered. At least two trials must
+have port 0 send first while the bank reports the operation busy and then
+miss, and every request must complete within 5,000 cycles. It finds that
+case in 4 of the 20 trials. With the fix removed the test stops in trial 12
+with all four requests open.
+In one run on one pytest worker beside other jobs, the cases of the group
+took 146 seconds together, and none took longer than 40 seconds.
 
 Mixed random traffic
 ~~~~~~~~~~~~~~~~~~~~

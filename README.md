@@ -205,7 +205,6 @@ path now runs from the registered free count to the tracker command.
 | The prefetcher places no prefetch in the use case 2 window | With about 47 of the 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so `use_case2_streaming_prefetch` meets the rate but fails its check of used prefetches, and is an expected failure. At the target rate fewer than 36 busy trackers would need less than 169 cycles of tracker time per line, below the memory round trip and the WriteBack together (architecture chapter, Prefetcher). |
 | The trackers and then the slot store's write port limit use case 2 | A line holds trackers for 210 cycles (183 for the miss, 27 for the WriteBack), so a bank carries 0.229 lines a cycle at most. Memory data takes the single slot write port in 45% of cycles and a snoop or WriteBack beat waits for it in 37% (`make profile`). |
 | Since the bank intake, two directed tests no longer reach their case | `counters_replay_behind_line_operation` (top level) sends a load of a line from 8 cycles before to 15 cycles after a clean of the line, and no load is now replayed behind the line operation (`BANK_REPLAY_BEHIND_MAINT` counts 0 of 24, and 0 of 28 with loads from 12 cycles before), so it fails its check that the case occurred and is an expected failure. Every value and every other counter still matches. It passed before the intake, and a run of the intake change alone fails it, so the intake is the cause, but why no request now reaches P2 in the cycle after a line operation or a WriteBack of its set has not been analysed. This breaks the rule that a change of issue timing keeps every test passing. |
-| Requests of a line can be left unanswered after a line operation that invalidates it | With port 0 confined to the one way that holds a line shared by ports 0 and 1, an invalidate or a clean-and-invalidate by address whose SnpInv meets requests of the line from all eight ports completes, and none of the eight requests is answered, also past the 20,000-cycle bound. `clean_races_every_port` and `invalidate_races_loads` (top level) show it and are expected failures. With every way open to every port the same races pass (`clean_races_open_ways`, `invalidate_races_open_ways`). The cause has not been analysed. |
 | The bank test of a miss behind a WriteBack hit no longer reaches its case | `writeback_ahead_keeps_free_way` (`dv/tests/bank`, full size) checks that a miss at P2 behind a WriteBack hit at P3 takes the set's free way. With the bank intake its leads place the miss seven cycles ahead of the WriteBack or two to three behind it, never one, so it fails its own check that the case occurred and is an expected failure. It passed before the intake, and `fill_evicts_nothing` and the full flush, which showed the fault at the top level, pass. |
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
