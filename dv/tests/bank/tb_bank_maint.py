@@ -3,6 +3,7 @@ import inspect
 import cocotb
 
 from tb.bank_env import BankEnv, prepare
+from tb.bank_pkg import PKG
 from tb.protocol import ReqOp, SnpOp
 
 RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
@@ -12,6 +13,9 @@ NAMES = {CLEAN: "clean", INVALIDATE: "invalidate", CLEAN_INVAL: "clean-and-inval
 HELPER = 3
 LIMIT = 5000
 TRIALS = 20
+
+# trk_phase_e of the bank package, which the package reader does not parse
+PHASE_CHAINED = 1
 
 
 async def started(dut, **options):
@@ -435,4 +439,96 @@ async def invalidate_meets_confined_misses(dut):
         await env.release(line)
     dut._log.info(f"{first_behind} of {TRIALS} trials had port 0 first behind the operation")
     assert first_behind >= 2, f"port 0 was first behind the operation in {first_behind} trials"
+    await env.finish()
+
+
+@cocotb.test()
+async def back_invalidate_meets_confined_miss(dut):
+    """A read of a line from the port confined to its way, sent while a miss of another line of the
+    set back-invalidates it from that way. In every other trial a port free to use any way reads the
+    line just ahead, so that the confined read can chain behind its refill."""
+    env = await started(dut)
+    adapter = env.adapter
+    tracker = dut.u_tracker
+    confined = adapter.ways - 1
+    reader, owner, misser, companion = 0, 1, 2, 3
+    for port in (reader, owner, misser):
+        adapter.set_port_mask(port, 1 << confined)
+    trackers = adapter.trackers
+    line_bits = len(tracker.trk_vline_o) // trackers
+    phase_bits = len(tracker.phase_q) // trackers
+
+    def field(value, index, bits):
+        return (value >> (index * bits)) & ((1 << bits) - 1)
+
+    # replays while the victim lock of the line is held, and chained entries of the confined read
+    state = {"trial": None, "line": None, "locked": False, "request": None}
+    locked_replays = [0]
+    chained_trials = set()
+
+    def watch(name, index):
+        if name == "replay" and index == PKG.ReplayWaysBusy and state["locked"]:
+            locked_replays[0] += 1
+
+    async def sample():
+        while True:
+            await env.cycles(1)
+            line = state["line"]
+            if line is None:
+                continue
+            locks = int(tracker.trk_vlock_o.value)
+            victims = int(tracker.trk_vline_o.value)
+            state["locked"] = any((locks >> entry) & 1 and field(victims, entry, line_bits) == line
+                                  for entry in range(trackers))
+            request = state["request"]
+            if request is None or request.finished is not None:
+                continue
+            phases = int(tracker.phase_q.value)
+            lines = int(tracker.line_q.value)
+            sources = int(tracker.src_q.value)
+            if any(field(phases, entry, phase_bits) == PHASE_CHAINED and field(lines, entry, line_bits) == line
+                   and field(sources, entry, PKG.SrcW) == reader for entry in range(trackers)):
+                chained_trials.add(state["trial"])
+
+    adapter.event_listeners.append(watch)
+    sampler = cocotb.start_soon(sample())
+    met, met_and_chained = 0, 0
+    for trial in range(2 * TRIALS):
+        offset = trial // 2
+        held = env.fresh_line(1)
+        await env.access(owner, RU, held)
+        env.agents[owner].store(held)
+        new = env.fresh_line(1)
+        state.update(trial=trial, line=held)
+        replays_before = locked_replays[0]
+
+        # the miss takes the confined way and back-invalidates the line, whose reads follow
+        start = env.cycle
+        requests = [env.agents[misser].issue(RU, new)]
+        await env.cycles(offset)
+        if trial % 2:
+            requests.append(env.agents[companion].issue(RS, held))
+            await env.cycles(1)
+        state["request"] = env.agents[reader].issue(RS, held)
+        requests.append(state["request"])
+        await env.run(*requests, limit=LIMIT)
+
+        snooped = (owner, SnpOp.INV) in env.snoops_since(start, held)
+        assert snooped, f"trial {trial}: the miss did not back-invalidate"
+        # with the companion in flight a replay under the lock may be either read's
+        if locked_replays[0] > replays_before:
+            if trial % 2:
+                met_and_chained += trial in chained_trials
+            else:
+                met += 1
+        state.update(trial=None, line=None, locked=False, request=None)
+        await env.release(held)
+        await env.release(new)
+    sampler.cancel()
+    adapter.event_listeners.remove(watch)
+
+    dut._log.info(f"{met} of {TRIALS} lone confined reads met the back-invalidation in flight, and "
+                  f"{met_and_chained} of {TRIALS} behind a companion met it and were then chained")
+    assert met >= 4, f"only {met} lone confined reads met the back-invalidation in flight"
+    assert met_and_chained >= 2, f"only {met_and_chained} confined reads met the lock and were then chained"
     await env.finish()

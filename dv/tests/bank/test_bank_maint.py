@@ -13,6 +13,7 @@ CASES = [
     "maint_alternates_with_requests",
     "way_masks_rewritten_under_traffic",
     "invalidate_meets_confined_misses",
+    "back_invalidate_meets_confined_miss",
 ]
 
 
