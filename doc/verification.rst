@@ -1280,6 +1280,13 @@ have port 0 send first while the bank reports the operation busy and then
 miss, and every request must complete within 5,000 cycles. It finds that
 case in 4 of the 20 trials. With the fix removed the test stops in trial 12
 with all four requests open.
+The bank test ``back_invalidate_meets_confined_miss`` (same size, ports 0
+to 2 confined to way 1) has port 0 send a ReadShared of a line 0 to 19
+cycles after a ReadUnique from port 2 that back-invalidates the line from
+port 1, alone or one cycle behind a read from port 3, and requires at least
+4 of the 20 lone reads to be replayed under the victim lock and 2 of the 20
+others to then chain behind an entry of their line (8 and 11 in one pytest
+run).
 In one run on one pytest worker beside other jobs, the cases of the group
 took 146 seconds together, and none took longer than 40 seconds.
 
