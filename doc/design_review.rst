@@ -12,7 +12,8 @@ write is in flight, per-ID completion in the I/O slave, and the free of a
 draining tracker entry at its sub-bank credit. Findings D9 and D10 come from
 the review of the bank intake FIFOs and the ingress head registers, and
 finding D11 from the review of the registered memory read, snoop and
-maintenance response outputs of the bank. The model runs named here are those of
+maintenance response outputs of the bank. Finding D12 comes from the review
+of the fix of S4. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -289,21 +290,6 @@ and must fail with the counterexample whose length is given there.
      - ``dv/tests/bank`` ``invalidate_meets_confined_misses``, and
        ``dv/tests/top`` ``clean_races_every_port`` and
        ``invalidate_races_loads``
-   * - S5
-     - Port 0 is confined to the one way that holds a line modified in port
-       1, and a miss of another line of the set takes that way and
-       back-invalidates the line. A read of the line from port 0 sent while
-       the back-invalidation is in flight might chain behind it, take the
-       way at its wake although the line has left it, and wait forever as
-       in S4.
-     - high, if the case could occur
-     - None needed. A request that finds its line under a victim lock is
-       replayed until the unlock (ReplayWaysBusy) before a chain is
-       considered, so it never chains behind the back-invalidation. It then
-       looks the line up again and waits for the tracker event of the miss
-       that holds the way. A full-line I/O write that misses without a way
-       is released without one, so a wake behind it takes no way either.
-     - ``dv/tests/bank`` ``back_invalidate_meets_confined_miss``
    * - D1
      - The directed test of hits on victim entries in flight times its load
        from the AW of the victim's write. If W is taken late, the load meets
@@ -417,3 +403,18 @@ and must fail with the counterexample whose length is given there.
        engine's ready, so a bank can send one snoop a cycle.
      - ``dv/tests/bank`` ``snoop_held_at_one_sharer``, snoop engine checker
        assertions ``snoop_taken_once`` and ``snoop_taken_by_every_target``
+   * - D12
+     - Port 0 is confined to the one way that holds a line modified in port
+       1, and a miss of another line of the set takes that way and
+       back-invalidates the line. A read of the line from port 0 sent while
+       the back-invalidation is in flight might chain behind it, take the
+       way at its wake although the line has left it, and wait forever as
+       in S4.
+     - high, if the case could occur
+     - None needed. A request that finds its line under a victim lock is
+       replayed until the unlock (ReplayWaysBusy) before a chain is
+       considered, so it never chains behind the back-invalidation. It then
+       looks the line up again and waits for the tracker event of the miss
+       that holds the way. A full-line I/O write that misses without a way
+       is released without one, so a wake behind it takes no way either.
+     - ``dv/tests/bank`` ``back_invalidate_meets_confined_miss``
