@@ -1982,7 +1982,12 @@ share and must stay within a few gates.
      - a ready, pop or take computed from this cycle's inputs
 
 Every signal between units not listed below is in the registered class. The
-signals in the other classes are these.
+bank's response lanes, rsp queues and memory write data queue keep their
+oldest entry in a head register (``alq_fifo_head``), with the same cycle
+timing and entry count as the plain queue, because the read select over six
+or sixteen entries of several hundred bits, with its pointer's fan-out
+buffers, took 517 ps in the whole bank. The signals in the other classes are
+these.
 
 .. list-table:: Interfaces whose outputs are not registered
    :header-rows: 1

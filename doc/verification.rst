@@ -542,6 +542,45 @@ package, an independent implementation of the operations.
        atomic's word, an atomic to another word of that row, and a memory
        read error on an atomic miss.
 
+Bank part tests
+---------------
+
+The bank's arbiter, victim buffer, tracker and snoop engine each have a
+testbench of their own in ``dv/tests/bank_parts``, so that the parts laid out
+one by one can be run as gate netlists. Each drives a few hundred cycles of
+seeded random traffic at its ports, checks the outputs against a short Python
+model of the rules of the architecture chapter, and asserts that its main
+cases occurred. The tests read no internal signal and no parameter from the
+design. A build's parameters reach them as ``ALQ_PARAM_<name>`` in the
+environment, which is how ``syn/netlist_test.py`` passes them to a netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Part and size
+     - Covers
+   * - ``random_issue``
+     - ``alq_bank_arb``, full size
+     - Grants from the intake queues, replay slots and re-entries, and their
+       order.
+   * - ``random_victims``
+     - ``alq_victim_buffer``, 4 entries
+     - Entry allocation and release, copies, snoop data merged over array
+       data, and the memory write order.
+   * - ``random_transactions``
+     - ``alq_tracker``, 8 entries
+     - Allocation, chains, wakes with way takeover, releases and unlocks.
+   * - ``random_snoops``
+     - ``alq_snoop_engine``, 8 trackers, 4 victims
+     - Snoop targets, answers and the merged completion result.
+
+``make netlist`` runs the reset-from-X check and the build's test case of
+every ``PNR_BUILDS`` entry on its synthesized netlist in Icarus, as ``make
+pnr`` does on the routed one. Each case was checked once against a fault
+placed in a copy of its part.
+
 Top-level tests
 ---------------
 
