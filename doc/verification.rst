@@ -1283,16 +1283,23 @@ enabled and no error raised.
    * - Figure
      - Measured
    * - Cycles with all eight ports backed up together
-     - 1,357 of 3,939 cycles of traffic, 1,158 of them with I/O bursts open
+     - 1,419 of 4,014 cycles of traffic, 1,175 of them with I/O bursts open
        and an operation busy
    * - Snoops during the one-set traffic
-     - 833, of which 444 were answered with data
+     - 828, of which 442 were answered with data
    * - Racing requests open at the command, and sent while the operation
-       was busy, in the 14 trials of each operation by address
-     - 5 and 9 trials for every operation
-   * - ``BANK_REPLAY_BEHIND_MAINT`` by bank at the end of
-       ``clean_races_open_ways`` and of ``invalidate_races_open_ways``
-     - 4, 3, 2, 4 and 3, 1, 1, 1
+       was busy, in the 14 trials of each operation of the four race tests
+     - 5 and 9 trials for every operation, by address and by set and way,
+       with the line snooped in all 14
+   * - ``BANK_REPLAY_BEHIND_MAINT`` of banks 0 to 3 at the end of
+       ``clean_races_every_port``
+     - 6, 4, 3, 7
+   * - The same at the end of ``invalidate_races_loads``
+     - 6, 4, 3, 2
+   * - The same at the end of ``clean_races_open_ways``
+     - 4, 3, 2, 4
+   * - The same at the end of ``invalidate_races_open_ways``
+     - 3, 1, 1, 1
    * - Trials of ``atomics_meet_held_snoop`` in which every free port sent
        its atomic while the snoop was held
      - 8 of 8 for each snoop cause
@@ -1326,8 +1333,10 @@ port 1, alone or one cycle behind a read from port 3, and requires at least
 4 of the 20 lone reads to be replayed under the victim lock and 2 of the 20
 others to then chain behind an entry of their line (8 and 11 in one pytest
 run).
-In one run on one pytest worker beside other jobs, the cases of the group
-took 146 seconds together, and none took longer than 40 seconds.
+
+The ``intake`` group of ``make test`` was run alone in one pytest process
+beside other jobs. Its six cases took 172 seconds together, and none took
+longer than 51 seconds.
 
 Mixed random traffic
 ~~~~~~~~~~~~~~~~~~~~
