@@ -144,7 +144,7 @@ requirements.
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 24,904 cells, 0, 0, setup +77.7 ps and +159.6 ps, hold +33.1 ps and +19.3 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks`, 2 h 35 min beside the tests) |
 | `alq_atomic` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 10,941 cells, 0, 0, setup +832.9 ps and +1,178.8 ps, hold +44.9 ps and +16.5 ps; leaves reset with every control output known, and `back_to_back_forwarding` passes on the routed netlist | `make pnr` (`alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/back_to_back_forwarding`, 1 h 46 min) |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -36.8 ps (missed) under the budgets between units, worst on the egress data output, on the design before the head registers of the egress data lane, the rsp queue and the memory write data (see the known issues); 388,581 cells, 56,643 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, with `SYNTH_ARGS="-noabc -nofsm"`, 1 h 42 min) |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -32.1 ps (missed) under the budgets between units, on one endpoint, the maintenance take output (see the known issues); 385,088 cells, 56,673 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 1 h 31 min) |
 | Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
@@ -158,7 +158,7 @@ requirements.
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 19), grant (24), snoop (35) and its answer (36) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`); cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover`, outside CI |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,789 of 3,793) and 99.8% of branch arms (3,766 of 3,775), every bin hit but the two listed gaps | `make coverage` |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,816 of 3,820) and 99.8% of branch arms (3,801 of 3,810), every bin hit but the two listed gaps | `make coverage` |
 
 ### Synthesis of the units
 
@@ -208,7 +208,7 @@ path now runs from the registered free count to the tracker command.
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
-| The full-size bank misses 480 MHz after synthesis | The whole bank under the budgets between units gave -36.8 ps (total -14.6 ns), 388,581 cells, 56,643 flip-flops and 101 macros (`make synth`, `alq_bank:alq_bank:`, 1 h 42 min). The worst endpoints are bits of the egress data output (`bank_egr_dat_o`), reached from the read pointer of the six-entry data lane through its fan-out buffers and the read select, 517 ps against the 480 ps the output budget leaves. A reading of each port's worst path from the same netlist, made by hand with the timing script's buffering and not by a make target, gave -2.6 ps on the rsp output (`bank_egr_rsp_o`, the read select of the sixteen-entry rsp queue), +3.1 ps on the memory write data, +49.1 ps or more on every other input and output, and +283.2 ps from register to register. The lane, the rsp queue and the memory write data now keep their oldest word in a head register of their own, with the same cycle timing and entry count, so each of these outputs leaves a flop. The run was made with Yosys's state machine extraction switched off, because the snoop engine's message entry register, loaded from a priority select of 48 entry numbers, made that step run for more than ten minutes. The select is now an and-or encoder, which the extraction leaves alone (architecture chapter, Synthesis). The bank's slack with the head registers is not yet measured. Earlier runs gave -935 ps before the bank intake and the registered outputs, -203 ps under a quarter period at every port and -759 ps on an older design. |
+| The full-size bank misses 480 MHz after synthesis | The whole bank under the budgets between units gives -32.1 ps with a total of -32.1 ps, so one endpoint fails: the maintenance engine's valid (`maint_bank_valid_i`) to the bank's take (`bank_maint_take_o`), a handshake that leaves the bank through the buffer tree of the take's internal fan-out, 412 ps against the 380 ps its two budgets leave inside the bank (`make synth`, `alq_bank:alq_bank:`, 1 h 31 min, 385,088 cells, 56,673 flip-flops, 101 macros). The next path has +32.2 ps. The run before it (-36.8 ps, 388,581 cells, made with Yosys's state machine extraction switched off) failed on the egress data output and the rsp output, whose read selects over the data lane and the rsp queue now sit behind a head register of their own (architecture chapter, Synthesis). The state machine extraction had run for more than ten minutes on the snoop engine's message entry register, loaded from a priority select of 48 entry numbers. The select is now an and-or encoder, which the extraction leaves alone, and the last run used the default flow. Earlier runs gave -935 ps before the bank intake and the registered outputs, -203 ps under a quarter period at every port and -759 ps on an older design. |
 | `make pnr` has not passed | The port delays are taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers. Its two runs stopped in detailed routing after two hours or more beside the tests, so it has no final figures. `alq_ctrl` on its three-module design and `alq_atomic` pass every check (see the results). The router's pin access alone takes 15 to 60 minutes on these builds. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters; the arbiter, victim buffer, tracker, snoop engine, lookup pipe and data path have not been routed. `make netlist` runs the same gate-level steps on the synthesized netlists, where `alq_mem_if_t16` (`random_traffic`, which found the bank bit of AWID misplaced at 16 write slots, now fixed), `alq_ctrl` (`way_masks`), `alq_atomic` (`back_to_back_forwarding`) and the arbiter, victim buffer, tracker and snoop engine with their testbenches in `dv/tests/bank_parts` pass. Unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged from the entry's valid bit, so an invalid entry that a maintenance operation blocks counts as free, and the request replays every few cycles until the operation releases it. |
@@ -222,4 +222,4 @@ path now runs from the registered free count to the tracker command.
 | The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. Its cover run reaches a chained request at step 3 and its wake at step 5. |
 | The whole-bank proof with free lines reaches no fill, grant or snoop | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads. `alq_bank:one_line` checks 40 cycles, past the first snoop answer, but only with both ports on line 0, so it chooses no victim. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) shows no failure in its first 29 cycles and was stopped there, because each further cycle took several minutes of solver time. Its earlier failure at cycle 24 came from the proof script, which had folded the answer checker's watched line into separate unknowns. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
-| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone with an empty HOME, on 8 cores with nothing else heavy running, took 42 minutes on this design: lint 147 s, elaboration 743 s, proofs 1,588 s (the whole-bank runs `alq_bank:bmc` and `alq_bank:one_line` most of it), mutants 1,164 s, and the suite with coverage 2,356 s (300 passed, 3 expected failures). |
+| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone with an empty HOME took 56 minutes on 8 cores with a whole-bank synthesis and two layouts running beside it: lint 337 s, elaboration 1,274 s, proofs 2,105 s, mutants 1,751 s, and the suite with coverage 3,305 s (315 passed, 1 expected failure). On an idle machine the previous design took 42 minutes. |
