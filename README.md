@@ -222,4 +222,5 @@ path now runs from the registered free count to the tracker command.
 | The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. Its cover run reaches a chained request at step 3 and its wake at step 5. |
 | The whole-bank proof with free lines reaches no fill, grant or snoop | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads. `alq_bank:one_line` checks 40 cycles, past the first snoop answer, but only with both ports on line 0, so it chooses no victim. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) shows no failure in its first 29 cycles and was stopped there, because each further cycle took several minutes of solver time. Its earlier failure at cycle 24 came from the proof script, which had folded the answer checker's watched line into separate unknowns. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
+| Some directed checks are looser than their case | `atomic_backlog_fairness` measures at most 2 later atomics ahead of a probe against the bound of 188 older requests, so it does not exercise the bound itself. The bank testbench's drain can return before a WriteBack's install pass re-enters the pipe, which can move a request timed just after it (`writeback_ahead_keeps_free_way` waits 20 cycles for this reason). The counter sweep of `counters_replay_behind_line_operation` places two offsets at the same gap and never sends a load that reaches the pipe in the same cycle as the clean. The bank part testbenches have no reset in traffic. |
 | CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone with an empty HOME took 56 minutes on 8 cores with a whole-bank synthesis and two layouts running beside it: lint 337 s, elaboration 1,274 s, proofs 2,105 s, mutants 1,751 s, and the suite with coverage 3,305 s (315 passed, 1 expected failure). On an idle machine the previous design took 42 minutes. |
