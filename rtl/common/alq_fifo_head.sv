@@ -76,6 +76,8 @@ module alq_fifo_head #(
     end
   end
 
+  // The count could be summed from the head and the tail, but it is kept in its own flops
+  // because the users add it into room and issue checks that are already near the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
