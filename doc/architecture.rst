@@ -1125,6 +1125,110 @@ prefetches reached the banks in the window and nearly all were dropped at
 P3 for want of a tracker, while the read rate stayed within 0.001 lines a
 cycle.
 
+Gain on a stream
+~~~~~~~~~~~~~~~~
+
+A port whose L1 keeps M misses open on a stream of cold lines receives M
+lines per miss round trip while the prefetcher is off. Against a memory that
+answers every read after 150 cycles, the round trip from the req transfer to
+the last data beat at the L1 is about 175 cycles (150 in memory and about 25
+in the bank and the port, as given for the I/O-coherent port under
+Throughput). Such a port therefore receives M/175 lines a cycle.
+
+Once the stream is confirmed, the request for line j lets the prefetcher
+place the prefetch of line j + D, where D is ``PF_DISTANCE`` in strides. The
+prefetcher adds one line per confirming request, so it runs at the demand
+rate and never ahead of it. The prefetch reaches its bank about 6 cycles
+after the request reached its own, spent in the training queue and the
+stages t0 to i1. The demand for line j + D then either hits on the filled
+line or takes over the prefetch while it waits for data. The rate of the
+port is the lower of two limits:
+
+* the hit limit M/14, because a hit returns its first beat 12 cycles after
+  acceptance (Budgets), the second beat follows one cycle later, and the req
+  transfer is accepted one cycle after it is sent, and
+* the distance limit (M + D)/181, because the M demands and the D
+  prefetches ahead of the last of them keep M + D lines in flight, each for
+  the round trip of 175 cycles and the 6 cycles of training.
+
+Under the hit limit a prefetch has 14D/M cycles to fill its line before its
+demand comes, which is longer than the fill whenever the distance limit is the
+higher one. Under the distance limit the lines in flight set the rate, whether
+a demand finds its line filled or takes over its prefetch. The first
+confirmation places D prefetches in a burst, and the demands keep the bunching
+that this leaves, so some of them hit and the others wait for part of a round
+trip. A stream of N requests is confirmed at its third request, so it chooses
+D + N - 3 prefetches, and all but the D beyond its end are used, a fraction of
+(N - 3)/(D + N - 3) of those placed. Each port keeps at most M + D lines in
+flight, spread over the four banks. Four such ports keep about M + D trackers
+of each bank busy, 17 at most in the tests below, which is well below the
+reset threshold of 36 and clear of the floor of eight free entries, and the
+throttle drops no prefetch.
+
+The ``prefetch_gain`` group of the top-level tests measures this on ports 0
+to 3 with the memory model's fixed latency of 150 cycles. Each test streams
+loads over cold lines, first with the prefetcher off and then on, each port
+in an aligned region of 4,096 lines of its own. With the prefetcher on, a
+port makes 121 loads at M = 2 and 205 at M = 1, and its rate is taken from
+the completion of load 4(M + D) to that of load 12(M + D), well after the
+first burst of prefetches. With the prefetcher off it is taken from load 2M
+to load 10M. The rates of the ports are added. Each rate must lie within
+15% of the derived one, which covers the hit limit of 14 cycles against the
+budget of 12 and the approximate round trip. The gain must reach 85% of the
+derived gain, at least 80% of the prefetches placed must be used
+(``PF_USED`` against ``PF_ISSUED``), and under the hit limit at least 80% of
+the demands must return their first beat within 14 cycles. The test also
+requires that prefetches were placed, used and read from memory ahead of
+their demand, and that nothing was prefetched while the prefetcher was off.
+
+.. list-table:: Streams of four ports, derived and measured by ``make test``, rates in lines a cycle
+   :header-rows: 1
+   :widths: 22 7 5 5 9 13 13 12 14
+
+   * - Test
+     - Stride
+     - M
+     - D
+     - Limit
+     - Off
+     - On
+     - Gain
+     - Prefetches used
+   * - ``prefetch_gain_stride_one``
+     - 1
+     - 2
+     - 8
+     - distance
+     - 0.0457, 0.0449
+     - 0.2210, 0.2168
+     - 4.83, 4.82
+     - 0.937, 0.930 (468 of 503)
+   * - ``prefetch_gain_stride_four``
+     - 4
+     - 2
+     - 8
+     - distance
+     - 0.0457, 0.0449
+     - 0.2210, 0.2168
+     - 4.83, 4.82
+     - 0.937, 0.930 (468 of 503)
+   * - ``prefetch_gain_hits``
+     - 4
+     - 1
+     - 16
+     - hit
+     - 0.0229, 0.0225
+     - 0.2857, 0.2857
+     - 12.50, 12.71
+     - 0.927, 0.927 (808 of 872)
+
+With the prefetcher on, the mean latency to the first beat falls from 177
+cycles to 39 at the distance limit and to 14.5 at the hit limit, where 99% of
+the demands return their first beat within 14 cycles, nearly all of them in
+the 12 cycles of the budget. With the prefetcher off a port waits 178 cycles
+from one request to the next of its miss slot. The throttle dropped no
+prefetch in any of the three tests.
+
 Maintenance
 -----------
 

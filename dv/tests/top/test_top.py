@@ -248,6 +248,17 @@ CASES["use_case5_lines"] = [
     "set_fill_evicts_nothing",
 ]
 
+# stride streams of a few ports with the prefetcher off and on
+GROUPS["prefetch_gain"] = {
+    "modules": ["tb_top_prefetch_gain"],
+    "seed": 35,
+}
+CASES["prefetch_gain"] = [
+    "prefetch_gain_stride_one",
+    "prefetch_gain_stride_four",
+    "prefetch_gain_hits",
+]
+
 # mixed random traffic from every port, the I/O slave and the control port at once
 GROUPS["stress"] = {
     "modules": ["tb_top_stress"],

@@ -131,6 +131,9 @@ requirements.
 | Use case 1, first data beat of an uncontended hit | at most 14 cycles | 12 cycles, one more than before the bank intake | `make test` (`use_case1_hit_latency`) |
 | Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.899, in a window where every miss evicts a dirty line (memory writes 0.897 a cycle) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
 | Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.899, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
+| Prefetcher gain, four ports with two misses open each, distance 8, stride one: lines per cycle off and on, gain, placed prefetches used | 0.0457 off and 0.2210 on within 15%, gain at least 85% of 4.83, at least 80% used (derived in the architecture chapter, Prefetcher) | 0.0449 and 0.2168, gain 4.82, 468 of 503 used (0.930) | `make test` (`prefetch_gain_stride_one`) |
+| Prefetcher gain, as above at stride four | the same | 0.0449 and 0.2168, gain 4.82, 468 of 503 used (0.930) | `make test` (`prefetch_gain_stride_four`) |
+| Prefetcher gain on hits, four ports with one miss open each, distance 16, stride four: lines per cycle off and on, gain, placed prefetches used | 0.0229 off and 0.2857 on within 15%, gain at least 85% of 12.50, at least 80% used and 80% of demands answered within 14 cycles | 0.0225 and 0.2857, gain 12.71, 808 of 872 used (0.927), 99% within 14 cycles | `make test` (`prefetch_gain_hits`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
 | I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
 | I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput_read_miss`) |
