@@ -116,6 +116,11 @@ EXPECTED_FAILURES = {
     "meet 0.85 lines per cycle, but demand misses and WriteBacks keep about 47 of the 48 trackers of each bank "
     "busy, above the threshold of 36, so the throttle drops every prefetch chosen in the window and none is "
     "issued and used there",
+    "registers_first_cycle_after_reset": "an APB read of ID whose setup phase falls in the first cycle after "
+    "rst_ni rises should complete without wait states, as the register chapter's Transfers section states, but "
+    "at the pins of alq_top pready stays low for two more cycles, so the read takes two wait states after each of "
+    "three resets of 8, 5 and 12 cycles; the control unit's own test, without the reset synchronizer of alq_top, "
+    "meets the rule",
 }
 
 # I/O-coherent port and use case 4
@@ -258,6 +263,22 @@ CASES["stress"] = [
     "stress_streams",
     "stress_hot_lines",
     "stress_slow_writes",
+]
+
+# every register and field of the C header through the control port
+GROUPS["registers"] = {
+    "modules": ["tb_top_registers"],
+    "seed": 35,
+}
+CASES["registers"] = [
+    "registers_first_cycle_after_reset",
+    "registers_reset_values",
+    "registers_read_only",
+    "registers_read_write",
+    "registers_write_one_to_clear",
+    "registers_write_clears_counters",
+    "registers_address_errors",
+    "registers_inject_trigger",
 ]
 
 if PROFILE:

@@ -118,6 +118,8 @@ between them fits the cycle (architecture chapter, Synthesis, Budgets between
 units). File lists are `rtl/alq.f` for
 simulation and `rtl/alq_syn.f` for synthesis.
 
+The integration chapter gives the port groups, parameters, reset sequence, file list, macros and port budgets for placing the block on a chip.
+
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
 rumur, and cocotb 2.1.0, pyuvm 5.0.0, cocotb-coverage 2.0,
 cocotbext-axi 0.1.28 and cocotbext-apb 1.1.0, each as named in the
