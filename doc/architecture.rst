@@ -1056,7 +1056,7 @@ Control
 
 The control unit is an APB slave. It holds the way masks of the eight ports
 and of the four I/O classes, arms ECC injection per bank, captures the first
-error, counts errors and events (13 counters per bank, port requests and
+error, counts errors and events (15 counters per bank, port requests and
 memory beats), takes maintenance commands and raises the interrupt. A mask write that would leave no
 valid way is refused and logged. An I/O request chooses its victim under the
 mask of the I/O class in its ``mask_index``, a prefetch under the mask of the
@@ -1382,7 +1382,8 @@ Queues and other small storage are flip-flops.
      - ``fakeregfile_128x64``
      - 2
 
-The block uses 272 ``fakeram7`` macros and 134 ``fakeregfile`` macros. A state
+The banks use 272 ``fakeram7`` macros and 134 ``fakeregfile`` macros, and
+the I/O port another 10 ``fakeregfile`` macros, 416 in the block. A state
 row holds the 14-bit directory entry of each of the 16 ways and the 15
 pseudo-LRU bits of the set. A slot or victim row holds a 256-bit beat and its
 four poison bits.

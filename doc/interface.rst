@@ -1119,7 +1119,8 @@ Flow control and limits
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``WREADY`` is asserted only for the data of a burst whose address has been
-accepted, so a master must not make its first W beat wait for ``AWREADY``.
+accepted, so a master must not hold ``AWVALID`` back until its first W beat
+is taken.
 
 .. list-table::
    :header-rows: 1

@@ -221,6 +221,7 @@ path now runs from the registered free count to the tracker command.
 | Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
 | The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
+| A control transfer in the first two cycles after reset waits | The register chapter (Transfers) states that a transfer whose setup phase is in the first cycle after reset completes without wait states. At the pins of `alq_top` the control unit is still held by the two-flop reset synchronizer then, so `pready` stays low two more cycles and the transfer takes two wait states. The transfer completes correctly. `registers_first_cycle_after_reset` is an expected failure for it. |
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The proof of row 31 was redone for the I/O send queue and passes by k-induction. |
 | The whole-bank answer checker runs only in the bank tests | `alq_bank_answer_chk` is bound in `dv/tests/bank` and in the whole-bank proof, not in the bank unit or top-level builds. |
