@@ -96,14 +96,19 @@ def main():
     args = parser.parse_args()
 
     header, rows = read_table()
-    selected = [
+    chosen = [
         row
         for row in rows
         if (not args.ci or row["in_ci"] == "yes")
         and (not args.unit or row["unit"] == args.unit)
         and (not args.id or row["id"] in args.id)
-        and row["state"] not in ("waived", "equivalent")
     ]
+
+    # a retired row's line is gone, so it is listed and never run
+    for row in chosen:
+        if row["state"] == "retired":
+            print(f"{row['id']:>4} {row['unit']:<10} retired            {row['file']}:{row['line']}")
+    selected = [row for row in chosen if row["state"] not in ("waived", "equivalent", "retired")]
     if not selected:
         sys.exit("error: no mutant selected")
 
@@ -121,7 +126,8 @@ def main():
         write_table(header, rows)
 
     killed = sum(outcome == "killed" for outcome in outcomes.values())
-    print(f"{killed} killed, {len(outcomes) - killed} not killed, of {len(outcomes)} mutants")
+    retired = sum(row["state"] == "retired" for row in chosen)
+    print(f"{killed} killed, {len(outcomes) - killed} not killed, of {len(outcomes)} mutants ({retired} retired)")
     sys.exit(0 if killed == len(outcomes) else 1)
 
 
