@@ -460,6 +460,23 @@ async def chain_meets_issue(dut):
     assert seen["write"] > 0 and seen["read"] > 0, seen
 
 
+@cocotb.test()
+async def b_queue_full(dut):
+    # BREADY held low while more one-line bursts finish than B responses can wait
+    env = IoEnv(dut, 118, latency=(4, 12))
+    await env.start()
+    env.b.pause = True
+    bursts = [env.write_burst(k % 4, 0x110000 + 64 * k, 4, 4, INCR, strobe="all") for k in range(20)]
+    await ClockCycles(dut.clk_i, 600)
+    committed = env.model.stats["commits"]
+    assert committed == 16, f"{committed} lines committed while BREADY was low, 16 expected"
+    env.b.pause = False
+    await env.drain()
+    env.compare_memory()
+    env.check()
+    assert env.b_seen == len(bursts), env.b_seen
+
+
 async def read_misses(dut, seed, latency, floor, middle=False):
     env = IoEnv(dut, seed, latency=latency)
     await env.start(raw=False)
