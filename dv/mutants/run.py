@@ -107,7 +107,7 @@ def main():
     # a retired row's line is gone, so it is listed and never run
     for row in chosen:
         if row["state"] == "retired":
-            print(f"{row['id']:>4} {row['unit']:<10} retired            {row['file']}:{row['line']}")
+            print(f"{row['id']:>4} {row['unit']:<10} {'retired':<9} {'':>6}    {row['file']}:{row['line']}")
     selected = [row for row in chosen if row["state"] not in ("waived", "equivalent", "retired")]
     if not selected:
         sys.exit("error: no mutant selected")
