@@ -26,8 +26,9 @@ table, then run
   python3 dv/mutants/run.py --unit UNIT --record   (or --id ID, or all rows)
 and set in_ci to yes once the unit's own tests pass. A survivor gets a new
 test, or its state becomes "waived" with the reason or the equivalence proof
-in the note column. A row is removed only when it does not build or its line
-is gone.
+in the note column. A row whose line is gone stays, in state "retired" with
+the reason in its note, or moves to the line that now does the same job. A
+row that does not build is redrawn.
 
 example: dv/mutants/draw.sh bank 6 rtl/bank/alq_bank.sv rtl/bank/alq_bank_data.sv
 TEXT
