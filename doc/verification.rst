@@ -578,8 +578,9 @@ environment, which is how ``syn/netlist_test.py`` passes them to a netlist.
 
 ``make netlist`` runs the reset-from-X check and the build's test case of
 every ``PNR_BUILDS`` entry on its synthesized netlist in Icarus, as ``make
-pnr`` does on the routed one. Each case was checked once against a fault
-placed in a copy of its part.
+pnr`` does on the routed one. With ``NETLIST_FROM=final`` it runs them on
+the routed netlists again without a new layout. Each case was checked once
+against a fault placed in a copy of its part.
 
 Top-level tests
 ---------------

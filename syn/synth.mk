@@ -104,7 +104,11 @@ synth pnr:
 	done; \
 	exit $$status
 
-# the same steps on the synthesized netlist of every routed build, for use before its layout
+# the same steps on the synthesized netlist of every routed build, for use before its layout,
+# or with NETLIST_FROM=final on its routed netlist again, without routing it anew
+NETLIST_FROM ?= synth
+NETLIST_FILES := $(if $(filter final,$(NETLIST_FROM)),6_final.v,1_synth.v 1_2_yosys.v)
+
 netlist:
 	@for tool in $(ICARUS) vvp; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool not found on PATH" >&2; exit 1; }; \
@@ -113,20 +117,20 @@ netlist:
 	rm -f $(SYN_WORK)/$@_summary.txt; \
 	for entry in $(PNR_BUILDS); do \
 	  IFS=: read -r name top params test <<< "$$entry"; \
-	  log=$(SYN_WORK)/$$name.$@.log; \
+	  log=$(SYN_WORK)/$$name.$@_$(NETLIST_FROM).log; \
 	  results=$(SYN_WORK)/results/asap7/alq/$$name; \
-	  summary=$(SYN_WORK)/reports/asap7/alq/$$name/alq_$@.txt; \
-	  gate=$$results/gate_synth; \
+	  summary=$(SYN_WORK)/reports/asap7/alq/$$name/alq_$@_$(NETLIST_FROM).txt; \
+	  gate=$$results/gate_$(NETLIST_FROM); \
 	  mkdir -p $$(dirname $$summary); \
 	  rm -f $$summary $$log; \
 	  echo "$@ $$name ($$top $$params), log $$log"; \
 	  start=$$(date +%s); \
 	  netlist=; \
-	  for candidate in 1_synth.v 1_2_yosys.v; do \
+	  for candidate in $(NETLIST_FILES); do \
 	    [ -f $$results/$$candidate ] && { netlist=$$results/$$candidate; break; }; \
 	  done; \
 	  if [ -z "$$netlist" ]; then \
-	    echo "fail no synthesized netlist, run make synth SYNTH_BUILDS=$$name:$$top:$$params" >> $$summary; \
+	    echo "fail no $(NETLIST_FROM) netlist, run make $(if $(filter final,$(NETLIST_FROM)),pnr PNR,synth SYNTH)_BUILDS=$$name:$$top:$$params" >> $$summary; \
 	  else \
 	    $(SYN_GATE_STEPS); \
 	  fi; \
