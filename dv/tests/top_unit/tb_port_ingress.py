@@ -54,6 +54,7 @@ class IngressModel:
         self.err_head = None
         self.errors_made = 0
         self.errors_seen = 0
+        self.errors_lost = 0
         self.accepted = 0
         # atomics in arrival order; only the oldest is offered, once it heads its queue
         self.atomics = deque()
@@ -139,7 +140,8 @@ async def reset(dut, cycles=3, first=False):
     dut.rst_ni.value = 1
 
 
-async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, pop_rate, bad_rate):
+async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, pop_rate, bad_rate,
+                      err_ready_rate=0.6):
     """Drive both l1 channels and the bank side for a number of cycles, checking every cycle."""
     hot_lines = [rng.getrandbits(42) for _ in range(6)]
     age = rng.getrandbits(16)
@@ -195,7 +197,7 @@ async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, 
 
         srsp_ready = rng.getrandbits(NUM_BANKS) if rng.random() < 0.8 else 0
         dut.bank_ing_srsp_ready_i.value = srsp_ready
-        err_ready = int(rng.random() < 0.6)
+        err_ready = int(rng.random() < err_ready_rate)
         dut.ctrl_ing_err_ready_i.value = err_ready
 
         await ReadOnly()
@@ -258,17 +260,46 @@ async def run_traffic(dut, rng, cycles, model, init_delay, req_rate, srsp_rate, 
             model.errors_made += 1
             if model.err_count == 0:
                 model.err_head = new_error
+            if model.err_count == ERR_COUNT_LIMIT:
+                model.errors_lost += 1
             model.err_count = min(model.err_count + 1, ERR_COUNT_LIMIT)
 
 
 async def drain(dut, rng, model):
     """Pop everything, then check that every credit has come back."""
-    await run_traffic(dut, rng, 60, model, 0, 0.0, 0.0, 1.0, 0.0)
+    await settle(dut, rng, model, err_ready_rate=0.6)
+    assert model.err_count == 0, "error reports left waiting"
+    assert model.errors_seen + model.errors_lost == model.errors_made, "error reports lost"
+
+
+async def settle(dut, rng, model, err_ready_rate):
+    await run_traffic(dut, rng, 60, model, 0, 0.0, 0.0, 1.0, 0.0, err_ready_rate)
     assert all(not queue for queue in model.queues) and not model.srsp
     assert model.req_credits == L2_REQ_CREDITS, f"req credits {model.req_credits}"
     assert model.srsp_credits == L2_SRSP_CREDITS, f"srsp credits {model.srsp_credits}"
     assert model.accepted == 0, "request pulses toward control do not match"
-    assert model.err_count == 0 and model.errors_seen == model.errors_made, "error reports lost"
+
+
+async def take_reports(dut, model, cycles):
+    """Hold the error ready high with the l1 and bank sides quiet, and return every report taken."""
+    reports = []
+    for _ in range(cycles):
+        await FallingEdge(dut.clk_i)
+        dut.l1_ing_req_valid_i.value = 0
+        dut.l1_ing_srsp_valid_i.value = 0
+        dut.bank_ing_req_pop_i.value = 0
+        dut.bank_ing_srsp_ready_i.value = 0
+        dut.ctrl_ing_err_ready_i.value = 1
+        await ReadOnly()
+        model.req_credits += int(dut.ing_l1_req_credit_o.value)
+        model.srsp_credits += int(dut.ing_l1_srsp_credit_o.value)
+        if int(dut.ing_ctrl_err_valid_o.value):
+            reports.append(vars(ERR_REPORT.unpack(int(dut.ing_ctrl_err_o.value))))
+    await FallingEdge(dut.clk_i)
+    dut.ctrl_ing_err_ready_i.value = 0
+    model.err_count = max(model.err_count - len(reports), 0)
+    model.errors_seen += len(reports)
+    return reports
 
 
 @cocotb.test()
@@ -333,4 +364,48 @@ async def reset_in_traffic(dut):
     await reset(dut)
     model = IngressModel(int(dut.PortId.value))
     await run_traffic(dut, rng, 400, model, 10, 0.8, 0.8, 0.5, 0.05)
+    await drain(dut, rng, model)
+
+
+@cocotb.test()
+async def protocol_log_overflow(dut):
+    """Reports past the fifteen that a port holds are lost, and the log takes new ones once read."""
+    rng = random.Random(23)
+    port = int(dut.PortId.value)
+    await reset(dut, first=True)
+    model = IngressModel(port)
+    await run_traffic(dut, rng, 30, model, 2, 0.0, 0.0, 0.0, 0.0, err_ready_rate=0.0)
+
+    # undefined opcodes back to back, the log never read
+    await run_traffic(dut, rng, 40, model, 0, 1.0, 0.0, 1.0, 1.0, err_ready_rate=0.0)
+    first = model.err_head
+    burst = model.errors_made
+    assert burst > ERR_COUNT_LIMIT, f"only {burst} protocol errors raised"
+    assert first["kind"] == ERR_PROTOCOL and first["word"] == port
+
+    # traffic behind the full log, with more errors that are lost
+    await run_traffic(dut, rng, 400, model, 0, 0.8, 0.8, 0.5, 0.05, err_ready_rate=0.0)
+    await settle(dut, rng, model, err_ready_rate=0.0)
+    assert model.errors_made > burst, "no error raised in traffic behind the full log"
+    assert model.err_head == first and model.err_count == ERR_COUNT_LIMIT
+    assert model.errors_lost == model.errors_made - ERR_COUNT_LIMIT
+    dut._log.info("%d protocol errors raised with the log unread, %d lost",
+                  model.errors_made, model.errors_lost)
+
+    # exactly the fifteen held, each with the line of the first
+    reports = await take_reports(dut, model, ERR_COUNT_LIMIT + 10)
+    assert len(reports) == ERR_COUNT_LIMIT, f"{len(reports)} reports taken of {model.errors_made} raised"
+    assert all(report == first for report in reports), "a held report lost the line of the first"
+
+    # a new burst after the reads is logged from its own first line
+    raised = model.errors_made
+    await run_traffic(dut, rng, 6, model, 0, 1.0, 0.0, 1.0, 1.0, err_ready_rate=0.0)
+    fresh = model.errors_made - raised
+    assert 0 < fresh < ERR_COUNT_LIMIT, f"{fresh} errors in the new burst"
+    assert model.err_head != first
+    second = model.err_head
+    await settle(dut, rng, model, err_ready_rate=0.0)
+    reports = await take_reports(dut, model, ERR_COUNT_LIMIT + 10)
+    assert len(reports) == fresh, f"{len(reports)} reports taken of {fresh} raised after the reads"
+    assert all(report == second for report in reports), "a new report lost the line of its first"
     await drain(dut, rng, model)

@@ -21,6 +21,19 @@ def test_port_ingress(port):
     )
 
 
+def test_port_ingress_error_log(monkeypatch):
+    monkeypatch.setenv("COCOTB_TEST_FILTER", r"\.protocol_log_overflow$")
+    run_sim(
+        toplevel="alq_port_ingress",
+        test_module="tb_port_ingress",
+        build_dir="build/top_unit/ingress_5",
+        sources=TOP_SOURCES,
+        parameters={"PortId": 5},
+        seed=36,
+        run_dir="build/top_unit/ingress_error_log",
+    )
+
+
 @pytest.mark.parametrize("depth", [12, 8, 2])
 def test_port_egress(depth):
     run_sim(
