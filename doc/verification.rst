@@ -1669,6 +1669,9 @@ compiled into a simulation.
    * - ``waiting_entry_is_chained``
      - An active entry that is not the head waits in the chained phase, and
        an entry in the chained phase holds its line
+   * - ``waiting_entry_stays_out``
+     - An entry chained behind another never asks to re-enter its pipe, and
+       a wake that asks to re-enter is at the head
    * - ``released_entry_holds_no_line``
      - An entry that is free, draining or waiting for its victim unlock no
        longer holds its line
@@ -1702,6 +1705,18 @@ compiled into a simulation.
    * - ``memory_read_within_bound``
      - A pending memory read is issued before as many reads of other entries
        are issued as the tracker has entries
+   * - ``pick_pointers_contiguous``
+     - The pointer of each round-robin pick (the re-entry pick of either pipe
+       and the memory read pick) marks a contiguous run of entries that ends
+       at the highest entry
+   * - ``reentry_wait_behind_pointer``, ``memory_read_wait_behind_pointer``
+     - For a waiting entry, the grants to other entries counted since it began
+       to wait plus the grants its pick can still make before its turn, its
+       own included, never exceed the number of entries
+   * - ``io_write_at_one_step``
+     - An I/O write waits for at most one of its ready flag, its write ready
+       on the port, its memory write flag and the memory write offer, and only
+       while in the data phase and not re-entering
    * - ``directory_owner_is_sole_sharer``
      - A directory entry written at P3 with an owner is valid and has the
        owner as its only sharer
@@ -1760,30 +1775,23 @@ is open and no snoop of it is unanswered.
      - smtbmc yices, k-induction
      - pass, unbounded
      - 10 s
-   * - ``alq_tracker:bmc``
+   * - ``alq_tracker:prove``
      - ``alq_tracker``, every tracker property
-     - abc bmc3
-     - pass, 10 cycles from reset
-     - 151 s
+     - smtbmc yices, k-induction
+     - pass, unbounded, depth 2
+     - 17 s
+   * - ``alq_tracker:accept_race``
+     - ``alq_tracker``, every tracker property, with the acceptance race below
+     - smtbmc yices, k-induction
+     - pass, unbounded, depth 2
+     - 14 s
    * - ``alq_tracker:cover``
      - ``alq_tracker``, a request chained behind the live tail of its line,
        the wake of a chained entry, an I/O write moved ahead of a wake, and a
-       reused entry, within the 10 cycles of the bounded run
+       reused entry, within 10 cycles
      - smtbmc yices
      - reached at steps 3, 5, 9 and 6 of the trace, reset in step 0
-     - 18 s
-   * - ``alq_tracker:accept_race``
-     - ``alq_tracker``, the acceptance race below, with
-       ``chained_entry_follows_active_same_line`` and ``woken_after_release``
-     - smtbmc yices
-     - pass, 10 cycles from reset
-     - 69 s
-   * - ``alq_tracker:read_hold``
-     - ``alq_tracker``, the read hold below, with
-       ``memory_read_within_bound``
-     - smtbmc yices
-     - pass, 14 cycles from reset
-     - 48 s
+     - 8 s
    * - ``alq_bank:bmc``
      - ``alq_bank``, every property of the three checkers, free request
        timing
@@ -1815,19 +1823,15 @@ is open and no snoop of it is unanswered.
      - smtbmc yices
      - reached at cycles 11, 19, 24, 35 and 36, reset in cycle 0, depth 40
      - 714 s, 686 s of processor time
-   * - ``alq_tracker:prove``, by hand
-     - ``alq_tracker``, every property but the two bounds
-     - abc pdr
-     - undecided after 15 minutes
-     -
 
-The two race runs were written for design faults that the proofs found, and
-both faults are fixed. Each run keeps only the properties that its race would
-break, so it reaches deeper than the main run, and the main run now leaves both
-races in. The bank tests ``io_write_accept_meets_chain`` and
+Two design faults were found by earlier bounded runs of the tracker, and
+both are fixed. The unbounded proof covers the read hold, because its harness
+already lets memory hold a read for any number of cycles. The acceptance race
+needs a wider harness, so ``alq_tracker:accept_race`` proves every property
+again under it. The bank tests ``io_write_accept_meets_chain`` and
 ``memory_reads_held`` make each case occur in simulation at both sizes.
 
-* ``accept_race``: an I/O write that found no way holds its line until memory
+* Acceptance race: an I/O write that found no way holds its line until memory
   accepts its write. A request of that line that reached P3 in the cycle of
   the acceptance saw the write as the live tail and chained onto it, and the
   write then released the line without waking it, which hung the line. The
@@ -1836,11 +1840,40 @@ races in. The bank tests ``io_write_accept_meets_chain`` and
   The run lets a write allocate with its memory write already pending, which
   reaches the acceptance in fewer cycles than a write that goes through its
   pass without a way.
-* ``read_hold``: the memory read arbiter moved on only when a read was
+* Read hold: the memory read arbiter moved on only when a read was
   accepted in the cycle it was first offered, so after a read that memory held
   and then took, the same entry could win again. A held read now stays the
   arbiter's only request until it is accepted, and the arbiter moves past it
   as past any other accepted read.
+
+Tracker invariants
+~~~~~~~~~~~~~~~~~~
+
+The tracker proof closes by k-induction at depth 2, because its properties and
+a few invariants proved with them exclude every unreachable state that could
+lead to a failure. The chain structure is stated by the properties themselves.
+A line has one head, a waiting entry is in the chained phase behind an active
+entry of its line that is older in the checker's rank record, so the links
+form no cycle, every linked entry has one successor, an entry behind another
+never asks to re-enter, and a free, draining or unlocking entry holds no line. The harness adds assertions that tie its model
+of the pipes and the I/O port to the tracker. An entry inside a pipe waits for
+nothing and is in one stage only, a pending re-entry matches the phase of its
+entry, an open snoop belongs to an entry in the snoop phase, and an I/O write
+is at one step of its ready and commit or of its memory write.
+
+Four further properties of ``alq_tracker_order_chk`` exclude the two kinds
+of unreachable state on which induction otherwise fails. In the first, the
+memory write offer and the write ready name the same I/O write. No run
+reaches it, because a write either has a way and waits for its commit or has
+none and goes to memory, and ``io_write_at_one_step`` with its harness
+counterpart excludes it. In the second, a wait counter holds a value that its
+pick cannot produce, such as three passes with the pointer just below the
+waiting entry, so that one more pass breaks the bound. An arbiter's pointer
+only moves toward a waiting entry, and ``reentry_wait_behind_pointer`` and
+``memory_read_wait_behind_pointer`` tie each counter to that pointer, resting
+on ``pick_pointers_contiguous``. The two bounds are therefore proved unbounded
+as well, and the tracker needs no bounded run, since a run of any depth under
+the same harness checks a subset of what ``alq_tracker:prove`` proves.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1858,7 +1891,9 @@ memory writes name entries in the phase that waits for them, never an entry
 inside a pipe. L1s acknowledge only grants, as the L1 obligations of the
 interface specification require. Memory may hold off a read for any number of
 cycles. Only the acceptance race run lets an I/O write allocate with its memory
-write already pending.
+write already pending, and never with its write ready as well. The decision
+sets the two flags in different passes, and ``io_write_ready_or_memory_write``
+in ``alq_tracker_chk`` checks the pipes' commands for it in every bank build.
 
 The decision harness drives ``alq_bank_decide`` with any operation, state row
 and resource state that the pipe can present: the ways of the row keep the
@@ -1921,14 +1956,9 @@ single case.
 Not proved
 ~~~~~~~~~~
 
-The tracker properties are bounded at 10 cycles from reset, and those of the
-two race runs at 10 and 14 cycles. The harness carries invariants that tie its
-model of the pipes and the I/O port to the tracker's state, checked as
-assertions in every run, but k-induction at depth 5 still fails on states of
-the I/O write registers that no run reaches, and PDR did not finish in 15
-minutes. The bounds on re-entry and memory reads are counted in grants to
-other entries. That a transaction frees its entry within a bound is not
-stated, because it depends on the L1s, memory and both pipes.
+The bounds on re-entry and memory reads are counted in grants to other
+entries. That a transaction frees its entry within a bound is not stated,
+because it depends on the L1s, memory and both pipes.
 
 The bank run ``alq_bank:bmc`` is bounded at 14 cycles from reset with free
 request timing. It uses abc bmc3 on the aiger model, which took a fraction of

@@ -289,6 +289,8 @@ module alq_tracker_env
         // the acceptance in fewer cycles than a real write without a way
 `ifndef ALQ_IO_ACCEPT_RACE
         assume (!cmd.io_mem_write);
+`else
+        assume (!(cmd.io_mem_write && cmd.io_ready));
 `endif
       end
 
@@ -325,6 +327,18 @@ module alq_tracker_env
     end
   end
 
+  // the tracker's own steps of an i/o write, and those that the harness records
+  logic [Trackers-1:0][2:0] io_step;
+
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_io_step
+    assign io_step[entry] = {
+      io_ready_q[entry] || ready_shown[entry] || io_mem_q[entry]
+          || (trk_data_io_wr_valid_o && trk_data_io_wr_o.tag == EntryW'(entry)),
+      ready_shown_q[entry],
+      io_write_sent_q[entry]
+    };
+  end
+
   // induction helpers: an issued entry is live, waits for nothing and is in one stage only
   always_comb begin
     if (started_q) begin
@@ -341,41 +355,20 @@ module alq_tracker_env
         end
         if (reenter_q[entry]) begin
           assert (phase_q[entry] == phase_of(kind_q[entry]));
-          assert (kind_q[entry] != KindWake || head_q[entry]);
         end
         if (phase_q[entry] == PhaseChained && !head_q[entry]) begin
-          assert (!reenter_q[entry] && !in_pipe[entry]);
+          assert (!in_pipe[entry]);
         end
         if (snoop_open_q[entry]) begin
           assert (phase_q[entry] == PhaseSnoop && !reenter_q[entry] && !in_pipe[entry]
                   && !snoop_done_q[entry]);
         end
-        if (io_ready_q[entry] || (bank_io_ready_valid_o && bank_io_ready_o.entry == EntryW'(entry)))
-        begin
-          assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
-                  && !in_pipe[entry] && !io_write_sent_q[entry] && !ready_shown_q[entry]
-                  && !io_mem_q[entry]);
-        end
-        if (io_ready_q[entry]) begin
-          assert (!(bank_io_ready_valid_o && bank_io_ready_o.entry == EntryW'(entry)));
-        end
-        if (ready_shown_q[entry]) begin
-          assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
-                  && !in_pipe[entry] && !io_write_sent_q[entry]);
-        end
-        if (trk_data_io_wr_valid_o && trk_data_io_wr_o.tag == EntryW'(entry)) begin
-          assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
-                  && !in_pipe[entry] && !io_write_sent_q[entry] && !ready_shown_q[entry]);
-        end
-        if (io_mem_q[entry]) begin
-          assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
-                  && !in_pipe[entry] && !io_write_sent_q[entry] && !ready_shown_q[entry]
-                  && !(trk_data_io_wr_valid_o && trk_data_io_wr_o.tag == EntryW'(entry)));
-        end
-        if (io_write_sent_q[entry]) begin
+        // an i/o write is at one step of its ready and commit or of its memory write
+        if (io_step[entry] != '0) begin
           assert (phase_q[entry] == PhaseWbData && io_write_q[entry] && !reenter_q[entry]
                   && !in_pipe[entry]);
         end
+        assert ((io_step[entry] & (io_step[entry] - 1'b1)) == '0);
         if (phase_q[entry] == PhaseSnoop && (reenter_q[entry] || in_pipe[entry])) begin
           assert (!snoop_done_q[entry]);
         end

@@ -6,10 +6,9 @@ EQY ?= eqy
 # proofs, each as file or file:task of the .sby files in this folder
 FORMAL_TASKS ?= \
 	alq_bank_decide \
-	alq_tracker:bmc \
-	alq_tracker:cover \
+	alq_tracker:prove \
 	alq_tracker:accept_race \
-	alq_tracker:read_hold \
+	alq_tracker:cover \
 	alq_bank:bmc \
 	alq_bank:one_line
 

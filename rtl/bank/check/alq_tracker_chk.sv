@@ -87,6 +87,17 @@ module alq_tracker_chk
   drain_on_own_subbank :
   assert property (@(posedge clk_i) disable iff (idle) drain_foreign == '0);
 
+  // an i/o write either waits for its commit or writes memory without a way
+  logic [NumPipes-1:0] io_write_twofold;
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_io_write
+    assign io_write_twofold[pipe] = pipe_trk_cmd_i[pipe].valid && pipe_trk_cmd_i[pipe].io_ready
+        && pipe_trk_cmd_i[pipe].io_mem_write;
+  end
+
+  io_write_ready_or_memory_write :
+  assert property (@(posedge clk_i) disable iff (idle) io_write_twofold == '0);
+
   free_only_valid_entries :
   assert property (@(posedge clk_i) disable iff (idle) (freed & ~valid) == '0);
 

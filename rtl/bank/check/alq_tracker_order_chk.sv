@@ -22,6 +22,7 @@ module alq_tracker_order_chk
     input line_addr_t [Trackers-1:0] line_q,
     input logic [Trackers-1:0] release_line,
     input logic [Trackers-1:0] reenter_q,
+    input op_kind_e [Trackers-1:0] kind_q,
     input logic [Trackers-1:0] eligible,
     input logic [NumPipes-1:0][Trackers-1:0] pick,
     input logic [NumPipes-1:0] pipe_trk_take_i,
@@ -29,7 +30,20 @@ module alq_tracker_order_chk
     input logic [Trackers-1:0] mem_read_q,
     input logic [Trackers-1:0] read_pick,
     input logic bank_mem_rd_valid_o,
-    input logic mem_bank_rd_ready_i
+    input logic mem_bank_rd_ready_i,
+
+    // round-robin pointers of the re-entry and memory read picks
+    input logic [NumPipes-1:0][Trackers-1:0] pick_above_q,
+    input logic [Trackers-1:0] read_above_q,
+
+    // i/o writes
+    input bank_op_e [Trackers-1:0] opcode_q,
+    input logic [Trackers-1:0] io_ready_q,
+    input logic [Trackers-1:0] io_mem_q,
+    input logic bank_io_ready_valid_o,
+    input logic [EntryW-1:0] bank_io_ready_entry,
+    input logic trk_data_io_wr_valid_o,
+    input logic [EntryW-1:0] trk_data_io_wr_tag
 );
 
   logic idle;
@@ -202,6 +216,65 @@ module alq_tracker_order_chk
     end
   end
 
+  // A waiting entry is passed only by grants that move its pick's pointer toward it, so its
+  // count of passes and the grants left before its turn never add up to more than the entries.
+  function automatic int unsigned grants_to_reach(logic [Trackers-1:0] above, int unsigned entry);
+    int unsigned grants;
+    grants = 0;
+    for (int unsigned other = 0; other < Trackers; other++) begin
+      if (above[other] && (other <= entry || !above[entry])) begin
+        grants = grants + 1;
+      end
+      if (!above[entry] && other <= entry) begin
+        grants = grants + 1;
+      end
+    end
+    return grants;
+  endfunction
+
+  logic pointer_split;
+  logic [Trackers-1:0] pick_wait_ahead;
+  logic [Trackers-1:0] read_wait_ahead;
+
+  always_comb begin
+    pointer_split = 1'b0;
+    for (int unsigned position = 0; position + 1 < Trackers; position++) begin
+      if (read_above_q[position] && !read_above_q[position+1]) begin
+        pointer_split = 1'b1;
+      end
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        if (pick_above_q[pipe][position] && !pick_above_q[pipe][position+1]) begin
+          pointer_split = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_wait_turn
+    assign pick_wait_ahead[entry] = eligible[entry] && 32'(pick_wait_q[entry]) + grants_to_reach(
+        pick_above_q[line_q[entry][2]], entry
+    ) > Trackers;
+    assign read_wait_ahead[entry] = mem_read_q[entry] && 32'(read_wait_q[entry]) + grants_to_reach(
+        read_above_q, entry
+    ) > Trackers;
+  end
+
+  // an i/o write waits for one thing at a time, in the phase of its data
+  logic [Trackers-1:0] io_write_misplaced;
+
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_io_step
+    logic [3:0] step;
+
+    assign step = {
+      io_ready_q[entry],
+      bank_io_ready_valid_o && bank_io_ready_entry == EntryW'(entry),
+      io_mem_q[entry],
+      trk_data_io_wr_valid_o && trk_data_io_wr_tag == EntryW'(entry)
+    };
+    assign io_write_misplaced[entry] = (step & (step - 1'b1)) != '0 || (step != '0
+        && !(phase_q[entry] == PhaseWbData && opcode_q[entry] == OpIoWrite && !reenter_q[entry]));
+  end
+
   // successors of each entry
   logic [Trackers-1:0][CountW-1:0] successors;
 
@@ -218,6 +291,7 @@ module alq_tracker_order_chk
   logic order_not_strict;
   logic released_holder;
   logic waiter_not_chained;
+  logic waiter_reenters;
   logic successor_count;
   logic two_heads;
   logic chain_broken;
@@ -247,6 +321,7 @@ module alq_tracker_order_chk
   always_comb begin
     released_holder = 1'b0;
     waiter_not_chained = 1'b0;
+    waiter_reenters = 1'b0;
     successor_count = 1'b0;
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
       if (active_q[entry] && phase_q[entry] inside {PhaseFree, PhaseDrain, PhaseUnlock}) begin
@@ -255,6 +330,10 @@ module alq_tracker_order_chk
       if ((phase_q[entry] == PhaseChained && !active_q[entry])
           || (active_q[entry] && !head_q[entry] && phase_q[entry] != PhaseChained)) begin
         waiter_not_chained = 1'b1;
+      end
+      if (reenter_q[entry] && (chained[entry] || (kind_q[entry] == KindWake && !head_q[entry])))
+      begin
+        waiter_reenters = 1'b1;
       end
       if (active_q[entry] && successors[entry] != CountW'(has_next_q[entry])) begin
         successor_count = 1'b1;
@@ -324,6 +403,9 @@ module alq_tracker_order_chk
   waiting_entry_is_chained :
   assert property (@(posedge clk_i) disable iff (idle) !waiter_not_chained);
 
+  waiting_entry_stays_out :
+  assert property (@(posedge clk_i) disable iff (idle) !waiter_reenters);
+
   one_successor_per_linked_entry :
   assert property (@(posedge clk_i) disable iff (idle) !successor_count);
 
@@ -362,12 +444,25 @@ module alq_tracker_order_chk
 
   memory_read_within_bound :
   assert property (@(posedge clk_i) disable iff (idle) !read_starved);
+
+  pick_pointers_contiguous :
+  assert property (@(posedge clk_i) disable iff (idle) !pointer_split);
+
+  reentry_wait_behind_pointer :
+  assert property (@(posedge clk_i) disable iff (idle) pick_wait_ahead == '0);
+
+  memory_read_wait_behind_pointer :
+  assert property (@(posedge clk_i) disable iff (idle) read_wait_ahead == '0);
+
+  io_write_at_one_step :
+  assert property (@(posedge clk_i) disable iff (idle) io_write_misplaced == '0);
 `else
   always_comb begin
     if (!idle) begin
       released_entry_holds_no_line : assert (!released_holder);
       arrival_order_is_strict : assert (!order_not_strict);
       waiting_entry_is_chained : assert (!waiter_not_chained);
+      waiting_entry_stays_out : assert (!waiter_reenters);
       one_successor_per_linked_entry : assert (!successor_count);
       one_head_per_line : assert (!two_heads);
       chained_entry_follows_active_same_line : assert (!chain_broken);
@@ -381,6 +476,10 @@ module alq_tracker_order_chk
       woken_after_release : assert (!wake_missed);
       reentry_within_bound : assert (!pick_starved);
       memory_read_within_bound : assert (!read_starved);
+      pick_pointers_contiguous : assert (!pointer_split);
+      reentry_wait_behind_pointer : assert (pick_wait_ahead == '0);
+      memory_read_wait_behind_pointer : assert (read_wait_ahead == '0);
+      io_write_at_one_step : assert (io_write_misplaced == '0);
     end
   end
 `endif
@@ -390,27 +489,37 @@ endmodule
 bind alq_tracker alq_tracker_order_chk #(
     .Trackers(Trackers)
 ) u_alq_tracker_order_chk (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .pipe_trk_cmd_i     (pipe_trk_cmd_i),
-    .trk_alloc_valid_o  (trk_alloc_valid_o),
-    .trk_alloc_entry_o  (trk_alloc_entry_o),
-    .valid              (valid),
-    .freed              (freed),
-    .phase_q            (phase_q),
-    .active_q           (active_q),
-    .head_q             (head_q),
-    .has_next_q         (has_next_q),
-    .prev_q             (prev_q),
-    .line_q             (line_q),
-    .release_line       (release_line),
-    .reenter_q          (reenter_q),
-    .eligible           (eligible),
-    .pick               (pick),
-    .pipe_trk_take_i    (pipe_trk_take_i),
-    .bypass_hit         (bypass_hit),
-    .mem_read_q         (mem_read_q),
-    .read_pick          (read_pick),
-    .bank_mem_rd_valid_o(bank_mem_rd_valid_o),
-    .mem_bank_rd_ready_i(mem_bank_rd_ready_i)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .pipe_trk_cmd_i        (pipe_trk_cmd_i),
+    .trk_alloc_valid_o     (trk_alloc_valid_o),
+    .trk_alloc_entry_o     (trk_alloc_entry_o),
+    .valid                 (valid),
+    .freed                 (freed),
+    .phase_q               (phase_q),
+    .active_q              (active_q),
+    .head_q                (head_q),
+    .has_next_q            (has_next_q),
+    .prev_q                (prev_q),
+    .line_q                (line_q),
+    .release_line          (release_line),
+    .reenter_q             (reenter_q),
+    .kind_q                (kind_q),
+    .eligible              (eligible),
+    .pick                  (pick),
+    .pipe_trk_take_i       (pipe_trk_take_i),
+    .bypass_hit            (bypass_hit),
+    .mem_read_q            (mem_read_q),
+    .read_pick             (read_pick),
+    .bank_mem_rd_valid_o   (bank_mem_rd_valid_o),
+    .mem_bank_rd_ready_i   (mem_bank_rd_ready_i),
+    .pick_above_q          ({u_pick.g_pick[1].u_pick.above_q, u_pick.g_pick[0].u_pick.above_q}),
+    .read_above_q          (u_read.u_read_pick.above_q),
+    .opcode_q              (opcode_q),
+    .io_ready_q            (u_io.io_ready_q),
+    .io_mem_q              (u_io.io_mem_q),
+    .bank_io_ready_valid_o (bank_io_ready_valid_o),
+    .bank_io_ready_entry   (bank_io_ready_o.entry),
+    .trk_data_io_wr_valid_o(trk_data_io_wr_valid_o),
+    .trk_data_io_wr_tag    (trk_data_io_wr_o.tag)
 );

@@ -155,7 +155,7 @@ requirements.
 | Message model, one L1 with one request, I/O writes on two AXI IDs, a flag never read ahead of its data | completes | 2,151,383 states, no error | `make model` |
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
-| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2 (17 s), and again with an I/O write allocated with its memory write pending (14 s); a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 19), grant (24), snoop (35) and its answer (36) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`); cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover`, outside CI |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 | Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,816 of 3,820) and 99.8% of branch arms (3,801 of 3,810), every bin hit but the two listed gaps | `make coverage` |
@@ -219,7 +219,6 @@ path now runs from the registered free count to the tracker command.
 | The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The proof of row 31 was redone for the I/O send queue and passes by k-induction. |
 | The whole-bank answer checker runs only in the bank tests | `alq_bank_answer_chk` is bound in `dv/tests/bank` and in the whole-bank proof, not in the bank unit or top-level builds. |
-| The tracker proof is bounded at 10 cycles | k-induction of the tracker does not close and PDR did not finish in 15 minutes. Its cover run reaches a chained request at step 3 and its wake at step 5. |
 | The whole-bank proof with free lines reaches no fill, grant or snoop | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads. `alq_bank:one_line` checks 40 cycles, past the first snoop answer, but only with both ports on line 0, so it chooses no victim. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) shows no failure in its first 29 cycles and was stopped there, because each further cycle took several minutes of solver time. Its earlier failure at cycle 24 came from the proof script, which had folded the answer checker's watched line into separate unknowns. |
 | The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
 | Some directed checks are looser than their case | `atomic_backlog_fairness` measures at most 2 later atomics ahead of a probe against the bound of 188 older requests, so it does not exercise the bound itself. The bank testbench's drain can return before a WriteBack's install pass re-enters the pipe, which can move a request timed just after it (`writeback_ahead_keeps_free_way` waits 20 cycles for this reason). The counter sweep of `counters_replay_behind_line_operation` places two offsets at the same gap and never sends a load that reaches the pipe in the same cycle as the clean. The bank part testbenches have no reset in traffic. |
