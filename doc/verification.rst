@@ -1779,19 +1779,19 @@ is open and no snoop of it is unanswered.
      - ``alq_tracker``, every tracker property
      - smtbmc yices, k-induction
      - pass, unbounded, depth 2
-     - 17 s
+     - 12 s
    * - ``alq_tracker:accept_race``
      - ``alq_tracker``, every tracker property, with the acceptance race below
      - smtbmc yices, k-induction
      - pass, unbounded, depth 2
-     - 14 s
+     - 10 s
    * - ``alq_tracker:cover``
      - ``alq_tracker``, a request chained behind the live tail of its line,
        the wake of a chained entry, an I/O write moved ahead of a wake, and a
        reused entry, within 10 cycles
      - smtbmc yices
      - reached at steps 3, 5, 9 and 6 of the trace, reset in step 0
-     - 8 s
+     - 6 s
    * - ``alq_bank:bmc``
      - ``alq_bank``, every property of the three checkers, free request
        timing
