@@ -2014,6 +2014,52 @@ lines and reset under traffic are not driven in any proof.
 The mutant equivalence proofs of rows 12 (eqy) and 31 (SymbiYosys) of the
 mutant table run with ``make formal-mutants``, outside ``make formal``.
 
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults, each
+with the test that must catch it. ``make mutants`` applies every row to a
+copy of the repository and runs the row's test there, and ``make
+mutants-ci`` does the same for the rows marked for CI. Rows 49 to 76 were
+placed by hand in the
+bank units that had none (the arbiter and its intake, the snoop engine, the
+tracker's offer, pick, read and bypass parts, P3 and the lookup) and in the
+head fifo, at the logic their tests are meant to catch: age and turn order,
+the full bounds, wakes, reset values, the merge window of the state rows
+and the victim refill match. A row is marked for CI only when a unit test
+that runs in about a minute kills it.
+
+Two tests were written for these rows. ``test_alq_fifo_head`` drives the
+head fifo against a queue model with two resets in mid-traffic and counts
+each refill case. ``test_tracker_bypass`` chains a read and an I/O write
+behind a head in Ack, reposts the woken read without a way, and checks the
+tail shown to the pipe, with and without a request behind the write. Row 70
+survived ``test_bank_io`` (``io_write_passes_way_wait``), because in that
+case no request of the line reaches P3 in the cycle after the bypass.
+
+.. list-table:: Mutant rows
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - State
+     - Rows
+     - In CI
+   * - Killed
+     - 70
+     - 64
+   * - Equivalent
+     - 3
+     - 3
+   * - Waived
+     - 1
+     - 1
+   * - Survived
+     - 0
+     - 0
+   * - Total
+     - 74
+     - 68
+
 Design review findings
 ----------------------
 
