@@ -2021,13 +2021,14 @@ The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults, each
 with the test that must catch it. ``make mutants`` applies every row to a
 copy of the repository and runs the row's test there, and ``make
 mutants-ci`` does the same for the rows marked for CI. Rows 49 to 76 were
-placed by hand in the
-bank units that had none (the arbiter and its intake, the snoop engine, the
-tracker's offer, pick, read and bypass parts, P3 and the lookup) and in the
-head fifo, at the logic their tests are meant to catch: age and turn order,
-the full bounds, wakes, reset values, the merge window of the state rows
-and the victim refill match. A row is marked for CI only when a unit test
-that runs in about a minute kills it.
+placed by hand in the bank units that had none (the arbiter and its intake,
+the snoop engine, the tracker's offer, pick, read and bypass parts, P3 and
+the lookup) and in the head fifo, at the logic their tests are meant to
+catch: age and turn order, the full bounds, wakes, reset values, the merge
+window of the state rows and the victim refill match. Of these, rows 49 to
+70 are killed by unit tests that run in under a minute and are marked
+for CI. Rows 71 to 76 are killed only by whole-bank tests, which take
+several minutes, and run with ``make mutants`` alone.
 
 Two tests were written for these rows. ``test_alq_fifo_head`` drives the
 head fifo against a queue model with two resets in mid-traffic and counts
@@ -2045,20 +2046,23 @@ case no request of the line reaches P3 in the cycle after the bypass.
      - Rows
      - In CI
    * - Killed
-     - 70
-     - 64
+     - 93
+     - 77
    * - Equivalent
      - 3
      - 3
    * - Waived
      - 1
      - 1
+   * - Retired
+     - 1
+     - 0
    * - Survived
      - 0
      - 0
    * - Total
-     - 74
-     - 68
+     - 98
+     - 81
 
 Design review findings
 ----------------------

@@ -98,10 +98,10 @@ and 31, `make model` runs the rumur models of the protocol (the message
 model in seven configurations and the pipeline model), `make model-full` the
 longer message-model runs, `make profile` the use case 1 latency breakdown and
 the use case 2 tracker life on a build with the internal queues visible, and
-`make mutants` every mutant. The mutant table has 74 rows: 70 killed, 3
-equivalent and 1 waived. `make mutants-ci` runs the 64 killed rows marked
-for CI, and the six rows that only whole-bank tests kill run with `make
-mutants`.
+`make mutants` every mutant. The mutant table has 98 rows: 93 killed, 3
+equivalent, 1 waived and 1 retired. `make mutants-ci` runs the 77 killed
+rows marked for CI, and `make mutants` also the 16 killed rows left out of
+CI.
 
 `make synth` synthesizes and times the units one by one on ASAP7 with the
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
