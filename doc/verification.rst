@@ -2030,7 +2030,21 @@ window of the state rows and the victim refill match. Of these, rows 49 to
 for CI. Rows 71 to 76 are killed only by whole-bank tests, which take
 several minutes, and run with ``make mutants`` alone.
 
-Two tests were written for these rows. ``test_alq_fifo_head`` drives the
+Rows 80 to 101 were placed by hand the same way in the top's units: the I/O
+port's ID chain, line buffer, output register and read and write halves, the
+control counters and error log, the memory interface's error responses and
+the port queues' age order and full bounds. The I/O port rows stay out of CI,
+because each rebuilds the I/O port model. Row 89 is killed by
+``b_queue_full`` and row 100 by ``protocol_log_overflow``, which were
+written for them. These hand-placed rows come on top of the rows drawn by
+``dv/mutants/draw.sh``, which remain the random sample of the units.
+
+Row 30 is retired. Its line belonged to the read half's burst walker, which
+was replaced by per-line records when R bursts of different IDs came to
+interleave, and row 48 was drawn in its place. Row 32 moved from the operand
+field, which left the I/O request, to the atomic slot field that replaced it.
+
+Two tests were written for rows 49 to 76. ``test_alq_fifo_head`` drives the
 head fifo against a queue model with two resets in mid-traffic and counts
 each refill case. ``test_tracker_bypass`` chains a read and an I/O write
 behind a head in Ack, reposts the woken read without a way, and checks the
