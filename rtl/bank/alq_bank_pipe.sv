@@ -122,6 +122,11 @@ module alq_bank_pipe
   logic issue_valid;
   pipe_op_t issue_op;
   logic maint_turn_q;
+  logic maint_queue_ready;
+  logic maint_head_valid;
+  maint_op_t maint_head_op;
+  logic maint_pop;
+  logic [1:0] maint_queue_count;
   bank_req_t maint_issue_req;
   line_addr_t p2_line;
   pipe_op_t p2_op_next;
@@ -188,12 +193,32 @@ module alq_bank_pipe
   logic [RowBits-1:0] ahead_hold_row_q;
   logic [WayBits-1:0] ahead_hold_way_q;
 
+  // The maintenance port takes into a two-entry queue whose room comes from its count
+  // register, so the take does not wait on the issue choice below. The pipe issues from the
+  // queue's head.
+  assign pipe_maint_take_o = maint_pipe_valid_i && maint_queue_ready;
+
+  alq_fifo_head #(
+      .DEPTH(2),
+      .WIDTH($bits(maint_op_t))
+  ) u_maint_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(maint_pipe_valid_i),
+      .push_ready_o(maint_queue_ready),
+      .push_data_i (maint_pipe_op_i),
+      .pop_valid_o (maint_head_valid),
+      .pop_ready_i (maint_pop),
+      .pop_data_o  (maint_head_op),
+      .count_o     (maint_queue_count)
+  );
+
   // issue, completions first
   assign can_issue = init_done && !tag_write_q && issue_allow_i;
   assign pipe_trk_take_o = can_issue && trk_pipe_valid_i;
   assign pipe_arb_take_o = can_issue && !trk_pipe_valid_i && arb_pipe_valid_i
-      && (!maint_pipe_valid_i || !maint_turn_q);
-  assign issue_valid = pipe_trk_take_o || pipe_maint_take_o || pipe_arb_take_o;
+      && (!maint_head_valid || !maint_turn_q);
+  assign issue_valid = pipe_trk_take_o || maint_pop || pipe_arb_take_o;
 
   always_comb begin
     issue_op = trk_pipe_op_i;
@@ -201,31 +226,31 @@ module alq_bank_pipe
       issue_op = '0;
       issue_op.kind = KindRequest;
       issue_op.req = arb_pipe_req_i;
-      if (pipe_maint_take_o) begin
+      if (maint_pop) begin
         issue_op.req = maint_issue_req;
-        issue_op.way_valid = maint_pipe_op_i.by_way;
-        issue_op.way = maint_pipe_op_i.way;
+        issue_op.way_valid = maint_head_op.by_way;
+        issue_op.way = maint_head_op.way;
       end
     end
   end
 
   // maintenance and new requests in turn, after re-entries
-  assign pipe_maint_take_o = can_issue && !trk_pipe_valid_i && maint_pipe_valid_i
+  assign maint_pop = can_issue && !trk_pipe_valid_i && maint_head_valid
       && (maint_turn_q || !arb_pipe_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_turn_q <= 1'b0;
-    end else if (pipe_maint_take_o || pipe_arb_take_o) begin
+    end else if (maint_pop || pipe_arb_take_o) begin
       maint_turn_q <= pipe_arb_take_o;
     end
   end
 
   always_comb begin
     maint_issue_req = '0;
-    maint_issue_req.opcode = maint_pipe_op_i.opcode;
+    maint_issue_req.opcode = maint_head_op.opcode;
     maint_issue_req.src = SrcMaint;
-    maint_issue_req.line = maint_pipe_op_i.line;
+    maint_issue_req.line = maint_head_op.line;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -557,6 +582,6 @@ module alq_bank_pipe
   end
 
   logic unused;
-  assign unused = ^{data_pipe_credit_i, amo_stored_valid_unused, trk_release_i};
+  assign unused = ^{data_pipe_credit_i, amo_stored_valid_unused, trk_release_i, maint_queue_count};
 
 endmodule

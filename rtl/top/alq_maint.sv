@@ -35,9 +35,10 @@ module alq_maint
     input mem_wr_done_t [Banks-1:0] mem_maint_wr_done_i
 );
 
-  // a result arrives five cycles after its take and is counted out a cycle later, so six
-  // operations in a pipe or waiting for reissue keep a lane issuing every cycle
-  localparam int unsigned LaneDepth = 6;
+  // An operation waits at least a cycle in the bank's queue, so its result arrives six or
+  // more cycles after the take and is counted out a cycle later. Seven operations keep a lane
+  // issuing every cycle, and the eighth covers a cycle lost to the other source of the pipe.
+  localparam int unsigned LaneDepth = 8;
   localparam int unsigned CountW = $clog2(LaneDepth + 1);
   localparam int unsigned Backoff = 8;
   localparam int unsigned BackoffW = $clog2(Backoff + 1);

@@ -18,6 +18,10 @@ module alq_bank_pipe_chk
     input logic pipe_arb_replay_valid_o,
     input logic pipe_trk_take_o,
     input logic trk_pipe_valid_i,
+    input logic pipe_arb_take_o,
+    input logic arb_pipe_valid_i,
+    input logic maint_head_valid,
+    input logic maint_pop,
     input logic [Trackers-1:0] p3_tail_match_q,
     input logic p3_tail_release_q,
     input logic [Trackers-1:0] trk_release_i,
@@ -77,6 +81,19 @@ module alq_bank_pipe_chk
   completion_first :
   assert property (@(posedge clk_i) disable iff (idle) pipe_trk_take_o |-> trk_pipe_valid_i);
 
+  // line operations from the queue's head and new requests in turn, each issue passing the
+  // turn to the other source while it waits
+  request_then_operation :
+  assert property (@(posedge clk_i) disable iff (idle)
+      pipe_arb_take_o && maint_head_valid |=> !pipe_arb_take_o);
+
+  operation_then_request :
+  assert property (@(posedge clk_i) disable iff (idle)
+      maint_pop |=> !maint_pop || !arb_pipe_valid_i);
+
+  operation_from_head :
+  assert property (@(posedge clk_i) disable iff (idle) maint_pop |-> maint_head_valid);
+
   // the tail's release is picked by this match, so a line has one tail at most
   one_tail_per_line :
   assert property (@(posedge clk_i) disable iff (idle) p3_valid_q |-> $onehot0(p3_tail_match_q));
@@ -115,6 +132,10 @@ bind alq_bank_pipe alq_bank_pipe_chk #(
     .pipe_arb_replay_valid_o(pipe_arb_replay_valid_o),
     .pipe_trk_take_o        (pipe_trk_take_o),
     .trk_pipe_valid_i       (trk_pipe_valid_i),
+    .pipe_arb_take_o        (pipe_arb_take_o),
+    .arb_pipe_valid_i       (arb_pipe_valid_i),
+    .maint_head_valid       (maint_head_valid),
+    .maint_pop              (maint_pop),
     .p3_tail_match_q        (p3_tail_match_q),
     .p3_tail_release_q      (p3_tail_release_q),
     .trk_release_i          (trk_release_i),
