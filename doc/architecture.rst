@@ -150,7 +150,8 @@ replay slots of the same age. A replay slot is a candidate only once it is
 eligible (see Replay below). The grant pops the intake head.
 
 In the issue cycle the pipe takes a tracker re-entry if one is offered and
-otherwise the arbiter's choice. It issues nothing while the state walk runs,
+otherwise the arbiter's choice or the head of its maintenance queue, which
+take turns when both are offered (see Maintenance). It issues nothing while the state walk runs,
 in the cycle after a miss at P3 (that cycle writes the tag array), or
 while the pipe's rsp queue and the operations in the pipe together fill the
 sixteen rsp entries, because every operation in flight may add one rsp message.
@@ -1133,17 +1134,32 @@ into line operations. An operation by address goes to the pipe of its line in
 its bank. An operation by set and way, or each step of a whole-cache walk,
 goes to the pipe of its set and carries the set in its line field and the way
 in its way field. The walk runs a counter per bank over sets and ways and
-offers each pipe one operation a cycle. A pipe issues re-entries first. When
-a maintenance operation and a new request are both offered, the pipe issues
-them in turn, so that traffic keeps half of the pipe during a walk and a
-request at the head of its queue waits at most one slot per older request.
+offers each pipe one operation a cycle.
+
+Each pipe takes the operations into a two-entry queue with a head register
+(``alq_fifo_head``). The take is the engine's valid ANDed with the room of
+the queue, which is decoded from the queue's count register, so the take
+does not wait for the pipe's issue choice. An operation taken in cycle t is
+at the head from t+1, and the pipe issues from the head. A pipe issues
+re-entries first. When the queue head and a new request are both offered,
+the pipe issues them in turn, so that traffic keeps half of the pipe during
+a walk and a request at the head of its queue waits at most one slot per
+older request. The turn passes when the pipe issues the head and pops the
+queue, not at the take, so a queue that fills while requests are issued
+does not change the alternation.
+
 An operation that P3 cannot decide yet (same-set tag write, no tracker entry,
 no victim entry, full sub-bank queue) is returned to the engine. The bank
 registers the response of every operation, so the engine receives it a
-cycle after P3. The engine
-keeps up to six operations per pipe in flight or waiting for reissue, which
-covers the six cycles from a take to the count of its result, and holds a
-returned one for eight cycles while the walk goes on past it.
+cycle after P3. An operation taken at t is issued at t+1 at the earliest,
+its response arrives at t+6, and the engine counts it out at t+7. A lane
+that takes an operation every cycle therefore holds seven that have not
+been counted out. The engine keeps up to eight operations per pipe taken
+and not yet decided, which includes those in the queue, in the pipe and
+waiting for reissue (``LaneDepth``), so one is spare. It holds a returned
+operation for eight cycles while the walk goes on past it. The retry FIFO
+has eight entries, and the lane count and the retry count are four bits
+wide.
 
 At P2 an operation by set and way takes its line address from the tag of its
 way, and from then on it is an operation by address on that line. A request
@@ -2071,7 +2087,9 @@ and the bank arbiter), and they are in the state class, which leaves it
 250 ps from a head at its input to its pop. The decoded class would leave
 150 ps, and the pop of a port, which tests the head's opcode for an atomic,
 took 168 ps from the head to the output in the arbiter's run under it. The
-maintenance take has 400 ps from the engine's valid.
+maintenance take has 400 ps from the engine's valid. It stays in the
+handshake class, because it is the valid ANDed with the room of the bank's
+maintenance queue, which comes from flops (see Maintenance).
 
 For hold, no output may change earlier than 100 ps after the clock edge and
 every input is assumed to change no earlier. This stands for the clock

@@ -13,7 +13,8 @@ draining tracker entry at its sub-bank credit. Findings D9 and D10 come from
 the review of the bank intake FIFOs and the ingress head registers, and
 finding D11 from the review of the registered memory read, snoop and
 maintenance response outputs of the bank. Finding D12 comes from the review
-of the fix of S4. The model runs named here are those of
+of the fix of S4, and D13 from the review of the queue at the bank's
+maintenance port, which found no fault. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -418,3 +419,22 @@ and must fail with the counterexample whose length is given there.
        that holds the way. A full-line I/O write that misses without a way
        is released without one, so a wake behind it takes no way either.
      - ``dv/tests/bank`` ``back_invalidate_meets_confined_miss``
+   * - D13
+     - No failing case was found for the two-entry queue that each pipe puts
+       at the maintenance port with the engine's lanes eight deep. The review
+       named three points that the build must keep. The turn between line
+       operations and new requests, and the priority of re-entries, act on
+       the pipe's pop of the queue head and not on the take, so the
+       alternation holds under traffic. The lane count and the retry FIFO
+       count hold eight. The queue's count, from which the take's room is
+       decoded, is control state with reset.
+     - none
+     - None needed. The turn flop is updated by the pop, the lane count and
+       the retry count are four bits wide, and the queue's count and head
+       valid are reset.
+     - bank pipe checker assertions ``request_then_operation`` and
+       ``operation_then_request``, maintenance engine checker assertions
+       ``lane_within_depth`` and ``result_after_take``, ``dv/tests/ctrl``
+       ``walk_fills_every_lane``, ``dv/tests/top`` ``flush_under_traffic``,
+       ``line_operation_meets_load``, ``clean_operations_random_traffic`` and
+       ``flush_time_full_cache`` (clean flush one operation a cycle per lane)

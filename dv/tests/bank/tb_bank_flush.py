@@ -16,11 +16,11 @@ SUBBANKS = 8
 
 
 class WalkLanes(MaintLanes):
-    """The engine's lanes of one bank: a walk over the sets of each pipe, way by way, at most six
+    """The engine's lanes of one bank: a walk over the sets of each pipe, way by way, at most eight
     operations per pipe in flight or waiting, and a returned operation offered again first once
     eight cycles have passed without another return."""
 
-    DEPTH = 6
+    DEPTH = 8
     BACKOFF = 8
 
     def __init__(self, adapter):

@@ -13,8 +13,8 @@ CMD = PKG.maint_cmd_t
 CLEAN, INVALIDATE, CLEAN_INVAL = 12, 13, 14
 KIND_OPCODE = {1: CLEAN, 2: INVALIDATE, 3: CLEAN_INVAL}
 BY_ADDR, BY_SET_WAY, ALL = 0, 1, 2
-RESULT_DELAY = 5
-LANE_DEPTH = 6
+RESULT_DELAY = 6
+LANE_DEPTH = 8
 
 
 def bank_of(line):
@@ -25,7 +25,7 @@ def bank_of(line):
 
 
 class Banks:
-    """Lookup pipes as the engine sees them: a take when offered, a result five cycles later, some of
+    """Lookup pipes as the engine sees them: a take when offered, a result six cycles later, some of
     them returned for reissue, a busy flag that stays up for a while after some decisions, and after
     the drain for as long as the victim writes open at that moment."""
 
@@ -93,7 +93,7 @@ class Banks:
                     if self.rng.random() < 0.3:
                         bank = lane // PIPES
                         self.busy_until[bank] = max(self.busy_until[bank], self.cycle + self.rng.randint(1, 40))
-            # a lane holds at most six operations in the pipe or waiting for reissue
+            # a lane holds at most eight operations in the pipe or waiting for reissue
             for lane in range(self.lanes):
                 held = self.in_pipe[lane] + len(self.returned[lane])
                 self.most_held = max(self.most_held, held)

@@ -40,6 +40,39 @@ PIPES = 8
 CLEAN_FLUSH_BOUND = CAPACITY_LINES // PIPES * 5 // 4
 DIRTY_FLUSH_BOUND = CAPACITY_LINES * 5 // 4
 
+# In a clean flush each pipe issues the 4,096 ways of its sets one a cycle. A line that an L1 still
+# holds is snooped, and its resume and wake re-enter ahead of the walk, so the gaps between a lane's
+# issues may add two cycles per such line of the lane and 32 cycles besides.
+LANE_OPERATIONS = CAPACITY_LINES // PIPES
+HELD_LINE_SLOTS = 2
+ISSUE_GAP_SLACK = 32
+
+
+def lane_of(line):
+    return bank_of(line) * 2 + ((line >> 2) & 1)
+
+
+class LaneIssues:
+    """Line operations issued by each lookup pipe. The bank registers the result of every issued
+    operation exactly five cycles after its issue, so the result cycles are the issue cycles moved
+    by five."""
+
+    def __init__(self, env):
+        self.valid = env.dut.bank_maint_rsp_valid
+        self.retry = env.dut.bank_maint_retry
+        self.cycles = [[] for _ in range(PIPES)]
+        self.retries = [0] * PIPES
+
+    def sample(self, cycle):
+        valid = int(self.valid.value)
+        if not valid:
+            return
+        retry = int(self.retry.value)
+        for lane in range(PIPES):
+            if (valid >> lane) & 1:
+                self.cycles[lane].append(cycle)
+                self.retries[lane] += (retry >> lane) & 1
+
 
 async def run_flush(env, limit=400_000):
     """Start a flush and return its length in cycles, from the write to busy falling."""
@@ -257,7 +290,11 @@ async def flush_time_full_cache(dut):
 
     await fill(env, store=False)
     written = sum(model.write_bursts for model in env.axi)
+    held = Counter(lane_of(line) for l1 in env.l1s for line, _ in l1.lines())
+    issues = LaneIssues(env)
+    env.cycle_hooks.append(issues.sample)
     clean_cycles = await timed_command(env, FLUSH, 400_000)
+    env.cycle_hooks.remove(issues.sample)
     assert sum(model.write_bursts for model in env.axi) == written, "the flush of a clean cache wrote memory"
     await env.wait_idle()
     check_memory_image(env)
@@ -272,6 +309,20 @@ async def flush_time_full_cache(dut):
         print(text, flush=True)
     assert dirty_cycles <= DIRTY_FLUSH_BOUND, f"dirty flush took {dirty_cycles} cycles, bound {DIRTY_FLUSH_BOUND}"
     assert clean_cycles <= CLEAN_FLUSH_BOUND, f"clean flush took {clean_cycles} cycles, bound {CLEAN_FLUSH_BOUND}"
+
+    # one operation a cycle on every lane of the clean flush
+    for lane, cycles in enumerate(issues.cycles):
+        decided = len(cycles) - issues.retries[lane]
+        span = cycles[-1] - cycles[0] + 1 if cycles else 0
+        gaps = span - len(cycles)
+        allowed = HELD_LINE_SLOTS * held[lane] + ISSUE_GAP_SLACK
+        text = (f"figure: clean flush, lane {lane} issued {len(cycles)} operations ({issues.retries[lane]} returned) "
+                f"in {span} cycles, {gaps} cycles without one, {held[lane]} lines held in an L1 "
+                f"(allowed {allowed}) [make test]")
+        dut._log.info(text)
+        print(text, flush=True)
+        assert decided == LANE_OPERATIONS, f"lane {lane} decided {decided} operations, expected {LANE_OPERATIONS}"
+        assert gaps <= allowed, f"lane {lane} went {gaps} cycles without an operation in {span}, allowed {allowed}"
     await finish(env, limit=40_000)
 
 
