@@ -831,8 +831,6 @@ class MaintLanes:
         self.busy_seen = 0
         self.drained = True
         self.drain_now = False
-        self.requests_passed = [0] * PIPES
-        self.taken_over_requests = [0] * PIPES
 
     def _note_busy(self, taken, in_flight):
         # a step ends once the busy flag, takes and operations in flight have all been quiet
@@ -889,18 +887,10 @@ class MaintLanes:
         valid = adapter.written["maint_bank_valid_i"]
         if taken & ~valid:
             adapter.error(f"maintenance take {taken:#x} without an operation offered ({valid:#x})")
-        pops = adapter._read("bank_ing_req_pop_o")
-        heads = adapter.written.get("ing_bank_req_valid_i", 0)
         results = adapter._read("bank_maint_rsp_valid_o")
         retries = adapter._read("bank_maint_retry_o")
         returned = adapter._read("bank_maint_rsp_op_o") if results else 0
         for pipe in range(PIPES):
-            pipe_pops = any((pops >> (src * PIPES + pipe)) & 1 for src in range(adapter.sources))
-            pipe_heads = any((heads >> (src * PIPES + pipe)) & 1 for src in range(adapter.sources))
-            if (valid >> pipe) & 1 and not (taken >> pipe) & 1 and pipe_pops:
-                self.requests_passed[pipe] += 1
-            if (taken >> pipe) & 1 and pipe_heads:
-                self.taken_over_requests[pipe] += 1
             if (taken >> pipe) & 1 and self.queues[pipe]:
                 self.queues[pipe].popleft()
                 self.in_flight[pipe] += 1

@@ -1,6 +1,7 @@
 import inspect
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from tb.bank_env import BankEnv, prepare
 from tb.bank_pkg import PKG
@@ -296,12 +297,29 @@ async def maint_write_error(dut):
     await env.finish()
 
 
+async def watch_turns(dut, pipe, counts):
+    """Issues of the pipe while the other source waits. A line operation waits at the head of
+    the pipe's maintenance queue, and a new request as the arbiter's choice."""
+    unit = dut._id(f"g_pipe[{pipe}]", extended=False)._id("u_pipe", extended=False)
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        operation_waits = int(unit.maint_head_valid.value)
+        request_waits = int(unit.arb_pipe_valid_i.value)
+        if int(unit.pipe_arb_take_o.value) and operation_waits:
+            counts["passed"] += 1
+        if int(unit.maint_pop.value) and request_waits:
+            counts["taken"] += 1
+
+
 @cocotb.test()
 async def maint_alternates_with_requests(dut):
     """Line operations and new requests offered to one pipe together are issued in turn."""
     env = await started(dut)
     lanes = env.adapter.maint
     pipe = 0
+    counts = {"passed": 0, "taken": 0}
+    cocotb.start_soon(watch_turns(dut, pipe, counts))
     sets = [index for index in range(env.adapter.sets) if index & 1 == pipe]
     owned = {port: [env.fresh_line(sets[(port + index) % len(sets)]) for index in range(2)]
              for port in range(env.adapter.ports)}
@@ -328,8 +346,8 @@ async def maint_alternates_with_requests(dut):
         await env.release(line)
 
     # both kinds must have been issued while the other kind was waiting at the same pipe
-    passed = lanes.requests_passed[pipe]
-    taken = lanes.taken_over_requests[pipe]
+    passed = counts["passed"]
+    taken = counts["taken"]
     dut._log.info(f"pipe {pipe}: {passed} requests issued past a waiting operation, "
                   f"{taken} operations issued past a waiting request")
     assert passed >= 16, f"only {passed} requests were issued while an operation waited"
