@@ -434,7 +434,8 @@ and must fail with the counterexample whose length is given there.
        valid are reset.
      - bank pipe checker assertions ``request_then_operation`` and
        ``operation_then_request``, maintenance engine checker assertions
-       ``lane_within_depth`` and ``result_after_take``, ``dv/tests/ctrl``
+       ``lane_within_depth`` and ``result_after_take``, ``dv/tests/bank``
+       ``maint_alternates_with_requests``, ``dv/tests/ctrl``
        ``walk_fills_every_lane``, ``dv/tests/top`` ``flush_under_traffic``,
        ``line_operation_meets_load``, ``clean_operations_random_traffic`` and
        ``flush_time_full_cache`` (clean flush one operation a cycle per lane)
