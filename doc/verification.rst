@@ -824,21 +824,17 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
    * - Read beats per cycle, full lines missing in the L2, one ID and
        eight IDs
      - 1.0, the specification's I/O slave throughput
-     - 0.648 and 0.648 (missed)
+     - 1.000 and 1.000
      - ``make test`` (``io_throughput_read_miss``)
 
-Every test above passes except ``io_throughput_read_miss``,
-``io_fast_id_passes_miss``, ``io_fast_id_passes_modified_line`` and
-``io_random_ids_independent``, which are expected failures, because the slave
-completes bursts in arrival order across IDs and its 32 read lines do not
-cover a miss. No assertion of the checker fails in any top-level group. The
-checker was also run with a ``WLAST`` on the wrong beat and with an
-``AWVALID`` withdrawn before ``AWREADY`` from the DMA master, and, driven
-alone, with a B before the last W beat, a B for an ID with no burst, a second
-B for one burst, an early ``RLAST``, an R payload changed while stalled, an R
-beat with no read outstanding and an AR transfer before initialisation ended.
-It stopped the simulation each time, and passed the same sequence without the
-faults. These fault runs are not part of ``make test``.
+Every test above passes, and no assertion of the checker fails in any
+top-level group. The checker was also run with a ``WLAST`` on the wrong beat
+and with an ``AWVALID`` withdrawn before ``AWREADY`` from the DMA master,
+and, driven alone, with a B before the last W beat, a B for an ID with no
+burst, a second B for one burst, an early ``RLAST``, an R payload changed
+while stalled, an R beat with no read outstanding and an AR transfer before
+initialisation ended. It stopped the simulation each time, and passed the
+same sequence without the faults. These fault runs are not part of ``make test``.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -994,14 +990,12 @@ counts a demand request only when the prefetch of its own line was placed.
        refused atomics are not lookups.
 
 The forwarded atomics are checked in a group of their own, ``atomics``.
-Its test ``atomic_forwards_counted`` reads every bank's count after reset,
-after eight atomics from one port that alternate between the two halves of
-one line and wait for each result, and after sixteen atomics to sixteen lines
-of one bank sent back to back, and expects zero each time. Then eight ports
-each send eight fetch-and-adds to one word without waiting, and the line's
-bank must count 63 and every other bank zero. The test is an expected failure
-until the counter is built, because a read of its offset is answered with
-``PSLVERR``.
+Its test ``atomic_forwards_counted`` reads ``BANK_ATOMIC_FORWARDS`` of every
+bank after reset, and again after eight atomics from one port that alternate
+between the two halves of one line and wait for each result and sixteen
+atomics to sixteen lines of one bank sent back to back, and expects zero both
+times. Then eight ports each send eight fetch-and-adds to one word without
+waiting, and the line's bank must count 63 and every other bank zero.
 
 Every counter test of the ``counters`` group passes. The L1 models of
 ``counters_random_traffic`` evict at random even after their programs end, so
@@ -1499,9 +1493,9 @@ branches reported below. Toggle coverage is not collected. The RTL has no
 ``make coverage`` runs the whole suite once in this way, merges the data files
 with ``verilator_coverage --write`` and ``--write-info``, and
 ``dv/coverage/report.py`` sums the lcov records per source file, which is
-the unit of the table below. The report fails when the lines or the branches
-of all units together are below 90%, when an RTL file with procedural code has
-no record, or when a record cannot be parsed. It names every unit below 90%
+the unit of the table that it prints. The report fails when the lines or the
+branches of all units together are below 90%, when an RTL file with
+procedural code has no record, or when a record cannot be parsed. It names every unit below 90%
 and lists the uncovered lines and branch arms in
 ``build/coverage/uncovered.txt``. ``make coverage COVERAGE_RUN=0`` reports on
 the data of an earlier run with ``ALQ_COVERAGE=1``. Models shared under
@@ -1535,90 +1529,17 @@ must be moved with any edit of its file.
        counts. ``dma_random_bursts`` checks the first on every burst type,
        and the bank data tests check the second through the sub-bank queue
        timing.
+   * - the line helper functions of the parameterized class in
+       ``alq_bank_pkg``
+     - static functions of a class whose declaration line Verilator counts
+       as a block that never runs
 
-The figures below come from one run of the whole suite with coverage (213
-tests passed and 4 expected failures, at two pytest workers), on the RTL as
-it stood before the maintenance operations were added, so they do not cover
-``alq_maint`` or the maintenance paths of the bank and of ``alq_ctrl``. The
-package rows are not shown, because two versions of ``alq_pkg`` were built
-during that run, but the total includes them. The two functions called from continuous assignments were
-excluded after the run. Every unit not listed reached 100% of its lines and
-branches.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 36
-
-   * - Unit
-     - Lines
-     - Branch arms
-     - Not reached
-   * - ``alq_bank_decide``
-     - 596 of 596
-     - 657 of 659
-     - an Upgrade that takes over a prefetch
-   * - ``alq_bank_pipe``
-     - 179 of 179
-     - 221 of 222
-     - one arm of a conditional operator
-   * - ``alq_subbank``
-     - 112 of 115
-     - 132 of 135
-     - the arms of ``last_phase``, excluded since
-   * - ``alq_tracker``
-     - 257 of 260
-     - 303 of 307
-     - a same-cycle bypass that unlinks an entry
-   * - ``alq_ctrl``
-     - 235 of 241
-     - 83 of 86
-     - the prefetcher distance and threshold registers, written and read
-       by ``prefetch_settings`` since
-   * - ``alq_mem_if``
-     - 156 of 156
-     - 95 of 96
-     - one ``else`` arm
-   * - ``alq_port_ingress``
-     - 64 of 65
-     - 74 of 76
-     - saturation of the protocol-error report count
-   * - all units
-     - 3,151 of 3,174 (99.3%)
-     - 3,115 of 3,131 (99.5%)
-     -
-
-A second run, after the maintenance operations were added, covered only the
-bank and control tests (80 passed and 2 expected failures). Every bin of the
-cover points was hit but the two listed gaps. Its figures for the units that
-the maintenance operations changed are below, without the top-level tests,
-which reach the prefetch paths of ``alq_bank_decide``. The whole suite has not
-been run with coverage since.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Unit
-     - Lines
-     - Branch arms
-   * - ``alq_maint``
-     - 76 of 76
-     - 32 of 32
-   * - ``alq_ctrl``
-     - 305 of 307
-     - 108 of 110
-   * - ``alq_bank_decide``
-     - 724 of 746
-     - 799 of 828
-   * - ``alq_victim_buffer``
-     - 200 of 200
-     - 271 of 271
-   * - ``alq_bank_pipe``
-     - 194 of 194
-     - 238 of 239
-   * - bank and control units together
-     - 2,721 of 2,755 (98.8%)
-     - 2,787 of 2,833 (98.4%)
+The last run of the whole suite with coverage, the CI run on a fresh clone
+(315 tests passed and one expected failure), reached 99.9% of the lines (3,816
+of 3,820) and 99.8% of the branch arms (3,801 of 3,810) of all units
+together, and hit every bin of the cover points but the two listed gaps. Its
+table per unit and its list of uncovered lines were not kept, and the design
+has changed since.
 
 ``prefetch_settings`` (in ``dv/tests/ctrl/tb_ctrl_coverage_gaps.py``) checks
 the reset values of ``PF_CTRL``, ``PF_DISTANCE`` and ``PF_THRESHOLD``, the
@@ -2123,22 +2044,25 @@ Design review findings
      - ``victim_refill_and_evict``, ``victim_hit_after_write``
    * - R10
      - A zero way mask hangs requests
-     - top-level ``way_mask_zero``
+     - top-level ``zero_way_mask_refused``
    * - R11
      - One lookup pipe per bank cannot carry use case 1
-     - use case 1 measurement at the top level
+     - top-level ``use_case1_bandwidth``
    * - R12
      - Acknowledgments overload the response channel
-     - use case 1 measurement with per-channel utilisation
+     - top-level ``use_case1_bandwidth``, which reports the messages per port
+       and cycle on each channel
    * - R13
      - Streaming misses use up the issue slots
-     - use case 2 measurement with the prefetcher on and off
+     - top-level ``use_case2_streaming`` and
+       ``use_case2_streaming_prefetch``, with the prefetcher off and on
    * - R14
      - Forwarding from P3 into P2 is too long a path
      - synthesis timing of the bank at 480 MHz (``make synth``)
    * - R15
      - The victim buffer ports are too busy when streaming dirty lines
-     - use case 2 measurement with every victim dirty
+     - top-level ``use_case2_streaming``, in which every miss evicts a dirty
+       line
 
 .. list-table:: Second review and protocol model findings
    :header-rows: 1
@@ -2162,10 +2086,11 @@ Design review findings
      - ``forward_meets_evict``
    * - C5
      - Initial credits returned while the L2 is in reset are lost
-     - ``reset_under_traffic`` checks that the bank accepts nothing before
-       ``bank_init_done_o`` and resumes after reset. The credits themselves
-       are kept by the port ingress and egress, so the credit-loss case needs
-       a reset test at the top level.
+     - ``reset_under_traffic`` of the bank tests checks that the bank accepts
+       nothing before ``bank_init_done_o`` and resumes after reset. The
+       credits themselves are kept by the port ingress and egress, and the
+       top-level ``reset_under_traffic`` resets the whole block twice under
+       traffic from every port and then completes new traffic on each.
    * - N1
      - A non-allocating I/O write is followed by a refill from an older
        victim entry of its line
@@ -2225,6 +2150,11 @@ An expected failure does not fail ``make test``, and it passes again without
 a change to the test once the design is fixed. Every expected failure appears
 in the known-issues list.
 
+The suite has two expected failures, both top-level tests:
+``use_case2_streaming_prefetch`` (no prefetch placed in the use case 2 window)
+and ``registers_first_cycle_after_reset`` (wait states on a control transfer
+in the first cycle after reset).
+
 Running
 -------
 
@@ -2243,5 +2173,3 @@ leaves ``results.xml`` and one coverage database per test
 
 The bank suite takes about three and a half minutes from a clean tree on eight
 cores, and about two and a quarter minutes when the models are already built.
-The top-level tests named above for R5, R10 to R13 and R15 do not
-exist yet.

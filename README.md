@@ -211,24 +211,24 @@ path now runs from the registered free count to the tracker command.
 
 | Issue | Reason |
 |---|---|
-| The prefetcher places no prefetch in the use case 2 window | With about 47 of the 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so `use_case2_streaming_prefetch` meets the rate but fails its check of used prefetches, and is an expected failure. At the target rate fewer than 36 busy trackers would need less than 169 cycles of tracker time per line, below the memory round trip and the WriteBack together (architecture chapter, Prefetcher). |
-| The trackers and then the slot store's write port limit use case 2 | A line holds trackers for 210 cycles (183 for the miss, 27 for the WriteBack), so a bank carries 0.229 lines a cycle at most. Memory data takes the single slot write port in 45% of cycles and a snoop or WriteBack beat waits for it in 37% (`make profile`). |
+| The prefetcher places no prefetch in the use case 2 window | With about 47 of the 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so a streaming workload near the tracker limit runs at the same rate with the prefetcher on as off, and `PF_DROPPED` counts every prefetch. `use_case2_streaming_prefetch` meets the rate but fails its check that prefetches were placed and used, and is an expected failure. At the target rate fewer than 36 busy trackers would need less than 169 cycles of tracker time per line, below the memory round trip and the WriteBack together (architecture chapter, Prefetcher). |
+| Streaming misses are limited by the trackers and then by the slot store's write port | A line holds tracker entries for 210 cycles (183 for the miss, 27 for the WriteBack), so a bank carries at most 0.229 lines a cycle and the block 0.91, 6% above the use case 2 target. A streaming workload therefore sees requests replayed for want of a tracker (`BANK_REPLAY_NO_TRACKER`) and gains nothing from more misses in flight. Behind the trackers, memory data takes the single slot write port in 45% of cycles and a snoop or WriteBack beat waits for it in 37% (`make profile`). |
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
-| A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | An entry whose write has been sent is given up when fewer than two entries are free, so that streaming keeps its victim entries. A miss on such a line reads memory behind the write, as the interface specification states. |
-| A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim write then in flight is waited for, since the bank does not match lines against victim writes. This adds at most one memory write latency. |
+| A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
+| A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
 | The full-size bank misses 480 MHz after synthesis | The whole bank under the budgets between units gives -32.1 ps with a total of -32.1 ps, so one endpoint fails: the maintenance engine's valid (`maint_bank_valid_i`) to the bank's take (`bank_maint_take_o`), a handshake that leaves the bank through the buffer tree of the take's internal fan-out, 412 ps against the 380 ps its two budgets leave inside the bank (`make synth`, `alq_bank:alq_bank:`, 1 h 31 min, 385,088 cells, 56,673 flip-flops, 101 macros). The next path has +32.2 ps. The run before it (-36.8 ps, 388,581 cells, made with Yosys's state machine extraction switched off) failed on the egress data output and the rsp output, whose read selects over the data lane and the rsp queue now sit behind a head register of their own (architecture chapter, Synthesis). The state machine extraction had run for more than ten minutes on the snoop engine's message entry register, loaded from a priority select of 48 entry numbers. The select is now an and-or encoder, which the extraction leaves alone, and the last run used the default flow. Earlier runs gave -935 ps before the bank intake and the registered outputs, -203 ps under a quarter period at every port and -759 ps on an older design. |
 | `make pnr` has not passed | The port delays are taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers. Its two runs stopped in detailed routing after two hours or more beside the tests, so it has no final figures. `alq_ctrl` on its three-module design and `alq_atomic` pass every check (see the results). The router's pin access alone takes 15 to 60 minutes on these builds. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters; the arbiter, victim buffer, tracker, snoop engine, lookup pipe and data path have not been routed. `make netlist` runs the same gate-level steps on the synthesized netlists, where `alq_mem_if_t16` (`random_traffic`, which found the bank bit of AWID misplaced at 16 write slots, now fixed), `alq_ctrl` (`way_masks`), `alq_atomic` (`back_to_back_forwarding`) and the arbiter, victim buffer, tracker and snoop engine with their testbenches in `dv/tests/bank_parts` pass. Unit runs do not cover clock skew between units. |
-| The block is large for its job | The units add up to more than 1.9 million cells, the bank parts about 57% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% with its per-line and per-ID state and its head and output registers. |
-| A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged from the entry's valid bit, so an invalid entry that a maintenance operation blocks counts as free, and the request replays every few cycles until the operation releases it. |
-| A write of the I/O slave that waits for an older write of its line holds back the sending of every later write | Writes are sent to the banks in the order of their last W beats, one at a time, which keeps the deadlock rules of the interface specification. |
-| Test-and-test&set and LR/SC locks are unfair | The releasing port wins the lock again and again, so one port waits about 7,800 cycles in use case 3. Every port still completes its acquisitions. The specification bounds only the ticket and array locks. |
-| The prefetcher is off at reset and drops training samples under load | Each port has a two-entry training queue, one sample is trained per cycle, and `PF_USED` counts demand requests that found a prefetch placed ahead, not bank hits. |
-| The whole message model did not finish | Every agent with two L1 requests and two lines stopped after 12.35 million states (two L1s) and 8.02 million (three L1s). The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
+| The block is large for its job | The units add up to about 2.4 million cells, counting each instance once (four whole banks of 385,088 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
+| A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
+| A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
+| Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 7,847 cycles under test-and-test&set and 3,795 under LR/SC, against 1,164 and 911 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
+| The prefetcher is off at reset and loses training samples under load | `PF_CTRL` resets to zero, so software must enable the prefetcher. Each port queues two requests for training and one request a cycle is trained, so a request that finds its port's queue full is not seen, which delays the confirmation of its stream. `PF_USED` counts demand requests that found a prefetch placed ahead, not hits in the banks. |
+| The whole message model did not finish | Every agent with two L1 requests and two lines was stopped after 12.35 million states (two L1s) and 8.02 million (three L1s), with no error in the states explored. The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
 | A control transfer in the first two cycles after reset waits | The register chapter (Transfers) states that a transfer whose setup phase is in the first cycle after reset completes without wait states. At the pins of `alq_top` the control unit is still held by the two-flop reset synchronizer then, so `pready` stays low two more cycles and the transfer takes two wait states. The transfer completes correctly. `registers_first_cycle_after_reset` is an expected failure for it. |
-| The protocol-error log of a port holds 15 reports | Further reports are lost and the count reads low, as the specification states. |
-| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The proof of row 31 was redone for the I/O send queue and passes by k-induction. |
+| The protocol-error log of a port holds 15 reports | A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst, and a report queued behind the first carries the first one's line address into `ERR_ADDR_LO` and `ERR_ADDR_HI`, as the interface specification states (`protocol_log_overflow`, `dv/tests/top_unit`). |
+| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The SymbiYosys proof of row 31 on the I/O send queue passes by k-induction in about a minute. |
 | The whole-bank answer checker runs only in the bank tests | `alq_bank_answer_chk` is bound in `dv/tests/bank` and in the whole-bank proof, not in the bank unit or top-level builds. |
 | The whole-bank proof with free lines reaches no fill, grant or snoop | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads. `alq_bank:one_line` checks 40 cycles, past the first snoop answer, but only with both ports on line 0, so it chooses no victim. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) shows no failure in its first 29 cycles and was stopped there, because each further cycle took several minutes of solver time. Its earlier failure at cycle 24 came from the proof script, which had folded the answer checker's watched line into separate unknowns. |
-| The top build relies on a private method of cocotb's Verilator runner to build with only the top's ports visible | A cocotb upgrade can break it. It makes the model several times faster. |
+| The tuned Verilator builds rely on a private method of cocotb's runner | `dv/sim_util.py` overrides `_build_command` of cocotb's Verilator runner to build the top with only its ports visible and to set the build's jobs and optimisation. A cocotb upgrade can break it. The ports-only build makes the top-level model several times faster. |
 | Some directed checks are looser than their case | `atomic_backlog_fairness` measures at most 2 later atomics ahead of a probe against the bound of 188 older requests, so it does not exercise the bound itself. The bank testbench's drain can return before a WriteBack's install pass re-enters the pipe, which can move a request timed just after it (`writeback_ahead_keeps_free_way` waits 20 cycles for this reason). The counter sweep of `counters_replay_behind_line_operation` places two offsets at the same gap and never sends a load that reaches the pipe in the same cycle as the clean. The bank part testbenches have no reset in traffic. |
 | CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone with an empty HOME took 56 minutes on 8 cores with a whole-bank synthesis and two layouts running beside it: lint 337 s, elaboration 1,274 s, proofs 2,105 s, mutants 1,751 s, and the suite with coverage 3,305 s (315 passed, 1 expected failure). On an idle machine the previous design took 42 minutes. |
