@@ -585,6 +585,12 @@ against a fault placed in a copy of its part.
 Top-level tests
 ---------------
 
+The top-level tests run in groups, each one simulation of ``alq_top`` on its
+own seed. The table below lists the ``directed``, ``use_case1``,
+``use_case2``, ``use_case2_prefetch``, ``use_case3``, ``atomic_fairness``,
+``atomic_refused`` and ``bringup`` groups, and the sections that follow give
+the others.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -599,6 +605,95 @@ Top-level tests
        on shared-memory multiprocessors, as its section "A 4-state (MESI)
        Write-Back Invalidation Protocol" runs it. Each step must give the
        chapter's states and data source.
+   * - ``first_access_after_reset``
+     - A store, a reset of 10 cycles, and a load from every port submitted
+       in the first cycle after it. The first req credit must come at least
+       256 cycles after the release, and every load must be answered. The
+       reference model takes memory as it stands at the reset, because the
+       reset discards the dirty line.
+   * - ``io_port_held_during_initialisation``
+     - ``AWREADY``, ``WREADY`` and ``ARREADY`` of the I/O slave stay low for
+       256 cycles after a reset of 10 cycles.
+   * - ``upgrade_loses_race``
+     - Two ports hold a line in S and both store to it, the second 0 to 3
+       cycles after the first, in eight trials. The test asserts that at
+       least one Upgrade lost and was answered GrantM with data, and reports
+       the Upgrades won and lost.
+   * - ``snoop_meets_writeback``
+     - Port 0 writes back a line held in M while port 1 sends a ReadShared
+       or ReadUnique of it, from 3 cycles before to 3 cycles after. The test
+       asserts that at least one WriteBack was answered WriteBackAck, so that
+       a snoop took the data while the WriteBack was in flight.
+   * - ``writeback_crossing``
+     - Ports 0 and 1, with L1 models of one line and one writeback entry,
+       each hold a line in M and store to the other's line 0 to 23 cycles
+       apart, so that each miss writes back the line that the other asks
+       for. The offsets are swept until a snoop has met a WriteBack in flight
+       twice, and at least once is required.
+   * - ``forward_meets_evict``
+     - Port 0 evicts a line held in E while port 1 stores to it, from 12
+       cycles before to 23 cycles after. The offsets are swept until a SnpFwd
+       has found port 0 already in I twice, and at least once is required.
+   * - ``back_invalidation_while_request_waits``
+     - Port 0 holds a line in M with its snoop answers held, and port 1
+       fills the set until the line is chosen as a victim and its SnpInv
+       reaches port 0. A load or a store of the line from port 2 must stay
+       unanswered for 60 cycles while the answer is held, and the load must
+       then return port 0's data.
+   * - ``victim_refill_and_evict``
+     - A line dirty in the L2 with no holder is evicted while W is held at
+       both memory masters, which the test asserts by its open write. A
+       store of the line then refills from the victim entry or waits for the
+       write, as the log reports, and the line is evicted again with W held.
+       A final load must return the newest data.
+   * - ``poison_returned_by_l1``
+     - A store to a line whose word 3 is poisoned in memory, then a
+       WriteBack. A load of word 3 must be poisoned and one of word 0 must
+       not, and once the line is evicted from the L2 memory must hold the
+       stored value with ``WUSER`` poison on word 3 only.
+   * - ``double_bit_dirty_victim``
+     - A double-bit error injected into the WriteBack of a dirty line, which
+       is then evicted from the L2. The memory write must carry ``WUSER``
+       poison on that word and the other words intact, and
+       ``CNT_ECC_UNCORRECTED``, ``IRQ_STATUS`` and ``irq_o`` must show the
+       error. The word must read back poisoned, also after a store to another
+       word of the line and its WriteBack.
+   * - ``single_bit_corrected``
+     - A single-bit error injected into the WriteBack of a line. The next
+       load returns the stored value and adds one to ``CNT_ECC_CORRECTED``
+       with the kind 0 bit set, and a later load after the line has left the
+       L1 adds nothing, because the line was written back corrected.
+   * - ``memory_read_error``
+     - Loads whose memory reads get ``SLVERR`` and then ``DECERR``. Each is
+       answered ``StatusBusError`` and the line is not allocated, so the next
+       load reads memory again. ``IRQ_STATUS``, ``irq_o``, ``ERR_INFO`` and
+       ``ERR_ADDR_LO`` must show a memory read error at the first line.
+   * - ``memory_write_error``
+     - An error on ``BRESP`` of a dirty victim write. Kind 3 must be set in
+       ``IRQ_STATUS`` and raise ``irq_o``, which falls when the bit is
+       cleared, and a later load of the line must succeed.
+   * - ``memory_error_counts``
+     - One failed line read and one failed victim write, counted as one each
+       in ``CNT_MEM_READ_ERR`` and ``CNT_MEM_WRITE_ERR``.
+   * - ``zero_way_mask_refused``
+     - An all-zero write to ``PORT_MASK(0)`` while eight ports stream loads
+       (design review R10). The mask must keep ``0xFFFF``, every load must
+       complete, and the error log must show kind 5 at the offset of the
+       mask, with ``irq_o`` raised.
+   * - ``random_sharing_backpressure``
+     - Eight ports make 400 random loads and stores each, 70% loads, over two
+       sets of 24 lines and 16 other lines, from L1 models of four lines with
+       random miss, writeback and credit limits, senders paused in a fifth
+       of the cycles, and a memory with random latency and ready gaps. The
+       test asserts more than 250 stores and 150 snoops.
+   * - ``reset_under_traffic``
+     - The same traffic with resets of 5 and 6 cycles, 1,000 and 1,700
+       cycles into it. After the second, 200 operations a port must complete
+       with every value checked.
+   * - ``lr_sc_counter_exact``
+     - Eight ports each increment one counter ten times with LR/SC. The
+       counter must read 80, and every L1 model must count at least ten
+       stores.
    * - ``atomic_backlog_fairness``
      - Ports 0 to 6 each keep 16 far atomics open to lines of one pipe of one
        bank, more than its eight operand slots, while port 7 sends single
@@ -619,6 +714,35 @@ Top-level tests
        result. A 32-bit compare-and-swap on the upper half of the word fails
        and then succeeds, and a misaligned atomic gets ``StatusUnsupported``
        and has no effect.
+   * - ``use_case1_bandwidth``
+     - Use case 1. L1 models of 64 sets of two ways with 20 misses open warm
+       the 1 MiB footprint against a 20-cycle memory, then run 80% loads and
+       20% stores to random words of it against a 150-cycle memory. The dat
+       beats at the ports over 20,000 cycles, from 2,000 cycles into the
+       traffic, must give at least 3.2 line transfers a cycle, and every
+       value is checked. The messages per port and cycle on each channel and
+       the memory reads after the warm-up are reported (design review R11
+       and R12).
+   * - ``use_case1_hit_latency``
+     - Sixteen lines, each loaded by one port and evicted from its L1, then
+       loaded by another port. The test asserts that no memory read was
+       made, and every first data beat must come within 14 cycles of
+       acceptance.
+   * - ``use_case2_streaming``
+     - Use case 2. Each port stores to the consecutive lines of its own
+       stream, twice the capacity over the eight ports, from L1 models of 64
+       sets of two ways with 24 misses open, against a 150-cycle memory. Once
+       every stream is 512 lines past its share of the capacity, memory read
+       data over 20,000 cycles must reach 0.85 lines a cycle. Memory writes
+       in the window must be within 2% of the reads, which shows that every
+       miss evicts a dirty line, no stream may end inside the window, and no
+       memory read may come ahead of its demand.
+   * - ``use_case2_streaming_prefetch``
+     - The same with the prefetcher enabled at its reset distance and
+       threshold. At least one prefetch must be issued, used and read from
+       memory ahead of its demand within the window. It is an expected
+       failure, because the throttle drops every prefetch there
+       (Architecture, Prefetcher).
    * - ``use_case3_test_and_set``, ``use_case3_test_and_test_and_set``,
        ``use_case3_lr_sc_lock``, ``use_case3_ticket_lock``,
        ``use_case3_array_lock``
@@ -638,6 +762,49 @@ Top-level tests
        eight times. Every port must see every other port's arrival store
        after each round, and the barrier must end with its count at zero.
        The longest wait at the barrier is reported.
+   * - ``ports_open_and_hit_latency``
+     - Every port must receive its 16 req credits and 8 srsp credits, none
+       before the 256-cycle initialisation. One line per bank is read with a
+       ReadShared, which must get GrantE in two beats with memory's data,
+       evicted and read again, and the hit must return its first beat within
+       14 cycles of the request.
+   * - ``undefined_opcode_logged``
+     - Requests with the undefined opcodes 6 and 7 from ports 0 and 7 are
+       dropped without an answer and their req credits come back.
+       ``ERR_INFO`` must log a protocol error of one of the two ports with its
+       line in ``ERR_ADDR_LO``, and ``CNT_PROTOCOL_ERR`` must read 2.
+   * - ``reset_in_traffic``
+     - A reset of 3 cycles, asserted half a cycle off the clock edge 5 to 39
+       cycles after every port has sent a ReadShared. An I/O read presented
+       in the first cycle after it must not be taken before initialisation
+       ends, every port must get its credits again, and a read of one line
+       per bank must return memory's data.
+
+The last three tests form the ``bringup`` group (``dv/tests/top_unit``). They
+drive ``alq_top`` without the shared components, from stubs that only open
+each port, send single requests and collect the answers, with AXI RAMs of
+cocotbext-axi behind the memory masters and a cocotbext-apb master on the
+control port. Their expected data come from the memory image.
+
+``make profile`` runs ``use_case1_bandwidth`` and ``use_case2_streaming`` on a
+second build that exposes the signals of the latency breakdown, and the
+measured figures of both use cases are given in the architecture chapter,
+section Performance.
+
+The ``prefetch_gain`` group, with its tests ``prefetch_gain_stride_one``,
+``prefetch_gain_stride_four`` and ``prefetch_gain_hits``, streams loads from
+four ports with the prefetcher off and then on, and checks each rate against
+the derivation of the architecture chapter, section Prefetcher, Gain on a
+stream. That section gives the stimulus, the bounds, the evidence that
+prefetches were placed and used, and the measured rates.
+
+The ``registers`` group reads and writes every register of the C header
+through the control port. Its tests ``registers_reset_values``,
+``registers_read_only``, ``registers_read_write``,
+``registers_write_one_to_clear``, ``registers_write_clears_counters``,
+``registers_address_errors``, ``registers_inject_trigger`` and
+``registers_first_cycle_after_reset`` are described in the integration
+chapter, section Checks. The last of them is an expected failure.
 
 I/O slave and use case 4
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1036,12 +1203,37 @@ rewritten only within each partition's ways, because a mask that gives a port
 another partition's ways lets it evict the lines already placed there, as the
 specification allows.
 
+The ``maint`` group adds the first four tests of the table below, whose
+operations run without traffic.
+
 .. list-table:: Maintenance and use case 5 tests
    :header-rows: 1
    :widths: 25 75
 
    * - Test
      - Covers
+   * - ``flush_after_traffic``
+     - A flush after eight ports have run 400 operations each, 60% loads,
+       over 512 lines. Busy must clear with the maintenance-done bit set,
+       memory must equal the model's image, no L1 model may hold a line, and
+       64 of the stored lines must each be read from memory again.
+   * - ``flush_refused_while_busy``
+     - A clean by address written while a flush of 64 dirty lines is busy.
+       It must be refused with error kind 6 and the offset of ``MAINT_CMD``
+       captured, ``MAINT_CMD`` must keep the flush, and memory must equal the
+       model's image after the flush.
+   * - ``maint_done_interrupt``
+     - A clean by address of a dirty line with the maintenance-done
+       interrupt enabled. ``irq_o`` must rise with busy clear and only bit 8
+       of ``IRQ_STATUS`` set, fall when the bit is cleared, and the line must
+       be written once.
+   * - ``flush_write_error_completes``
+     - A flush of 32 dirty lines, one of whose memory writes fails. The
+       flush must complete with the write-error bit of ``MAINT_STATUS``, kind
+       3 and maintenance done in ``IRQ_STATUS``, kind 3 in ``ERR_INFO`` with
+       the line in ``ERR_ADDR_LO``, and one count in ``CNT_MEM_WRITE_ERR``.
+       Memory must equal the model's image but for that line, and the next
+       command clears the write-error bit.
    * - ``flush_under_traffic``
      - Three whole-cache flushes, each started while the eight ports run 40%
        loads and 60% stores over 1,024 lines. Requests must complete and lines
@@ -1144,13 +1336,14 @@ specification allows.
      - 32,769 cycles and 4,473 cycles
 
 The specification gives no delay from a refused command to its bit in
-``IRQ_STATUS``, so the test allows eight cycles. Every test of the two groups
-passes. The two groups take about two to three minutes on two pytest workers.
+``IRQ_STATUS``, so the test allows eight cycles. Every test of the two use
+case 5 groups passes. The two groups take about two to three minutes on two
+pytest workers.
 
-The ``maint`` group times whole-cache flushes of a cache that its eight ports
-have filled. Each port stores once to every line of its own 4,096-line share
-of 2 MiB of consecutive lines, so every set of every bank receives exactly 16
-lines. Every AW transfer is recorded per line.
+The ``maint`` group also times whole-cache flushes of a cache that its eight
+ports have filled. Each port stores once to every line of its own 4,096-line
+share of 2 MiB of consecutive lines, so every set of every bank receives
+exactly 16 lines. Every AW transfer is recorded per line.
 
 .. list-table:: Full-cache tests
    :header-rows: 1
