@@ -677,9 +677,9 @@ the others.
        in ``CNT_MEM_READ_ERR`` and ``CNT_MEM_WRITE_ERR``.
    * - ``zero_way_mask_refused``
      - An all-zero write to ``PORT_MASK(0)`` while eight ports stream loads
-       (design review R10). The mask must keep ``0xFFFF``, every load must
-       complete, and the error log must show kind 5 at the offset of the
-       mask, with ``irq_o`` raised.
+       (Design review, finding R10). The mask must keep ``0xFFFF``, every
+       load must complete, and the error log must show kind 5 at the offset
+       of the mask, with ``irq_o`` raised.
    * - ``random_sharing_backpressure``
      - Eight ports make 400 random loads and stores each, 70% loads, over two
        sets of 24 lines and 16 other lines, from L1 models of four lines with
@@ -721,8 +721,8 @@ the others.
        beats at the ports over 20,000 cycles, from 2,000 cycles into the
        traffic, must give at least 3.2 line transfers a cycle, and every
        value is checked. The messages per port and cycle on each channel and
-       the memory reads after the warm-up are reported (design review R11
-       and R12).
+       the memory reads after the warm-up are reported (Design review,
+       findings R11 and R12).
    * - ``use_case1_hit_latency``
      - Sixteen lines, each loaded by one port and evicted from its L1, then
        loaded by another port. The test asserts that no memory read was
