@@ -19,6 +19,8 @@ SYNTH_BUILDS ?= \
 	alq_bank_data:alq_bank_data: \
 	alq_victim_buffer:alq_victim_buffer: \
 	alq_atomic:alq_atomic: \
+	alq_tracker:alq_tracker: \
+	alq_snoop_engine:alq_snoop_engine: \
 	alq_bank:alq_bank:
 
 # routed builds, name:top:parameters:test, the test being the testbench folder under dv/tests,
