@@ -105,10 +105,10 @@ CI.
 
 `make synth` synthesizes and times the units one by one on ASAP7 with the
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
-prefetcher and bank, each at full size, and the bank's arbiter, lookup pipe,
-data path, victim buffer and atomic unit at the bank's parameters), because
-the whole top, more than 1.9 million cells by the sum of the units, is too
-large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
+prefetcher, maintenance engine and bank, each at full size, and the bank's
+arbiter, lookup pipe, data path, victim buffer, atomic unit, tracker and snoop
+engine at the bank's parameters), because the whole top, about 2.45 million
+cells by the sum of its unit instances, is too large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
 bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
 4 victims, from one config and SDC in `syn/`, checks that each routed netlist
@@ -152,7 +152,7 @@ requirements.
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 24,904 cells, 0, 0, setup +77.7 ps and +159.6 ps, hold +33.1 ps and +19.3 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks`, 2 h 35 min beside the tests) |
 | `alq_atomic` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 10,941 cells, 0, 0, setup +832.9 ps and +1,178.8 ps, hold +44.9 ps and +16.5 ps; leaves reset with every control output known, and `back_to_back_forwarding` passes on the routed netlist | `make pnr` (`alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/back_to_back_forwarding`, 1 h 46 min) |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | -32.1 ps (missed) under the budgets between units, on one endpoint, the maintenance take output (see the known issues); 385,088 cells, 56,673 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 1 h 31 min) |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | +43.1 ps under the budgets between units (worst path from `egr_bank_rsp_ready_i` into an rsp queue), total negative slack 0; 392,874 cells, 56,885 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 34 min), synthesized sources of 844ffae |
 | Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
@@ -170,42 +170,36 @@ requirements.
 
 ### Synthesis of the units
 
-Each row is one `make synth SYNTH_BUILDS="ENTRY" SYN_CORES=1` run of the build
-entry named, at full size on ASAP7, timed at the slow corner before
-placement. Cells exclude macros. The top-level units are timed under the
-budgets between units of `syn/budgets.tcl`, and the bank's parts keep a
-quarter of the period at each port, because their paths between one another
-are timed in the whole bank. Rows marked "earlier" are kept for comparison.
+Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
+named, at full size on ASAP7, timed at the slow corner before placement.
+Every row was measured on the synthesized sources of main at 844ffae (the
+files of `rtl/alq_syn.f` are the same there as in the runs). Cells exclude
+macros. The top-level units are timed under the budgets between units of
+`syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
+port, because their paths between one another are timed in the whole bank.
+No row has negative slack, so every total negative slack is 0.
 
 | Unit | Build entry | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|---|
-| Port ingress | `alq_port_ingress:alq_port_ingress:` | 49,649 | 7,036 | 0 | +100 ps |
-| Port egress | `alq_port_egress:alq_port_egress:` | 25,861 | 3,548 | 0 | +78 ps |
-| I/O port | `alq_io_port:alq_io_port:` | 84,033 | 14,829 | 10 | +60 ps |
-| I/O port, earlier, request payload selected from the write records | `alq_io_port:alq_io_port:` | 82,047 | 13,844 | 10 | -1,015 ps (missed) |
-| Memory interface | `alq_mem_if:alq_mem_if:` | 49,217 | 7,002 | 1 | +108 ps |
-| Control | `alq_ctrl:alq_ctrl:` | 20,413 | 3,343 | 0 | +145 ps |
-| Maintenance engine | `alq_maint:alq_maint:` | 14,635 | 2,757 | 0 | +24 ps |
-| Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +5 ps |
-| Bank arbiter with its intake, pop and request ports under their budgets | `alq_bank_arb:alq_bank_arb:` | 23,837 | 3,610 | 0 | +66 ps |
-| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,055 | 4,595 | 13 | +262 ps |
-| Lookup pipe, earlier, release taken at P3 | `alq_bank_pipe:alq_bank_pipe:` | 34,952 | 4,590 | 13 | -112 ps (missed) |
-| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 153,459 | 26,803 | 75 | +209 ps |
-| Bank data path, earlier, DaAtomic operands in every sub-bank queue entry | `alq_bank_data:alq_bank_data:` | 170,832 | 29,859 | 75 | +181 ps |
-| Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 22,148 | 3,544 | 6 | +202 ps |
-| Atomic unit | `alq_atomic:alq_atomic:` | 10,608 | 1,867 | 0 | +1,111 ps |
-| Tracker with its I/O logic | `alq_tracker:alq_tracker:` | 95,853 | 7,272 | 0 | +214 ps |
-| Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 23,614 | 1,957 | 0 | +231 ps |
+| Port ingress | `alq_port_ingress:alq_port_ingress:` | 49,649 | 7,036 | 0 | +100.2 ps |
+| Port egress | `alq_port_egress:alq_port_egress:` | 25,861 | 3,548 | 0 | +78.1 ps |
+| I/O port | `alq_io_port:alq_io_port:` | 84,033 | 14,829 | 10 | +60.1 ps |
+| Memory interface | `alq_mem_if:alq_mem_if:` | 49,217 | 7,002 | 1 | +108.4 ps |
+| Control | `alq_ctrl:alq_ctrl:` | 20,910 | 3,479 | 0 | +157.2 ps |
+| Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +305.1 ps |
+| Maintenance engine | `alq_maint:alq_maint:` | 20,124 | 3,589 | 0 | +23.6 ps |
+| Whole bank | `alq_bank:alq_bank:` | 392,874 | 56,885 | 101 | +43.1 ps |
+| Bank arbiter with its intake | `alq_bank_arb:alq_bank_arb:` | 23,909 | 3,610 | 0 | +44.4 ps |
+| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,732 | 4,701 | 13 | +230.1 ps |
+| Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 159,798 | 28,589 | 75 | +78.8 ps |
+| Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,983 | 3,564 | 6 | +414.3 ps |
+| Atomic unit | `alq_atomic:alq_atomic:` | 10,470 | 1,871 | 0 | +1,108.7 ps |
+| Tracker with its I/O logic | `alq_tracker:alq_tracker:` | 86,690 | 7,368 | 0 | +179.9 ps |
+| Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 20,782 | 1,999 | 0 | +89.6 ps |
 
-Each figure was measured on the unit as its own change left it, before the
-changes of this release were merged into one design. The control row
-predates its split into three modules and the forwarded-atomic counter. The victim buffer, atomic unit, tracker
-and snoop engine rows predate the hits on victims in flight, the
-forwarded-atomic count, the free of a drained entry at its credit and the
-registered acknowledgment, and the snoop engine's and-or encoder, and the tracker, snoop engine and lookup pipe rows also predate the registered memory read offer, the snoop message register that holds its line, and the move of P3 into its own module. In the
-lookup pipe the tail's release is registered at P2, so no tracker input
-reaches the pick between the head and chained decisions at P3. Its worst
-path now runs from the registered free count to the tracker command.
+The maintenance take (`bank_maint_take_o`), which missed by 32.1 ps in the
+whole bank while it was decided by the pipe's issue choice, now leaves a
+two-entry queue at the bank's maintenance port and meets its budget.
 
 ## Known issues
 
@@ -216,9 +210,8 @@ path now runs from the registered free count to the tracker command.
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
-| The full-size bank misses 480 MHz after synthesis | The whole bank under the budgets between units gives -32.1 ps with a total of -32.1 ps, so one endpoint fails: the maintenance engine's valid (`maint_bank_valid_i`) to the bank's take (`bank_maint_take_o`), a handshake that leaves the bank through the buffer tree of the take's internal fan-out, 412 ps against the 380 ps its two budgets leave inside the bank (`make synth`, `alq_bank:alq_bank:`, 1 h 31 min, 385,088 cells, 56,673 flip-flops, 101 macros). The next path has +32.2 ps. The run before it (-36.8 ps, 388,581 cells, made with Yosys's state machine extraction switched off) failed on the egress data output and the rsp output, whose read selects over the data lane and the rsp queue now sit behind a head register of their own (architecture chapter, Synthesis). The state machine extraction had run for more than ten minutes on the snoop engine's message entry register, loaded from a priority select of 48 entry numbers. The select is now an and-or encoder, which the extraction leaves alone, and the last run used the default flow. Earlier runs gave -935 ps before the bank intake and the registered outputs, -203 ps under a quarter period at every port and -759 ps on an older design. |
 | `make pnr` has not passed | The port delays are taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers. Its two runs stopped in detailed routing after two hours or more beside the tests, so it has no final figures. `alq_ctrl` on its three-module design and `alq_atomic` pass every check (see the results). The router's pin access alone takes 15 to 60 minutes on these builds. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters; the arbiter, victim buffer, tracker, snoop engine, lookup pipe and data path have not been routed. `make netlist` runs the same gate-level steps on the synthesized netlists, where `alq_mem_if_t16` (`random_traffic`, which found the bank bit of AWID misplaced at 16 write slots, now fixed), `alq_ctrl` (`way_masks`), `alq_atomic` (`back_to_back_forwarding`) and the arbiter, victim buffer, tracker and snoop engine with their testbenches in `dv/tests/bank_parts` pass. Unit runs do not cover clock skew between units. |
-| The block is large for its job | The units add up to about 2.4 million cells, counting each instance once (four whole banks of 385,088 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
+| The block is large for its job | The units add up to about 2.45 million cells, counting each instance once (four whole banks of 392,874 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
 | Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 7,847 cycles under test-and-test&set and 3,795 under LR/SC, against 1,164 and 911 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
