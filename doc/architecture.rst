@@ -2213,104 +2213,15 @@ to its pop.
 Unit figures
 ~~~~~~~~~~~~
 
-Each row of the first table is one ``make synth SYNTH_BUILDS="ENTRY"
-SYN_CORES=1`` run of the unit's own build entry under the budgets above.
+Every row below was measured on the synthesized sources of ``main`` at
+commit 844ffae, by the make target in its row, at full size under the
+budgets between units above. Instances count the unit in the whole block.
+The bank parts are contained in the bank's row, and the victim buffer and the
+two atomic units of a bank in its data path's row.
 
-.. list-table:: ``make synth`` under the budgets between units, full size, slow corner
+.. list-table:: ``make synth``, full size, slow corner before placement
    :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flip-flops
-     - Macros
-     - Worst setup slack (ps)
-   * - control
-     - 20,413
-     - 3,343
-     - 0
-     - +145
-   * - memory interface
-     - 49,217
-     - 7,002
-     - 1
-     - +108
-   * - port ingress
-     - 49,649
-     - 7,036
-     - 0
-     - +100
-   * - port ingress, before the head registers
-     - 50,511
-     - 6,240
-     - 0
-     - −375 (missed)
-   * - I/O port
-     - 84,033
-     - 14,829
-     - 10
-     - +60
-   * - port egress
-     - 25,861
-     - 3,548
-     - 0
-     - +78
-   * - port egress, binary read pointer
-     - 26,277
-     - 3,536
-     - 0
-     - −54 (missed)
-   * - prefetcher
-     - 25,568
-     - 3,589
-     - 0
-     - +5
-   * - prefetcher, load inside the placed record
-     - 25,374
-     - 3,589
-     - 0
-     - −10 (missed)
-   * - maintenance engine
-     - 14,635
-     - 2,757
-     - 0
-     - +24
-   * - maintenance engine, start input in the quiet condition
-     - 14,635
-     - 2,757
-     - 0
-     - −414 (missed)
-
-The control unit first missed by 91 ps on its path from the APB inputs
-through the write decode to the maintenance start, and a starting command
-is now decoded in the setup phase. The memory interface first missed by
-336 ps on paths from the bank's write data to the AXI W channel through
-the empty W FIFO, which handed its input to its output even without
-fall-through, and no FIFO does so now. The ingress missed on its queue
-heads, which were read through the index FIFO's read pointer and a select of
-the sixteen entries, and were then matched against the operand queue for an
-atomic (855 ps against 500 ps). Each queue now has a head register and the
-operand bus an offer register (see Ingress). With those alone the srsp
-output, an eight-way select of 273 bits by the srsp queue's read pointer,
-missed by 78 ps, so the srsp queue has a head register too. Its slots are
-written on every arrival with room, because a write enable taken from the
-bank's ready missed by 85 ps. The worst path now runs from that ready to the
-srsp head register. The I/O port missed by 1,015 ps on its request to the
-banks, whose payload was selected from the write records through the send
-pointer and the bank of the line, and each of its queues now drives its bank
-from a head register. The egress missed on its dat output, a select of the
-twelve buffer slots by the binary read pointer, which is now a one-hot copy
-of it. The maintenance engine missed on paths from the start input to the
-drain and done outputs, which are now taken off the start. The prefetcher
-missed by 10 ps on the path from a bank's pop, which arrives 583 ps before
-the edge, through the refill choice of its offer to each stream's record of
-placed prefetches, whose next value is now computed before the load and
-only selected by it.
-
-The figures below were measured with a quarter of the cycle outside every
-port, before the budgets above.
-
-.. list-table:: ``make synth``, full size, slow corner
-   :header-rows: 1
+   :widths: 18 9 10 10 8 11 34
 
    * - Unit
      - Instances
@@ -2318,192 +2229,203 @@ port, before the budgets above.
      - Flip-flops
      - Macros
      - Worst setup slack (ps)
+     - Make target
    * - port ingress
      - 8
-     - 49,955
-     - 6,240
+     - 49,649
+     - 7,036
      - 0
-     - +589
+     - +100.2
+     - ``make synth SYNTH_BUILDS="alq_port_ingress:alq_port_ingress:"``
    * - port egress
-     - 8
-     - 26,277
-     - 3,536
+     - 9
+     - 25,861
+     - 3,548
      - 0
-     - +471
+     - +78.1
+     - ``make synth SYNTH_BUILDS="alq_port_egress:alq_port_egress:"``
    * - I/O port
      - 1
-     - 56,655
-     - 9,518
+     - 84,033
+     - 14,829
      - 10
-     - +528
+     - +60.1
+     - ``make synth SYNTH_BUILDS="alq_io_port:alq_io_port:"``
    * - memory interface
      - 2
-     - 49,195
+     - 49,217
      - 7,002
      - 1
-     - +847
+     - +108.4
+     - ``make synth SYNTH_BUILDS="alq_mem_if:alq_mem_if:"``
    * - control
      - 1
-     - 19,448
-     - 3,194
+     - 20,910
+     - 3,479
      - 0
-     - +599
-   * - maintenance engine
-     - 1
-     - 10,740
-     - 1,924
-     - 0
-     - +881
+     - +157.2
+     - ``make synth SYNTH_BUILDS="alq_ctrl:alq_ctrl:"``
    * - prefetcher
      - 1
-     - 23,871
-     - 3,168
+     - 25,568
+     - 3,589
      - 0
-     - +557
-   * - bank
-     - 4
-     - 296,619
-     - 40,737
-     - 95
-     - −465
-
-The bank figures are from an earlier version of the bank. The parts below are
-synthesized alone at the parameters the bank passes them. The data path
-contains the victim buffer and the two atomic units.
-
-.. list-table:: ``make synth``, parts of one bank, slow corner
-   :header-rows: 1
-
-   * - Part
-     - Per bank
-     - Cells
-     - Flip-flops
-     - Macros
-     - Worst setup slack (ps)
+     - +305.1
+     - ``make synth SYNTH_BUILDS="alq_prefetch:alq_prefetch:"``
+   * - maintenance engine
+     - 1
+     - 20,124
+     - 3,589
+     - 0
+     - +23.6
+     - ``make synth SYNTH_BUILDS="alq_maint:alq_maint:"``
    * - bank arbiter, with its intake
-     - 2
-     - 23,837
+     - 8
+     - 23,909
      - 3,610
      - 0
-     - +66
+     - +44.4
+     - ``make synth SYNTH_BUILDS="alq_bank_arb:alq_bank_arb:"``
    * - lookup pipe
-     - 2
-     - 35,055
-     - 4,595
+     - 8
+     - 35,732
+     - 4,701
      - 13
-     - +262
+     - +230.1
+     - ``make synth SYNTH_BUILDS="alq_bank_pipe:alq_bank_pipe:"``
    * - data path
-     - 1
-     - 153,459
-     - 26,803
+     - 4
+     - 159,798
+     - 28,589
      - 75
-     - +209
+     - +78.8
+     - ``make synth SYNTH_BUILDS="alq_bank_data:alq_bank_data:"``
    * - victim buffer
-     - 1
-     - 22,148
-     - 3,544
+     - 4
+     - 21,983
+     - 3,564
      - 6
-     - +202
+     - +414.3
+     - ``make synth SYNTH_BUILDS="alq_victim_buffer:alq_victim_buffer:"``
    * - atomic unit
-     - 2
-     - 10,608
-     - 1,867
+     - 8
+     - 10,470
+     - 1,871
      - 0
-     - +1,111
-   * - tracker, before the changes below
-     - 1
-     - 85,791
-     - 7,168
+     - +1,108.7
+     - ``make synth SYNTH_BUILDS="alq_atomic:alq_atomic:"``
+   * - tracker
+     - 4
+     - 86,690
+     - 7,368
      - 0
-     - −73
+     - +179.9
+     - ``make synth SYNTH_BUILDS="alq_tracker:alq_tracker:"``
    * - snoop engine
-     - 1
-     - 23,614
-     - 1,957
+     - 4
+     - 20,782
+     - 1,999
      - 0
-     - +231
+     - +89.6
+     - ``make synth SYNTH_BUILDS="alq_snoop_engine:alq_snoop_engine:"``
+   * - bank
+     - 4
+     - 392,874
+     - 56,885
+     - 101
+     - +43.1
+     - ``make synth SYNTH_BUILDS="alq_bank:alq_bank:"``
 
-The whole bank missed the clock by 465 ps. Its worst paths ran from a
-tracker entry's phase through the free-entry and wake logic (−465 ps),
-through the snoop engine (−292 ps) and from the replay wait history
-(−277 ps). Each crossed from one part into another within the cycle, so a
-part synthesized alone shows only its own share. The free-entry choice feeds
-the decision at P3, whose command comes back into the tracker's decode and
-wake logic, the snoop engine's completion choice fed the tracker's unlock and
-free logic, and the wait history reached the tracker's reposted entries
-beside the late P3 command. The following changes cut these paths with
-registers.
+
+Every unit, every part and the whole bank meet 480 MHz. The worst path of
+the whole bank runs from pipe 0's rsp ready input (``egr_bank_rsp_ready_i[0]``)
+to the tail write pointer of that pipe's rsp queue. The maintenance take,
+which missed in an earlier run of the whole bank, now passes, because the
+room of the bank's maintenance queue comes from a count register.
+
+The units add up to about 2.45 million cells for the whole block by instance
+count (four banks, eight port ingresses, nine port egresses including the I/O
+port's, two memory interfaces, and one each of the I/O port, the prefetcher,
+the control unit and the maintenance engine), which is why ``make synth``
+runs them one by one. The banks account for 64% of that, the port ingresses
+for 16%, the port egresses for 10%, the memory interfaces for 4%, and the
+other four units for the rest. Within a bank the data path is the largest
+part. Every array above 4,096 bits is in macros. The flip-flops of the data
+path, the tracker and an ingress are counted by structure under Flip-flops.
+
+Several structures are built as they are because an earlier version missed
+the clock.
+
+* Each ingress queue drives its bank from a head register, because a head
+  read through the index FIFO's pointer and a select of the sixteen entries,
+  and then matched against the operand queue for an atomic, took 855 ps
+  against 500 ps. The srsp queue has a head register too, and its slots are
+  written on every arrival with room, because a write enable taken from the
+  bank's ready missed.
+* The egress selects its dat output from the twelve buffer slots through a
+  one-hot copy of the read pointer, because the select by the binary pointer
+  missed by 54 ps.
+* Each queue of the I/O port drives its bank from a head register (see
+  Request heads), because a payload selected from the write records through
+  the send pointer and the bank of the line missed by 1,015 ps.
+* No FIFO of the memory interface hands its input to its output while empty,
+  because the W FIFO did so and the path from the bank's write data to the
+  AXI W channel missed by 336 ps.
+* The control unit decodes a starting maintenance command in the APB setup
+  phase, because the path from the APB inputs through the write decode to
+  the maintenance start missed by 91 ps.
+* The drain and done outputs of the maintenance engine are kept off its
+  start input, whose paths to them missed by 414 ps.
+* The prefetcher computes both next values of a stream's record of placed
+  prefetches before the load and only selects one by it, because the path
+  from a bank's pop through the refill choice of its offer missed by 10 ps.
+* The tracker applies an acknowledgment a cycle after it arrives and shows
+  the entry to the pipes at arrival, so no tracker input reaches the pick
+  between the two P3 decisions within the cycle. The lookup pipe missed on
+  that path.
+
+An earlier whole bank missed by 465 ps on paths that crossed from one part
+into another within the cycle: from the tracker's free-entry choice through
+P3 back into the tracker's wake logic, from the snoop engine's completion
+choice into the tracker's unlock and free logic, and from the replay wait
+history into the tracker's reposted entries. The following registers cut
+them.
 
 * The tracker offers its free entries and free count from registers (see
   Tracker), so P3 starts from flip-flops.
-* A wake is matched on the number of the entry that releases the line
-  instead of selecting every entry's release, and the search for the I/O
-  write that a wake lets past runs on the command's line, which comes
-  straight from the P3 register, while the late command only gates its
-  result.
-* The snoop engine hands its completions over from registers, a cycle later
-  than before.
+* A wake is matched on the number of the entry that releases the line. The
+  search for the I/O write that a wake lets past runs on the command's line
+  from the P3 register, and the late command only gates its result.
+* The snoop engine hands its completions over from registers, a cycle later.
 * The tracker takes the replay wait events of the previous cycle and the
   window of the four cycles before that from registers.
 
-Alone, the tracker missed by 73 ps on the two paths that drove its outputs
-directly, the free-entry count and the re-entry choice. With the registered
-free entries, the wake match and the registered wait events it met the clock
-alone with +214 ps (95,853 cells, 7,272 flip-flops), its worst path then
-running from the late command through the I/O bypass search, which has since
-been moved off the late command. The re-entry choice still drives the
-tracker's outputs and met the clock in that run. A registered re-entry offer
-was tried and withdrawn, because it stalled maintenance operations that
-alternate with requests in one pipe. The
-snoop engine had a worst slack of +226 ps with its own copy of the line
-addresses and a combinational completion (33,497 cells, 4,279 flip-flops),
-and its row above is after the changes. The whole bank has not been
-synthesized again either, so its figure is the one measured before them.
+The tracker's re-entry choice still drives its outputs directly. A
+registered re-entry offer stalled maintenance operations that alternate with
+requests in one pipe, and was withdrawn.
 
-The lookup pipe used to miss the clock on a path from the tracker's release
-input through the pick between the two P3 decisions to the tracker command
-output. In the bank that path ran from the tracker's acknowledgment decode
-through the pipe into the tracker's entry update. The tracker now applies an
-acknowledgment a cycle after it arrives and shows the entry to the pipes at
-arrival, so P2 registers the release of the line's tail and no tracker input
-reaches the pick within the cycle. The pipe's worst path then runs from the
-tracker's registered free count through the decision to the command output.
-Every other unit and part meets 480 MHz.
-
-The units add up to about 1.9 million cells for the whole block before the
-four trackers and snoop engines are counted, which is why ``make synth``
-runs them one by one. The bank parts account for about 57% of that, the
-eight port ingresses for 21%, the eight port egresses for 11%, the two memory
-interfaces for 5%, and the I/O port, the prefetcher, the control unit and
-the maintenance engine for the rest. Within a bank the data path is the largest part, and the registered
-inputs and outputs of its eight sub-bank wrappers alone take 4,608
-flip-flops. Every array above 4,096 bits is in macros. The largest flip-flop
-arrays are the tracker's pair of 42-bit line addresses per entry (4,032 bits)
-and the operand queue of an ingress (2,112 bits).
-
-The atomic operand and compare value (128 bits) used to ride in every
-ingress entry, queue head, replay slot and pipe stage. They now wait in the
+The atomic operand and compare value (128 bits) do not ride in the ingress
+entries, queue heads, replay slots and pipe stages. They wait in the
 ingress's operand queue and then in one of the arbiter's operand slots (see
 Ingress, and Issue and the bank arbiter), and a request carries a 3-bit slot
-number instead. The flip-flops stayed nearly the same, because sixteen entries
-and eight replay slots of operands became a sixteen-entry queue and eight
-slots. The saving is in the selects. An ingress now reads one operand queue
-head instead of eight 217-bit queue heads, and fell from 66,829 to 49,955
-cells. The arbiter fell from 18,108 to 17,413 cells and the lookup pipe from
-35,488 to 33,456 (both before the maintenance operations were added), which
-saves about 157,000 cells over the block.
+number instead. The flip-flops stay nearly the same as with operands in every
+entry, because sixteen entries and eight replay slots of operands become a
+sixteen-entry queue and eight slots. The saving is in the selects. An ingress
+reads one operand queue head instead of eight 217-bit queue heads, and this
+saved about 17,000 cells an ingress and, with the arbiter and the lookup
+pipe, about 157,000 cells over the block.
 
-The snoop engine no longer keeps its own copy of the line address of each
-tracker entry (2,016 bits a bank). It reads the picked entry's line or victim
-line from the tracker into its message register, and the copies it dropped
-saved 9,883 cells and 2,322 flip-flops per bank, the completion registers
+The snoop engine keeps no copy of the line address of each tracker entry
+(2,016 bits a bank). It reads the picked entry's line or victim line from
+the tracker into its message register, and leaving out the copies saved
+9,883 cells and 2,322 flip-flops per bank, the completion registers
 included.
 
-A DaAtomic command used to carry its operation and operands (133 bits
-beside the word offset) through the sub-bank command queues, so the 32 queue
-entries of a bank held 4,256 flip-flops that only atomics use. They now wait
-in eight operand slots per pipe (2,128 bits a bank), and a queue entry
-carries a 3-bit slot number instead.
+A DaAtomic command does not carry its operation and operands (133 bits
+beside the word offset) through the sub-bank command queues, where the 32
+queue entries of a bank would hold 4,256 flip-flops that only atomics use.
+They wait in eight operand slots per pipe (2,128 bits a bank), and a queue
+entry carries a 3-bit slot number instead.
 
 The bank arbiter's 153 age compares can become an age matrix once the
 ingress offers the age of the entry behind each queue head, because the row
