@@ -69,7 +69,9 @@ module alq_bank_intake
       intake_push[source] = init_done_i && ing_bank_req_valid_i[source] && !intake_full[source];
     end
     for (int unsigned port = 0; port < Ports; port++) begin
-      port_atomic[port] = ing_bank_req_i[port].opcode == OpAtomic;
+      // A port sends only the opcodes from ReadShared to Atomic, among which two bits mark
+      // the atomic. The full compare missed the pop's budget after layout.
+      port_atomic[port] = ing_bank_req_i[port].opcode[2] && ing_bank_req_i[port].opcode[0];
       if (port_atomic[port] && !amo_allow_q[port]) begin
         intake_push[port] = 1'b0;
       end

@@ -10,6 +10,7 @@ module alq_bank_intake_chk
     input logic clk_i,
     input logic rst_ni,
     input logic [Sources-1:0] ing_bank_req_valid_i,
+    input bank_req_t [Ports-1:0] ing_bank_req_i,
     input logic [Sources-1:0] bank_ing_req_pop_o,
     input logic [Sources-1:0] intake_arb_valid_o,
     input bank_req_t [Sources-1:0] intake_arb_req_o,
@@ -97,6 +98,11 @@ module alq_bank_intake_chk
       pipe_intake_amo_release_i |-> amo_busy_q[pipe_intake_amo_slot_i]);
 
   for (genvar source = 0; source < Ports; source++) begin : g_port
+    port_opcode_known :
+    assert property (@(posedge clk_i) disable iff (!armed)
+        ing_bank_req_valid_i[source] |-> ing_bank_req_i[source].opcode inside {
+        OpReadShared, OpReadUnique, OpUpgrade, OpWriteBack, OpEvict, OpAtomic});
+
     granted_atomic_holds_slot :
     assert property (@(posedge clk_i) disable iff (!armed)
         arb_intake_pop_i[source] && intake_arb_req_o[source].opcode == OpAtomic
@@ -132,6 +138,7 @@ bind alq_bank_intake alq_bank_intake_chk #(
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
     .ing_bank_req_valid_i     (ing_bank_req_valid_i),
+    .ing_bank_req_i           (ing_bank_req_i[Ports-1:0]),
     .bank_ing_req_pop_o       (bank_ing_req_pop_o),
     .intake_arb_valid_o       (intake_arb_valid_o),
     .intake_arb_req_o         (intake_arb_req_o),
