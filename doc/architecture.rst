@@ -754,9 +754,8 @@ its read until its write.
 
 Each stage holds at most one 32-bit add or compare behind a word
 multiplexer, for 480 MHz. Synthesized alone (``make synth`` with
-``SYNTH_BUILDS=alq_atomic:alq_atomic:``), the unit takes 10,608 cells and
-has a worst setup slack of 1,111 ps at the slow corner before placement, on
-the path from stage 1 through the word select to the low-half sum.
+``SYNTH_BUILDS=alq_atomic:alq_atomic:``), the unit takes 10,470 cells and
+has a worst setup slack of +1,108.7 ps at the slow corner before placement.
 
 The result queue has four entries, and a pipe starts a DaAtomic only while
 the unit's atomics in flight and queued number fewer than four. A result enters the pipe's rsp queue in a cycle in which P3
@@ -1554,10 +1553,9 @@ smaller, because synthesis also removes bits that never change.
      -
      - 7,334
 
-``make synth`` gives 26,803 flip-flops for the data path
-(``alq_bank_data:alq_bank_data:``), 7,036 for a port ingress and 7,272 for
-the tracker, the last measured before the tracker registered its
-acknowledgments (48 flip-flops). Queue and buffer rows include their
+``make synth`` gives 28,589 flip-flops for the data path
+(``alq_bank_data:alq_bank_data:``), 7,036 for a port ingress and 7,368 for
+the tracker. Queue and buffer rows include their
 pointers, counts and valid bits. The
 response lane, fill and snoop data queues and the victim queues are
 ``alq_fifo`` instances. No flip-flop array of these units is larger than
@@ -2206,15 +2204,16 @@ Bank parts synthesized alone (arbiter, lookup pipe, data path, victim
 buffer, atomic unit) have no rows for their ports. They keep a quarter of
 the cycle outside each port, and only the whole-bank run checks the paths
 between them. The arbiter's ports toward the sources carry the bank's port
-names, so its run takes their rows. Its worst path, +66 ps in the
-arbiter's row below, runs from a port's queue head through the atomic test
-to its pop.
+names, so its run takes their rows. After layout the path from a port's
+queue head through the atomic test to its pop was the arbiter's worst, so a
+port's atomic is marked by two opcode bits, which the port opcode set allows
+and the intake's checker asserts.
 
 Unit figures
 ~~~~~~~~~~~~
 
 Every row below was measured on the synthesized sources of ``main`` at
-commit 844ffae, by the make target in its row, at full size under the
+commit c423e17, by the make target in its row, at full size under the
 budgets between units above. Instances count the unit in the whole block.
 The bank parts are contained in the bank's row, and the victim buffer and the
 two atomic units of a bank in its data path's row.
@@ -2281,10 +2280,10 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_maint:alq_maint:"``
    * - bank arbiter, with its intake
      - 8
-     - 23,909
+     - 23,935
      - 3,610
      - 0
-     - +44.4
+     - +45.9
      - ``make synth SYNTH_BUILDS="alq_bank_arb:alq_bank_arb:"``
    * - lookup pipe
      - 8
@@ -2330,20 +2329,21 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_snoop_engine:alq_snoop_engine:"``
    * - bank
      - 4
-     - 392,874
+     - 388,194
      - 56,885
      - 101
-     - +43.1
+     - +35.5
      - ``make synth SYNTH_BUILDS="alq_bank:alq_bank:"``
 
 
 Every unit, every part and the whole bank meet 480 MHz. The worst path of
-the whole bank runs from pipe 0's rsp ready input (``egr_bank_rsp_ready_i[0]``)
-to the tail write pointer of that pipe's rsp queue. The maintenance take,
+the whole bank runs from a port's srsp valid input
+(``ing_bank_srsp_valid_i``) to the srsp ready of another port
+(``bank_ing_srsp_ready_o``). The maintenance take,
 which missed in an earlier run of the whole bank, now passes, because the
 room of the bank's maintenance queue comes from a count register.
 
-The units add up to about 2.45 million cells for the whole block by instance
+The units add up to about 2.43 million cells for the whole block by instance
 count (four banks, eight port ingresses, nine port egresses including the I/O
 port's, two memory interfaces, and one each of the I/O port, the prefetcher,
 the control unit and the maintenance engine), which is why ``make synth``

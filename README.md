@@ -107,7 +107,7 @@ CI.
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
 prefetcher, maintenance engine and bank, each at full size, and the bank's
 arbiter, lookup pipe, data path, victim buffer, atomic unit, tracker and snoop
-engine at the bank's parameters), because the whole top, about 2.45 million
+engine at the bank's parameters), because the whole top, about 2.43 million
 cells by the sum of its unit instances, is too large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
 bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
@@ -156,7 +156,7 @@ requirements.
 | `alq_victim_buffer` at 4 victims placed and routed at 480 MHz, as above | every net routed, no DRC error, no negative slack | 16,763 cells, 0, 0, setup +330.2 ps and +701.7 ps, hold +37.8 ps and +13.9 ps; leaves reset with every control output known, and `random_victims` passes on the routed netlist | `make pnr` (`alq_victim_buffer_v4`, 55 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
 | `alq_snoop_engine` at 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 4,762 cells, 0, 0, setup +87.2 ps and +347.0 ps, hold +44.9 ps and +16.9 ps; leaves reset with every control output known, and `random_snoops` passes on the routed netlist | `make pnr` (`alq_snoop_engine_t8_v4`, 12 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
 | `alq_tracker` at 8 trackers placed and routed at 480 MHz, as above | the same | 12,473 cells, 0, 0, setup +266.9 ps and +400.0 ps, hold +27.3 ps and +18.2 ps; leaves reset with every control output known, and `random_transactions` passes on the routed netlist | `make pnr` (`alq_tracker_t8`, 42 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | +43.1 ps under the budgets between units (worst path from `egr_bank_rsp_ready_i` into an rsp queue), total negative slack 0; 392,874 cells, 56,885 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 34 min), synthesized sources of 844ffae |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | +35.5 ps under the budgets between units (worst path from `ing_bank_srsp_valid_i` to `bank_ing_srsp_ready_o`), total negative slack 0; 388,194 cells, 56,885 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 38 min) on the sources of c423e17 |
 | Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
@@ -176,8 +176,8 @@ requirements.
 
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
-Every row was measured on the synthesized sources of main at 844ffae (the
-files of `rtl/alq_syn.f` are the same there as in the runs). Cells exclude
+Every row was measured on the synthesized sources of main at c423e17 (the
+files of `rtl/alq_syn.f` are the same there as in each run). Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
@@ -192,8 +192,8 @@ No row has negative slack, so every total negative slack is 0.
 | Control | `alq_ctrl:alq_ctrl:` | 20,910 | 3,479 | 0 | +157.2 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +305.1 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 20,124 | 3,589 | 0 | +23.6 ps |
-| Whole bank | `alq_bank:alq_bank:` | 392,874 | 56,885 | 101 | +43.1 ps |
-| Bank arbiter with its intake | `alq_bank_arb:alq_bank_arb:` | 23,909 | 3,610 | 0 | +44.4 ps |
+| Whole bank | `alq_bank:alq_bank:` | 388,194 | 56,885 | 101 | +35.5 ps |
+| Bank arbiter with its intake | `alq_bank_arb:alq_bank_arb:` | 23,935 | 3,610 | 0 | +45.9 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,732 | 4,701 | 13 | +230.1 ps |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 159,798 | 28,589 | 75 | +78.8 ps |
 | Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,983 | 3,564 | 6 | +414.3 ps |
@@ -215,7 +215,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
 | `make pnr` has not passed | The port delays are taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers. Its two runs stopped in detailed routing after two hours or more beside the tests, so it has no final figures. `alq_ctrl` on its three-module design and `alq_atomic` pass every check (see the results). The router's pin access alone takes 15 to 60 minutes on these builds. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters; the arbiter, victim buffer, tracker, snoop engine, lookup pipe and data path have not been routed. `make netlist` runs the same gate-level steps on the synthesized netlists, where `alq_mem_if_t16` (`random_traffic`, which found the bank bit of AWID misplaced at 16 write slots, now fixed), `alq_ctrl` (`way_masks`), `alq_atomic` (`back_to_back_forwarding`) and the arbiter, victim buffer, tracker and snoop engine with their testbenches in `dv/tests/bank_parts` pass. Unit runs do not cover clock skew between units. |
-| The block is large for its job | The units add up to about 2.45 million cells, counting each instance once (four whole banks of 392,874 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
+| The block is large for its job | The units add up to about 2.43 million cells, counting each instance once (four whole banks of 388,194 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
 | Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 7,847 cycles under test-and-test&set and 3,795 under LR/SC, against 1,164 and 911 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
