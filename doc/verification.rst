@@ -1803,6 +1803,25 @@ is open and no snoop of it is unanswered.
      - reached at cycles 11, 19, 24, 35 and 36, and the rsp message at 32,
        reset in cycle 0
      - 1,892 s, 830 s of processor time
+   * - ``alq_bank:evict``
+     - ``alq_bank``, every property of the three checkers, both ports
+       requesting three lines of one set
+     - abc bmc3
+     - pass, 36 cycles from reset
+     - 234 s, 217 s of processor time, of which Yosys took 136 s
+   * - ``alq_bank:evict_deep``, by hand
+     - ``alq_bank``, every property of the three checkers, with the
+       requests of ``alq_bank:evict``
+     - abc bmc3
+     - no failure in 60 cycles from reset
+     - 4,219 s to cycle 60, about 2,800 s of processor time
+   * - ``alq_bank:evict_cover``, by hand
+     - ``alq_bank``, a back-invalidation of a line held in an L1, the memory
+       write of its victim entry and a later fill of the same line, with the
+       requests of ``alq_bank:evict``
+     - smtbmc yices
+     - reached at cycles 33, 40 and 54, reset in cycle 0
+     - 3,280 s, 1,944 s of processor time
    * - ``alq_bank:prompt``, by hand
      - ``alq_bank``, every property of the three checkers, each port
        presenting a request whenever it has none open
@@ -1914,7 +1933,12 @@ and ``alq_bank:one_line_cover`` send every request to line 0 in pipe 0, so
 the ports meet on one line from their first requests. A port that holds no
 copy and has no request open presents one in every cycle, and a port with a
 copy may also wait, because its only request from E is an Evict and it has
-none from M. ``alq_bank:cover`` has both
+none from M. ``alq_bank:evict``, ``alq_bank:evict_deep`` and
+``alq_bank:evict_cover`` send every request to one of three lines of set 0
+(line-address bits 5:2 of 0, 4 and 8) with txn 0, so a third line always
+needs one of the two ways. A port presents its next request in every cycle in
+which it has none open. Only a port that holds all three lines in M is
+excused, because it has no request to present. ``alq_bank:cover`` has both
 ports read line 0 once, as early as they can, and is a cover run of that
 single case.
 
@@ -1954,9 +1978,26 @@ The run passes 40 cycles from reset, and on the design with the bank intake
 its cover run reaches the first memory read at cycle 11, the first fill at 19,
 the first grant at 24, the first rsp message at 32, the first snoop at 35 and
 its answer at 36, which leaves three cycles of the bound after the answer.
-With one line in a set of two ways no victim is chosen, so evictions,
-back-invalidations and requests that meet in a set rest on the 14 cycles of
-``alq_bank:bmc`` and on the bank tests.
+With one line in a set of two ways no victim is chosen.
+
+``alq_bank:evict`` carries the bound through an eviction. Its cover run counts
+a back-invalidation when a port takes a snoop with a victim id for a line that
+it holds, the victim's memory write when a victim entry writes that line to
+memory, and a refill when a later fill decision with a grant installs the same
+line again. The earliest back-invalidation is taken at cycle 33. Port 1 holds
+line 4 in M after a ReadUnique and reads line 0, line 4 is chosen as the
+victim, and port 1 answers the snoop with dirty data in cycles 34 and 35. The
+victim entry writes line 4 to memory at cycle 40. The earliest refill comes
+from memory. Port 1 holds line 8 in E and reads line 4, line 8 is
+back-invalidated at cycle 33, port 0 reads line 8 at cycle 39, the bank reads
+it from memory at cycle 46 and decides its fill at cycle 54. A refill from a
+victim entry was not covered. ``alq_bank:evict`` stops at 36 cycles, past the
+back-invalidation and its answer, so that it finishes within 15 minutes on one
+core of a loaded machine (about 9 minutes at a load of 30 to 40 on eight
+cores). ``alq_bank:evict_deep`` runs the same properties to 60 cycles, past
+the memory write and the refill, outside ``make formal``. Its figures come
+from a run set to 70 cycles, stopped once cycle 60 had passed. Each cycle past
+50 took three to six minutes of solver time.
 
 ``alq_bank:prompt`` frees the line again. Before the change to the watched
 line it failed ``exclusive_grant_to_sole_holder`` at cycle 24. Port 0 had been

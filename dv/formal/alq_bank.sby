@@ -3,6 +3,9 @@ bmc aiger
 prompt aiger
 one_line aiger
 one_line_cover
+evict aiger evict_lines
+evict_deep aiger evict_lines
+evict_cover evict_lines
 cover
 
 [options]
@@ -14,10 +17,17 @@ one_line: mode bmc
 one_line: depth 40
 one_line_cover: mode cover
 one_line_cover: depth 40
+evict: mode bmc
+evict: depth 36
+evict_deep: mode bmc
+evict_deep: depth 60
+evict_cover: mode cover
+evict_cover: depth 55
 cover: mode cover
 cover: depth 40
 # a trace of the whole bank takes smtbmc many minutes to write as VCD, so covers leave witness files
 one_line_cover: vcd off
+evict_cover: vcd off
 cover: vcd off
 
 [engines]
@@ -25,6 +35,9 @@ bmc: abc bmc3
 prompt: abc bmc3
 one_line: abc bmc3
 one_line_cover: smtbmc yices
+evict: abc bmc3
+evict_deep: abc bmc3
+evict_cover: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -32,6 +45,7 @@ bmc: read_slang -D FORMAL --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways
 prompt: read_slang -D FORMAL -D ALQ_BANK_PROMPT_PORTS --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 one_line: read_slang -D FORMAL -D ALQ_BANK_ONE_LINE --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 one_line_cover: read_slang -D FORMAL -D ALQ_BANK_ONE_LINE --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
+evict_lines: read_slang -D FORMAL -D ALQ_BANK_EVICT --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 cover: read_slang -D FORMAL -D ALQ_BANK_COVER_PATH --top alq_bank_formal_top -G Ports=2 -G Sets=4 -G Ways=2 -G Trackers=4 -G Victims=2 alq_pkg.sv alq_secded_pkg.sv alq_reset_sync.sv alq_sram_sp.sv alq_rf_1r1w.sv alq_fifo.sv alq_fifo_head.sv alq_credit_tx.sv alq_credit_rx.sv alq_arb_age.sv alq_arb_rr.sv alq_secded_enc.sv alq_secded_dec.sv alq_plru.sv alq_bank_pkg.sv alq_data_pkg.sv alq_tag_array.sv alq_state_array.sv alq_bank_intake.sv alq_bank_arb.sv alq_bank_decide_request.sv alq_bank_decide_maint.sv alq_bank_decide.sv alq_bank_lookup.sv alq_bank_p3.sv alq_bank_pipe.sv alq_tracker_io.sv alq_tracker_bypass.sv alq_tracker_offer.sv alq_tracker_pick.sv alq_tracker_read.sv alq_tracker.sv alq_snoop_engine.sv alq_bank_srsp.sv alq_subbank.sv alq_slot_store.sv alq_victim_buffer.sv alq_atomic.sv alq_atomic_refusal.sv alq_data_pipe.sv alq_bank_data.sv alq_bank.sv alq_tracker_order_chk.sv alq_bank_dir_chk.sv alq_bank_answer_chk.sv alq_bank_env.sv alq_bank_formal_top.sv
 hierarchy -top alq_bank_formal_top
 proc

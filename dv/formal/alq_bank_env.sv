@@ -26,6 +26,8 @@ module alq_bank_env
     input logic bank_mem_rd_valid_o,
     input mem_rd_req_t bank_mem_rd_o,
     input logic mem_bank_rd_ready_i,
+    input logic bank_mem_wr_valid_o,
+    input mem_wr_req_t bank_mem_wr_o,
     input logic mem_bank_wr_ready_i,
     input logic mem_bank_wdat_ready_i,
     input logic mem_bank_rdat_valid_i,
@@ -394,6 +396,30 @@ module alq_bank_env
   end
 `endif
 
+`ifdef ALQ_BANK_EVICT
+  // Eviction runs only: every request is to one of three lines of set 0 (line-address bits 5:2
+  // of 0, 4 and 8), so a third line always needs one of the two ways, and txn 0 serves the one
+  // open request of a port. A port without an open request presents one in every cycle after
+  // reset. The exception, a port holding all three lines in M, has no legal request.
+  logic [Ports-1:0] all_modified;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      all_modified[port] = l1_state_q[port][0] == L1Modified
+          && l1_state_q[port][4] == L1Modified && l1_state_q[port][8] == L1Modified;
+      assume (!ing_bank_req_valid_i[port][1]);
+      if (ing_bank_req_valid_i[port][0]) begin
+        assume (ing_bank_req_i[port][0].line[3] == 1'b0);
+        assume (ing_bank_req_i[port][0].line[5:4] != 2'b11);
+        assume (ing_bank_req_i[port][0].txn == '0);
+      end
+      if (rst_ni && !open_q[port] && !all_modified[port]) begin
+        assume (ing_bank_req_valid_i[port][0]);
+      end
+    end
+  end
+`endif
+
 `ifdef ALQ_BANK_COVER_PATH
   // cover runs only: both ports read line 0 once, as early as they can
   logic [Ports-1:0] sent_q;
@@ -447,6 +473,60 @@ module alq_bank_env
     end
   end
 
+`ifdef ALQ_BANK_EVICT
+  // A back-invalidation is a snoop with a victim id taken by a port that holds the line. Its
+  // line is kept for the victim's memory write and for a later fill of the same line.
+  logic back_invalidated;
+  line_index_t back_invalidated_line;
+  logic evicted_q;
+  line_index_t evicted_line_q;
+  logic victim_written;
+  logic line_refilled;
+
+  always_comb begin
+    back_invalidated = 1'b0;
+    back_invalidated_line = bank_egr_snp_o.line[5:2];
+    for (int unsigned port = 0; port < Ports; port++) begin
+      back_invalidated |= bank_egr_snp_valid_o[port] && egr_bank_snp_ready_i[port]
+          && 32'(bank_egr_snp_o.id[EntryW-1:0]) >= VictimIdBase
+          && bank_egr_snp_o.line[LineW-1:6] == '0
+          && l1_state_q[port][back_invalidated_line] != L1Invalid;
+    end
+    victim_written = evicted_q && bank_mem_wr_valid_o && mem_bank_wr_ready_i
+        && 32'(bank_mem_wr_o.tag) >= VictimIdBase && bank_mem_wr_o.line[LineW-1:6] == '0
+        && bank_mem_wr_o.line[5:2] == evicted_line_q;
+    line_refilled = 1'b0;
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      line_refilled |= evicted_q && pipe_data_cmd_valid[pipe]
+          && pipe_data_cmd[pipe].opcode == DaWriteSlot && pipe_data_cmd[pipe].grant_valid
+          && pipe_data_cmd[pipe].line[LineW-1:6] == '0
+          && pipe_data_cmd[pipe].line[5:2] == evicted_line_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evicted_q <= 1'b0;
+    end else if (back_invalidated) begin
+      evicted_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (back_invalidated) begin
+      evicted_line_q <= back_invalidated_line;
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_ni) begin
+      back_invalidation_taken : cover (back_invalidated);
+      victim_line_written : cover (victim_written);
+      evicted_line_refilled : cover (line_refilled);
+    end
+  end
+`endif
+
 endmodule
 
 bind alq_bank alq_bank_env #(
@@ -473,6 +553,8 @@ bind alq_bank alq_bank_env #(
     .bank_mem_rd_valid_o     (bank_mem_rd_valid_o),
     .bank_mem_rd_o           (bank_mem_rd_o),
     .mem_bank_rd_ready_i     (mem_bank_rd_ready_i),
+    .bank_mem_wr_valid_o     (bank_mem_wr_valid_o),
+    .bank_mem_wr_o           (bank_mem_wr_o),
     .mem_bank_wr_ready_i     (mem_bank_wr_ready_i),
     .mem_bank_wdat_ready_i   (mem_bank_wdat_ready_i),
     .mem_bank_rdat_valid_i   (mem_bank_rdat_valid_i),

@@ -11,7 +11,8 @@ FORMAL_TASKS ?= \
 	alq_tracker:accept_race \
 	alq_tracker:read_hold \
 	alq_bank:bmc \
-	alq_bank:one_line
+	alq_bank:one_line \
+	alq_bank:evict
 
 # equivalence proofs of mutants from dv/mutants/mutants.tsv
 FORMAL_MUTANT_SBY ?= dv/tests/io_port/io_write_ready_reset.sby
