@@ -1808,19 +1808,20 @@ is open and no snoop of it is unanswered.
        requesting three lines of one set
      - abc bmc3
      - pass, 36 cycles from reset
-     - 234 s, 217 s of processor time, of which Yosys took 136 s
+     - 238 s, 229 s of processor time, of which Yosys took 141 s
    * - ``alq_bank:evict_deep``, by hand
      - ``alq_bank``, every property of the three checkers, with the
        requests of ``alq_bank:evict``
      - abc bmc3
-     - no failure in 60 cycles from reset
-     - 4,219 s to cycle 60, about 2,800 s of processor time
+     - pass, 60 cycles from reset
+     - 2,715 s, 2,541 s of processor time, of which Yosys took 155 s
    * - ``alq_bank:evict_cover``, by hand
      - ``alq_bank``, a back-invalidation of a line held in an L1, the memory
-       write of its victim entry and a later fill of the same line, with the
-       requests of ``alq_bank:evict``
+       write of its victim entry, a later miss of the same line served from
+       the victim entry and a later fill of the line, with the requests of
+       ``alq_bank:evict``
      - smtbmc yices
-     - reached at cycles 33, 40 and 54, reset in cycle 0
+     - reached at cycles 33, 40, 44 and 54, reset in cycle 0
      - 3,280 s, 1,944 s of processor time
    * - ``alq_bank:prompt``, by hand
      - ``alq_bank``, every property of the three checkers, each port
@@ -1980,24 +1981,28 @@ the first grant at 24, the first rsp message at 32, the first snoop at 35 and
 its answer at 36, which leaves three cycles of the bound after the answer.
 With one line in a set of two ways no victim is chosen.
 
-``alq_bank:evict`` carries the bound through an eviction. Its cover run counts
-a back-invalidation when a port takes a snoop with a victim id for a line that
-it holds, the victim's memory write when a victim entry writes that line to
-memory, and a refill when a later fill decision with a grant installs the same
-line again. The earliest back-invalidation is taken at cycle 33. Port 1 holds
-line 4 in M after a ReadUnique and reads line 0, line 4 is chosen as the
-victim, and port 1 answers the snoop with dirty data in cycles 34 and 35. The
-victim entry writes line 4 to memory at cycle 40. The earliest refill comes
-from memory. Port 1 holds line 8 in E and reads line 4, line 8 is
-back-invalidated at cycle 33, port 0 reads line 8 at cycle 39, the bank reads
-it from memory at cycle 46 and decides its fill at cycle 54. A refill from a
-victim entry was not covered. ``alq_bank:evict`` stops at 36 cycles, past the
-back-invalidation and its answer, so that it finishes within 15 minutes on one
-core of a loaded machine (about 9 minutes at a load of 30 to 40 on eight
-cores). ``alq_bank:evict_deep`` runs the same properties to 60 cycles, past
-the memory write and the refill, outside ``make formal``. Its figures come
-from a run set to 70 cycles, stopped once cycle 60 had passed. Each cycle past
-50 took three to six minutes of solver time.
+``alq_bank:evict`` carries the bound through an eviction. Its cover run
+counts a back-invalidation when a port takes a snoop with a victim id for a
+line that it holds, the victim's memory write when a victim entry writes
+that line to memory, a refill from the victim entry when a later miss of the
+line takes its data from that entry, and a fill when a later fill decision
+with a grant installs the line again. The earliest back-invalidation is
+taken at cycle 33. Port 1 holds line 4 in M after a ReadUnique and reads
+line 0, line 4 is chosen as the victim, and port 1 answers the snoop with
+dirty data in cycles 34 and 35. The victim entry writes line 4 to memory at
+cycle 40. In the earliest refill from the victim entry, port 0 holds line 4
+in M and reads line 8, line 4 is back-invalidated at cycle 33, port 1 evicts
+line 0 at cycle 32 and reads line 4 at cycle 39, and the miss takes line 4
+from the victim entry at cycle 44. The earliest fill of an evicted line is
+read from memory. Port 1 holds line 8 in E and reads line 4, line 8 is
+back-invalidated at cycle 33, port 0 reads line 8 at cycle 39, the bank
+reads it from memory at cycle 46 and decides its fill at cycle 54.
+``alq_bank:evict`` stops at 36 cycles, past the back-invalidation and its
+answer, so that it finishes within 15 minutes on one core of a loaded
+machine (about 9 minutes at a load of 30 to 40 on eight cores).
+``alq_bank:evict_deep`` runs the same properties to 60 cycles, past the
+memory write and both refills, outside ``make formal``. Each cycle past 50
+took two to seven minutes of solver time.
 
 ``alq_bank:prompt`` frees the line again. Before the change to the watched
 line it failed ``exclusive_grant_to_sole_holder`` at cycle 24. Port 0 had been

@@ -3,7 +3,8 @@ module alq_bank_env
   import alq_bank_pkg::*;
 #(
     parameter int unsigned Ports = NumPorts,
-    parameter int unsigned Trackers = NumTrackers
+    parameter int unsigned Trackers = NumTrackers,
+    parameter int unsigned Victims = NumVictims
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,7 +34,10 @@ module alq_bank_env
     input logic mem_bank_rdat_valid_i,
     input mem_rd_dat_t mem_bank_rdat_i,
     input logic [NumPipes-1:0] pipe_data_cmd_valid,
-    input darr_cmd_t [NumPipes-1:0] pipe_data_cmd
+    input darr_cmd_t [NumPipes-1:0] pipe_data_cmd,
+    input logic [NumPipes-1:0] pipe_data_vb_refill_valid,
+    input vb_refill_t [NumPipes-1:0] pipe_data_vb_refill,
+    input line_addr_t [Victims-1:0] data_pipe_vb_line
 );
 
   // reset in the first cycle only
@@ -475,12 +479,14 @@ module alq_bank_env
 
 `ifdef ALQ_BANK_EVICT
   // A back-invalidation is a snoop with a victim id taken by a port that holds the line. Its
-  // line is kept for the victim's memory write and for a later fill of the same line.
+  // line is kept for the victim's memory write, a later miss served from the victim entry and
+  // a later fill of the same line.
   logic back_invalidated;
   line_index_t back_invalidated_line;
   logic evicted_q;
   line_index_t evicted_line_q;
   logic victim_written;
+  logic victim_refill;
   logic line_refilled;
 
   always_comb begin
@@ -495,8 +501,15 @@ module alq_bank_env
     victim_written = evicted_q && bank_mem_wr_valid_o && mem_bank_wr_ready_i
         && 32'(bank_mem_wr_o.tag) >= VictimIdBase && bank_mem_wr_o.line[LineW-1:6] == '0
         && bank_mem_wr_o.line[5:2] == evicted_line_q;
+    victim_refill = 1'b0;
     line_refilled = 1'b0;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      for (int unsigned victim = 0; victim < Victims; victim++) begin
+        victim_refill |= evicted_q && pipe_data_vb_refill_valid[pipe]
+            && pipe_data_vb_refill[pipe].victim == 4'(victim)
+            && data_pipe_vb_line[victim][LineW-1:6] == '0
+            && data_pipe_vb_line[victim][5:2] == evicted_line_q;
+      end
       line_refilled |= evicted_q && pipe_data_cmd_valid[pipe]
           && pipe_data_cmd[pipe].opcode == DaWriteSlot && pipe_data_cmd[pipe].grant_valid
           && pipe_data_cmd[pipe].line[LineW-1:6] == '0
@@ -522,6 +535,7 @@ module alq_bank_env
     if (started_q && rst_ni) begin
       back_invalidation_taken : cover (back_invalidated);
       victim_line_written : cover (victim_written);
+      evicted_line_taken_from_victim : cover (victim_refill);
       evicted_line_refilled : cover (line_refilled);
     end
   end
@@ -531,7 +545,8 @@ endmodule
 
 bind alq_bank alq_bank_env #(
     .Ports   (Ports),
-    .Trackers(Trackers)
+    .Trackers(Trackers),
+    .Victims (Victims)
 ) u_alq_bank_env (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
@@ -560,5 +575,8 @@ bind alq_bank alq_bank_env #(
     .mem_bank_rdat_valid_i   (mem_bank_rdat_valid_i),
     .mem_bank_rdat_i         (mem_bank_rdat_i),
     .pipe_data_cmd_valid     (pipe_data_cmd_valid),
-    .pipe_data_cmd           (pipe_data_cmd)
+    .pipe_data_cmd           (pipe_data_cmd),
+    .pipe_data_vb_refill_valid(pipe_data_vb_refill_valid),
+    .pipe_data_vb_refill     (pipe_data_vb_refill),
+    .data_pipe_vb_line       (data_pipe_vb_line)
 );

@@ -156,7 +156,7 @@ requirements.
 | Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | no failure in 10 cycles from reset with memory holding reads off, nor in 14 cycles for the memory read bound alone or 10 for a request chained onto a write as memory accepts it; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
-| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), nor in 36 cycles with both ports requesting three lines of one set, past the first back-invalidation of a line held in an L1 (33), nor in 60 cycles of that run by hand, past the victim's memory write (40) and a refill of the evicted line from memory (54) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`, `alq_bank:evict`); `alq_bank:evict_deep` and the cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover` and `FORMAL_TASKS=alq_bank:evict_cover`, outside CI |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), nor in 36 cycles with both ports requesting three lines of one set, past the first back-invalidation of a line held in an L1 (33), nor in 60 cycles of that run by hand, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`, `alq_bank:evict`); `alq_bank:evict_deep` and the cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover` and `FORMAL_TASKS=alq_bank:evict_cover`, outside CI |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
 | Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,816 of 3,820) and 99.8% of branch arms (3,801 of 3,810), every bin hit but the two listed gaps | `make coverage` |
 
