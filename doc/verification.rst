@@ -1822,7 +1822,7 @@ is open and no snoop of it is unanswered.
        ``alq_bank:evict``
      - smtbmc yices
      - reached at cycles 33, 40, 44 and 54, reset in cycle 0
-     - 3,280 s, 1,944 s of processor time
+     - 1,895 s, 1,842 s of processor time
    * - ``alq_bank:prompt``, by hand
      - ``alq_bank``, every property of the three checkers, each port
        presenting a request whenever it has none open
@@ -1990,12 +1990,12 @@ with a grant installs the line again. The earliest back-invalidation is
 taken at cycle 33. Port 1 holds line 4 in M after a ReadUnique and reads
 line 0, line 4 is chosen as the victim, and port 1 answers the snoop with
 dirty data in cycles 34 and 35. The victim entry writes line 4 to memory at
-cycle 40. In the earliest refill from the victim entry, port 0 holds line 4
-in M and reads line 8, line 4 is back-invalidated at cycle 33, port 1 evicts
-line 0 at cycle 32 and reads line 4 at cycle 39, and the miss takes line 4
+cycle 40. In the earliest refill from the victim entry, port 0 holds line 8
+in M and reads line 4, line 8 is back-invalidated at cycle 33, port 1 evicts
+line 0 at cycle 32 and reads line 8 at cycle 39, and the miss takes line 8
 from the victim entry at cycle 44. The earliest fill of an evicted line is
-read from memory. Port 1 holds line 8 in E and reads line 4, line 8 is
-back-invalidated at cycle 33, port 0 reads line 8 at cycle 39, the bank
+read from memory. Port 0 holds line 8 in E and reads line 0, line 8 is
+back-invalidated at cycle 33, port 1 reads line 8 at cycle 39, the bank
 reads it from memory at cycle 46 and decides its fill at cycle 54.
 ``alq_bank:evict`` stops at 36 cycles, past the back-invalidation and its
 answer, so that it finishes within 15 minutes on one core of a loaded
