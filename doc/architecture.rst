@@ -2485,6 +2485,21 @@ the build.
    * - ``alq_atomic``
      - atomic unit testbench
      - ``back_to_back_forwarding``
+   * - ``alq_bank_arb``
+     - bank arbiter testbench
+     - ``random_issue``
+   * - ``alq_victim_buffer_v4``
+     - victim buffer testbench
+     - ``random_victims``
+   * - ``alq_tracker_t8``
+     - tracker testbench
+     - ``random_transactions``
+   * - ``alq_snoop_engine_t8_v4``
+     - snoop engine testbench
+     - ``random_snoops``
+   * - ``alq_bank_pipe_s64_w4_t8``, ``alq_bank_data_s64_w4_t8``
+     - none
+     - none
 
 Results
 ^^^^^^^
