@@ -284,7 +284,7 @@ module alq_bank_p3
   // maintenance results, a returned operation goes back to the engine
   assign p3_maint_request = p3_op_i.kind == KindRequest && p3_op_i.req.src == SrcMaint;
   assign pipe_maint_result_valid_o = p3_valid_i && p3_maint_request;
-  assign pipe_maint_retry_o = chosen.replay_valid;
+  assign pipe_maint_retry_o = pipe_maint_result_valid_o && chosen.replay_valid;
   assign pipe_maint_op_o.opcode = p3_op_i.req.opcode;
   assign pipe_maint_op_o.by_way = p3_op_i.way_valid;
   assign pipe_maint_op_o.line = p3_op_i.req.line;
