@@ -1727,12 +1727,30 @@ must be moved with any edit of its file.
      - static functions of a class whose declaration line Verilator counts
        as a block that never runs
 
-The last run of the whole suite with coverage, the CI run on a fresh clone
-(315 tests passed and one expected failure), reached 99.9% of the lines (3,816
-of 3,820) and 99.8% of the branch arms (3,801 of 3,810) of all units
-together, and hit every bin of the cover points but the two listed gaps. Its
-table per unit and its list of uncovered lines were not kept, and the design
-has changed since.
+The last run of the whole suite with coverage, ``.ci/run`` on a fresh clone
+of f1e8d7e (330 tests passed and two expected failures), reached 100.0% of
+the lines (3,820 of 3,820) and 99.8% of the branch arms (3,804 of 3,810) of
+all units together, and hit every bin of the cover points but the two listed
+gaps. The six branch arms it missed are below.
+
+.. list-table:: Branch arms not reached, ``make coverage`` on f1e8d7e
+   :header-rows: 1
+
+   * - Unit
+     - Branches
+     - Arms not reached (line)
+   * - ``alq_bank_decide``
+     - 299 of 300
+     - an ``else`` (324)
+   * - ``alq_tracker``
+     - 240 of 243
+     - three ``if`` arms (257 to 259)
+   * - ``alq_mem_if``
+     - 95 of 96
+     - an ``else`` (297)
+   * - ``alq_port_ingress``
+     - 141 of 142
+     - an ``if`` (450)
 
 ``prefetch_settings`` (in ``dv/tests/ctrl/tb_ctrl_coverage_gaps.py``) checks
 the reset values of ``PF_CTRL``, ``PF_DISTANCE`` and ``PF_THRESHOLD``, the

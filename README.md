@@ -170,7 +170,7 @@ requirements.
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2 (12 s), and again with an I/O write allocated with its memory write pending (10 s); a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), nor in 36 cycles with both ports requesting three lines of one set, past the first back-invalidation of a line held in an L1 (33), nor in 60 cycles of that run by hand, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`, `alq_bank:evict`); `alq_bank:evict_deep` and the cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover` and `FORMAL_TASKS=alq_bank:evict_cover`, outside CI |
 | Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 99.9% of lines (3,816 of 3,820) and 99.8% of branch arms (3,801 of 3,810), every bin hit but the two listed gaps | `make coverage` |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 100.0% of lines (3,820 of 3,820) and 99.8% of branch arms (3,804 of 3,810), every bin hit but the two listed gaps | `make coverage` (in `.ci/run` on f1e8d7e) |
 
 ### Synthesis of the units
 
@@ -228,4 +228,4 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | The whole-bank proofs in CI are bounded | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads but no fill. `alq_bank:one_line` (40 cycles, both ports on line 0) passes the first snoop answer but chooses no victim. `alq_bank:evict` (36 cycles, three lines of one set) passes the first back-invalidation, and its victim's memory write and the refills are checked only by `alq_bank:evict_deep` (60 cycles, about 45 minutes) outside CI. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) showed no failure in its first 29 cycles and was stopped there. |
 | The tuned Verilator builds rely on a private method of cocotb's runner | `dv/sim_util.py` overrides `_build_command` of cocotb's Verilator runner to build the top with only its ports visible and to set the build's jobs and optimisation. A cocotb upgrade can break it. The ports-only build makes the top-level model several times faster. |
 | Some directed checks are looser than their case | `atomic_backlog_fairness` measures at most 2 later atomics ahead of a probe against the bound of 188 older requests, so it does not exercise the bound itself. The bank testbench's drain can return before a WriteBack's install pass re-enters the pipe, which can move a request timed just after it (`writeback_ahead_keeps_free_way` waits 20 cycles for this reason). The counter sweep of `counters_replay_behind_line_operation` places two offsets at the same gap and never sends a load that reaches the pipe in the same cycle as the clean. The bank part testbenches have no reset in traffic. |
-| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone with an empty HOME took 56 minutes on 8 cores with a whole-bank synthesis and two layouts running beside it: lint 337 s, elaboration 1,274 s, proofs 2,105 s, mutants 1,751 s, and the suite with coverage 3,305 s (315 passed, 1 expected failure). On an idle machine the previous design took 42 minutes. |
+| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone of f1e8d7e with an empty HOME took 26 minutes on 8 cores with one layout running beside it: lint 194 s, elaboration 385 s, proofs 1,522 s, mutants 847 s (77 of 77 killed), and the suite with coverage 1,523 s (330 passed, 2 expected failures). The proofs and the suite set the time. |
