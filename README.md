@@ -156,6 +156,7 @@ requirements.
 | `alq_victim_buffer` at 4 victims placed and routed at 480 MHz, as above | every net routed, no DRC error, no negative slack | 16,763 cells, 0, 0, setup +330.2 ps and +701.7 ps, hold +37.8 ps and +13.9 ps; leaves reset with every control output known, and `random_victims` passes on the routed netlist | `make pnr` (`alq_victim_buffer_v4`, 55 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
 | `alq_snoop_engine` at 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 4,762 cells, 0, 0, setup +87.2 ps and +347.0 ps, hold +44.9 ps and +16.9 ps; leaves reset with every control output known, and `random_snoops` passes on the routed netlist | `make pnr` (`alq_snoop_engine_t8_v4`, 12 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
 | `alq_tracker` at 8 trackers placed and routed at 480 MHz, as above | the same | 12,473 cells, 0, 0, setup +266.9 ps and +400.0 ps, hold +27.3 ps and +18.2 ps; leaves reset with every control output known, and `random_transactions` passes on the routed netlist | `make pnr` (`alq_tracker_t8`, 42 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
+| `alq_bank_pipe` at 64 sets, 4 ways, 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 16,560 cells, 0, 0, setup +171.2 ps and +610.2 ps, hold +29.9 ps and +13.6 ps; leaves reset with every control output known; the pipe has no testbench of its own, so no case runs on it | `make pnr` (`alq_bank_pipe_s64_w4_t8`, 45 min) on the sources of c423e17 with the maintenance retry flag held low without a result (f1e8d7e) |
 | Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | +35.5 ps under the budgets between units (worst path from `ing_bank_srsp_valid_i` to `bank_ing_srsp_ready_o`), total negative slack 0; 388,194 cells, 56,885 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 38 min) on the sources of c423e17 |
 | Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
