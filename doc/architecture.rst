@@ -2214,7 +2214,9 @@ Unit figures
 
 Every row below was measured on the synthesized sources of ``main`` at
 commit c423e17, by the make target in its row, at full size under the
-budgets between units above. Instances count the unit in the whole block.
+budgets between units above. The lookup pipe and the bank were not
+synthesized again after f1e8d7e, which holds the pipe's maintenance retry
+flag low without a result (one gate). Instances count the unit in the whole block.
 The bank parts are contained in the bank's row, and the victim buffer and the
 two atomic units of a bank in its data path's row.
 

@@ -178,7 +178,9 @@ requirements.
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
 Every row was measured on the synthesized sources of main at c423e17 (the
-files of `rtl/alq_syn.f` are the same there as in each run). Cells exclude
+files of `rtl/alq_syn.f` are the same there as in each run). The lookup
+pipe and the bank were not synthesized again after f1e8d7e, which holds the
+pipe's maintenance retry flag low without a result (one gate). Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
