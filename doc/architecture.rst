@@ -2506,52 +2506,86 @@ the build.
 Results
 ^^^^^^^
 
-The two layouts below ran side by side from the constraints described above,
-and neither had finished routing when this table was written. Their figures are those of the flow's own
-reports before detailed routing, with estimated parasitics. No figure after
-routing, no reset-from-X check and no netlist test is available for them yet.
+Each row below is one build of ``make pnr`` with every check of the list
+above. The control unit and the atomic unit were routed in an earlier round
+and not again. The memory interface,
+victim buffer, snoop engine and tracker were routed on the sources of
+c2775e1, which are the same as those of c423e17 for these units. The bank
+parts' testbench cases on the routed netlists were run again with ``make
+netlist NETLIST_FROM=final``, because the Python environment was missing
+when their layouts began, so the case could not start in the layout run.
 
-.. list-table:: Layout state (``make pnr``)
+.. list-table:: Routed builds (``make pnr``), slow (WC) and fast (BC) corner
    :header-rows: 1
 
    * - Build
-     - Stage reached
      - Cells
-     - Hold buffers
-     - Worst setup slack (ps)
-     - Worst hold slack (ps)
+     - Unrouted nets, DRC
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
+     - Netlist from X, case
    * - ``alq_ctrl``
-     - global routing done, detailed routing started
-     - 26,016
-     - 490
-     - +77.3
-     - +20.0
+     - 24,904
+     - 0, 0
+     - +77.7, +159.6
+     - +33.1, +19.3
+     - pass, ``way_masks`` pass
+   * - ``alq_atomic``
+     - 10,941
+     - 0, 0
+     - +832.9, +1,178.8
+     - +44.9, +16.5
+     - pass, ``back_to_back_forwarding`` pass
    * - ``alq_mem_if_t16``
-     - clock tree done, global routing started
-     - 24,865
-     - 444
-     - +72.9
-     - +20.1
+     - 23,759
+     - 0, 0
+     - +69.0, +275.7
+     - +50.4, +17.0
+     - pass, ``random_traffic`` pass
+   * - ``alq_victim_buffer_v4``
+     - 16,763
+     - 0, 0
+     - +330.2, +701.7
+     - +37.8, +13.9
+     - pass, ``random_victims`` pass
+   * - ``alq_snoop_engine_t8_v4``
+     - 4,762
+     - 0, 0
+     - +87.2, +347.0
+     - +44.9, +16.9
+     - pass, ``random_snoops`` pass
+   * - ``alq_tracker_t8``
+     - 12,473
+     - 0, 0
+     - +266.9, +400.0
+     - +27.3, +18.2
+     - pass, ``random_transactions`` pass
+   * - ``alq_bank_arb``
+     - 25,998
+     - 0, 0
+     - +2.6, +121.2
+     - +49.3, +20.2
+     - pass, ``random_issue`` pass
+   * - ``alq_bank_pipe_s64_w4_t8``
+     - 16,560
+     - 0, 0
+     - +171.2, +610.2
+     - +29.9, +13.6
+     - pass, no testbench
 
-Each slack is the worst over both corners, after clock tree synthesis for the
-memory interface and after global routing for the control unit. Before the
-port delays were measured from the flops, the memory interface stopped in
-clock tree synthesis, where hold repair reached the resizer's buffer limit
-(``RSZ-0060``).
+The arbiter was routed on the sources of 4d476bf and the lookup pipe on those
+of f1e8d7e, both the same as those of f1e8d7e for these units. The
+arbiter's first layout missed setup at WC by 15.0 ps on its pop output,
+through the atomic test of a port's queue head, and a port's atomic is now
+marked by two opcode bits (Budgets between units). The lookup pipe's first
+layout left reset with its maintenance retry flag unknown until the first
+result, and the flag is now held low without a result. The data path at the
+reduced size (``alq_bank_data_s64_w4_t8``) has not been routed.
 
-The bank's parts (``alq_atomic``, ``alq_bank_arb``, ``alq_victim_buffer_v4``,
-``alq_tracker_t8``, ``alq_snoop_engine_t8_v4``, ``alq_bank_pipe_s64_w4_t8`` and
-``alq_bank_data_s64_w4_t8``) are listed in ``PNR_BUILDS`` but were not placed
-or routed, because no more than two layouts could run at once and the two
-above took the time. On the synthesized netlists (before placement),
-which are not layout results, the reset-from-X check passes for
-``alq_ctrl``, ``alq_mem_if_t16`` and ``alq_atomic``, and
-``back_to_back_forwarding`` passes for ``alq_atomic``. ``random_traffic`` fails
-on the synthesized netlist of ``alq_mem_if_t16`` after 83 ns, where the
-testbench sees a write done on bank 0 for a tag it never sent. The case
-was not run on the RTL at these parameters, so the cause (the reduced
-parameters, the netlist or the testbench) is not known. The reduced bank as a whole was not
-routed.
+The detailed router of one build needs 5 to 9 GB (9.1 GB for the arbiter),
+so at most two layouts fit beside the tests on these machines. Several runs
+were stopped by the kernel for want of memory and were resumed from their
+last finished stage. The reduced bank as a whole was not routed.
 
 Protocol models
 ---------------

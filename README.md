@@ -153,6 +153,7 @@ requirements.
 | `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 24,904 cells, 0, 0, setup +77.7 ps and +159.6 ps, hold +33.1 ps and +19.3 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks`, 2 h 35 min beside the tests) |
 | `alq_atomic` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 10,941 cells, 0, 0, setup +832.9 ps and +1,178.8 ps, hold +44.9 ps and +16.5 ps; leaves reset with every control output known, and `back_to_back_forwarding` passes on the routed netlist | `make pnr` (`alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/back_to_back_forwarding`, 1 h 46 min) |
 | `alq_mem_if` at 16 trackers and 32 reads and writes outstanding placed and routed at 480 MHz, as above | the same | 23,759 cells, 0, 0, setup +69.0 ps and +275.7 ps, hold +50.4 ps and +17.0 ps; leaves reset with every control output known, and `random_traffic` passes on the routed netlist | `make pnr` (`alq_mem_if_t16`, its detailed routing and the rest 37 min after the run stopped there for want of memory) on the sources of c2775e1, the same at c423e17 |
+| `alq_bank_arb` (full size, the bank's arbiter with its intake) placed and routed at 480 MHz, as above | the same | 25,998 cells, 0, 0, setup +2.6 ps and +121.2 ps, hold +49.3 ps and +20.2 ps; leaves reset with every control output known, and `random_issue` passes on the routed netlist | `make pnr` (`alq_bank_arb`, 42 min from global routing) on the sources of 4d476bf, the same at f1e8d7e |
 | `alq_victim_buffer` at 4 victims placed and routed at 480 MHz, as above | every net routed, no DRC error, no negative slack | 16,763 cells, 0, 0, setup +330.2 ps and +701.7 ps, hold +37.8 ps and +13.9 ps; leaves reset with every control output known, and `random_victims` passes on the routed netlist | `make pnr` (`alq_victim_buffer_v4`, 55 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
 | `alq_snoop_engine` at 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 4,762 cells, 0, 0, setup +87.2 ps and +347.0 ps, hold +44.9 ps and +16.9 ps; leaves reset with every control output known, and `random_snoops` passes on the routed netlist | `make pnr` (`alq_snoop_engine_t8_v4`, 12 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
 | `alq_tracker` at 8 trackers placed and routed at 480 MHz, as above | the same | 12,473 cells, 0, 0, setup +266.9 ps and +400.0 ps, hold +27.3 ps and +18.2 ps; leaves reset with every control output known, and `random_transactions` passes on the routed netlist | `make pnr` (`alq_tracker_t8`, 42 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
@@ -217,7 +218,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
-| `make pnr` has not passed | The port delays are taken from the clock pin of each port's first flop, and the hold budget is 25 ps, so hold repair of the memory interface at reduced size (`alq_mem_if_t16`) gets through clock tree synthesis with 444 hold buffers. Its two runs stopped in detailed routing after two hours or more beside the tests, so it has no final figures. `alq_ctrl` on its three-module design and `alq_atomic` pass every check (see the results). The router's pin access alone takes 15 to 60 minutes on these builds. The reduced bank needs about 18 GB and is replaced in `PNR_BUILDS` by its parts at its parameters; the arbiter, victim buffer, tracker, snoop engine, lookup pipe and data path have not been routed. `make netlist` runs the same gate-level steps on the synthesized netlists, where `alq_mem_if_t16` (`random_traffic`, which found the bank bit of AWID misplaced at 16 write slots, now fixed), `alq_ctrl` (`way_masks`), `alq_atomic` (`back_to_back_forwarding`) and the arbiter, victim buffer, tracker and snoop engine with their testbenches in `dv/tests/bank_parts` pass. Unit runs do not cover clock skew between units. |
+| `make pnr` has not passed for every build | `alq_ctrl`, `alq_atomic`, `alq_mem_if_t16`, `alq_victim_buffer_v4`, `alq_snoop_engine_t8_v4` and `alq_tracker_t8` pass every check (see the results). The bank arbiter (`alq_bank_arb`) missed setup at WC by 15.0 ps on its first layout, on the pop output through the atomic test of a port's queue head (`ing_bank_req_i` to `bank_ing_req_pop_o`). A port's atomic is now marked by two opcode bits, which the port opcode set allows and the intake's checker asserts (4d476bf), and its second layout passes every check with +2.6 ps, the thinnest margin of the routed builds; its worst path now runs from `init_done_i` to the pop. The lookup pipe (`alq_bank_pipe_s64_w4_t8`) passed every check on its second layout; its first left reset with the maintenance retry flag unknown until the first result, which is now held low without a result. `alq_bank_data_s64_w4_t8` has not been routed: its detailed routing needs more memory than was free beside the other layouts and the CI run, and its run was stopped after synthesis. The detailed router takes 5 to 9 GB a build, and several runs were stopped by the kernel for want of memory and resumed from their last finished stage. The bank part layouts' own netlist test step could not start because the Python environment was missing when they began, and their cases were run on the routed netlists with `make netlist NETLIST_FROM=final`. The reduced bank as a whole (about 18 GB) was not routed. Unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to about 2.43 million cells, counting each instance once (four whole banks of 388,194 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
