@@ -218,7 +218,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
-| `make pnr` has not passed for every build | `alq_ctrl`, `alq_atomic`, `alq_mem_if_t16`, `alq_victim_buffer_v4`, `alq_snoop_engine_t8_v4` and `alq_tracker_t8` pass every check (see the results). The bank arbiter (`alq_bank_arb`) missed setup at WC by 15.0 ps on its first layout, on the pop output through the atomic test of a port's queue head (`ing_bank_req_i` to `bank_ing_req_pop_o`). A port's atomic is now marked by two opcode bits, which the port opcode set allows and the intake's checker asserts (4d476bf), and its second layout passes every check with +2.6 ps, the thinnest margin of the routed builds; its worst path now runs from `init_done_i` to the pop. The lookup pipe (`alq_bank_pipe_s64_w4_t8`) passed every check on its second layout; its first left reset with the maintenance retry flag unknown until the first result, which is now held low without a result. `alq_bank_data_s64_w4_t8` has not been routed: its detailed routing needs more memory than was free beside the other layouts and the CI run, and its run was stopped after synthesis. The detailed router takes 5 to 9 GB a build, and several runs were stopped by the kernel for want of memory and resumed from their last finished stage. The bank part layouts' own netlist test step could not start because the Python environment was missing when they began, and their cases were run on the routed netlists with `make netlist NETLIST_FROM=final`. The reduced bank as a whole (about 18 GB) was not routed. Unit runs do not cover clock skew between units. |
+| `make pnr` has not passed for every build | `alq_ctrl`, `alq_atomic`, `alq_mem_if_t16`, `alq_victim_buffer_v4`, `alq_snoop_engine_t8_v4` and `alq_tracker_t8` pass every check (see the results). The bank arbiter (`alq_bank_arb`) missed setup at WC by 15.0 ps on its first layout, on the pop output through the atomic test of a port's queue head (`ing_bank_req_i` to `bank_ing_req_pop_o`). A port's atomic is now marked by two opcode bits, which the port opcode set allows and the intake's checker asserts (4d476bf), and its second layout passes every check with +2.6 ps, the thinnest margin of the routed builds; its worst path now runs from `init_done_i` to the pop. The lookup pipe (`alq_bank_pipe_s64_w4_t8`) passed every check on its second layout; its first left reset with the maintenance retry flag unknown until the first result, which is now held low without a result. `alq_bank_data_s64_w4_t8` has not been placed: its run was stopped in synthesis to leave memory to the arbiter's layout and the CI run. The detailed router takes 5 to 9 GB a build, and several runs were stopped by the kernel for want of memory and resumed from their last finished stage. The bank part layouts' own netlist test step could not start because the Python environment was missing when they began, and their cases were run on the routed netlists with `make netlist NETLIST_FROM=final`. The reduced bank as a whole (about 18 GB) was not routed. Unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to about 2.43 million cells, counting each instance once (four whole banks of 388,194 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
