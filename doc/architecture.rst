@@ -2213,10 +2213,8 @@ Unit figures
 ~~~~~~~~~~~~
 
 Every row below was measured on the synthesized sources of ``main`` at
-commit c423e17, by the make target in its row, at full size under the
-budgets between units above. The lookup pipe and the bank were not
-synthesized again after f1e8d7e, which holds the pipe's maintenance retry
-flag low without a result (one gate). Instances count the unit in the whole block.
+commit f1e8d7e, by the make target in its row, at full size under the
+budgets between units above. Instances count the unit in the whole block.
 The bank parts are contained in the bank's row, and the victim buffer and the
 two atomic units of a bank in its data path's row.
 
@@ -2289,10 +2287,10 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_bank_arb:alq_bank_arb:"``
    * - lookup pipe
      - 8
-     - 35,732
+     - 35,743
      - 4,701
      - 13
-     - +230.1
+     - +249.7
      - ``make synth SYNTH_BUILDS="alq_bank_pipe:alq_bank_pipe:"``
    * - data path
      - 4
@@ -2331,21 +2329,20 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_snoop_engine:alq_snoop_engine:"``
    * - bank
      - 4
-     - 388,194
+     - 391,003
      - 56,885
      - 101
-     - +35.5
+     - +21.8
      - ``make synth SYNTH_BUILDS="alq_bank:alq_bank:"``
 
 
 Every unit, every part and the whole bank meet 480 MHz. The worst path of
-the whole bank runs from a port's srsp valid input
-(``ing_bank_srsp_valid_i``) to the srsp ready of another port
-(``bank_ing_srsp_ready_o``). The maintenance take,
+the whole bank runs from pipe 1's rsp ready input (``egr_bank_rsp_ready_i``)
+to a slot of that pipe's rsp queue. The maintenance take,
 which missed in an earlier run of the whole bank, now passes, because the
 room of the bank's maintenance queue comes from a count register.
 
-The units add up to about 2.43 million cells for the whole block by instance
+The units add up to about 2.44 million cells for the whole block by instance
 count (four banks, eight port ingresses, nine port egresses including the I/O
 port's, two memory interfaces, and one each of the I/O port, the prefetcher,
 the control unit and the maintenance engine), which is why ``make synth``
@@ -2510,7 +2507,7 @@ Each row below is one build of ``make pnr`` with every check of the list
 above. The control unit and the atomic unit were routed in an earlier round
 and not again. The memory interface,
 victim buffer, snoop engine and tracker were routed on the sources of
-c2775e1, which are the same as those of c423e17 for these units. The bank
+c2775e1, which are the same as those of f1e8d7e for these units. The bank
 parts' testbench cases on the routed netlists were run again with ``make
 netlist NETLIST_FROM=final``, because the Python environment was missing
 when their layouts began, so the case could not start in the layout run.

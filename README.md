@@ -107,7 +107,7 @@ CI.
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
 prefetcher, maintenance engine and bank, each at full size, and the bank's
 arbiter, lookup pipe, data path, victim buffer, atomic unit, tracker and snoop
-engine at the bank's parameters), because the whole top, about 2.43 million
+engine at the bank's parameters), because the whole top, about 2.44 million
 cells by the sum of its unit instances, is too large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
 bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
@@ -152,13 +152,13 @@ requirements.
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
 | `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 24,904 cells, 0, 0, setup +77.7 ps and +159.6 ps, hold +33.1 ps and +19.3 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks`, 2 h 35 min beside the tests) |
 | `alq_atomic` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 10,941 cells, 0, 0, setup +832.9 ps and +1,178.8 ps, hold +44.9 ps and +16.5 ps; leaves reset with every control output known, and `back_to_back_forwarding` passes on the routed netlist | `make pnr` (`alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/back_to_back_forwarding`, 1 h 46 min) |
-| `alq_mem_if` at 16 trackers and 32 reads and writes outstanding placed and routed at 480 MHz, as above | the same | 23,759 cells, 0, 0, setup +69.0 ps and +275.7 ps, hold +50.4 ps and +17.0 ps; leaves reset with every control output known, and `random_traffic` passes on the routed netlist | `make pnr` (`alq_mem_if_t16`, its detailed routing and the rest 37 min after the run stopped there for want of memory) on the sources of c2775e1, the same at c423e17 |
+| `alq_mem_if` at 16 trackers and 32 reads and writes outstanding placed and routed at 480 MHz, as above | the same | 23,759 cells, 0, 0, setup +69.0 ps and +275.7 ps, hold +50.4 ps and +17.0 ps; leaves reset with every control output known, and `random_traffic` passes on the routed netlist | `make pnr` (`alq_mem_if_t16`, its detailed routing and the rest 37 min after the run stopped there for want of memory) on the sources of c2775e1, the same at f1e8d7e |
 | `alq_bank_arb` (full size, the bank's arbiter with its intake) placed and routed at 480 MHz, as above | the same | 25,998 cells, 0, 0, setup +2.6 ps and +121.2 ps, hold +49.3 ps and +20.2 ps; leaves reset with every control output known, and `random_issue` passes on the routed netlist | `make pnr` (`alq_bank_arb`, 42 min from global routing) on the sources of 4d476bf, the same at f1e8d7e |
-| `alq_victim_buffer` at 4 victims placed and routed at 480 MHz, as above | every net routed, no DRC error, no negative slack | 16,763 cells, 0, 0, setup +330.2 ps and +701.7 ps, hold +37.8 ps and +13.9 ps; leaves reset with every control output known, and `random_victims` passes on the routed netlist | `make pnr` (`alq_victim_buffer_v4`, 55 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
-| `alq_snoop_engine` at 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 4,762 cells, 0, 0, setup +87.2 ps and +347.0 ps, hold +44.9 ps and +16.9 ps; leaves reset with every control output known, and `random_snoops` passes on the routed netlist | `make pnr` (`alq_snoop_engine_t8_v4`, 12 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
-| `alq_tracker` at 8 trackers placed and routed at 480 MHz, as above | the same | 12,473 cells, 0, 0, setup +266.9 ps and +400.0 ps, hold +27.3 ps and +18.2 ps; leaves reset with every control output known, and `random_transactions` passes on the routed netlist | `make pnr` (`alq_tracker_t8`, 42 min) on the sources of c2775e1, the same at c423e17; test by `make netlist NETLIST_FROM=final` |
-| `alq_bank_pipe` at 64 sets, 4 ways, 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 16,560 cells, 0, 0, setup +171.2 ps and +610.2 ps, hold +29.9 ps and +13.6 ps; leaves reset with every control output known; the pipe has no testbench of its own, so no case runs on it | `make pnr` (`alq_bank_pipe_s64_w4_t8`, 45 min) on the sources of c423e17 with the maintenance retry flag held low without a result (f1e8d7e) |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | +35.5 ps under the budgets between units (worst path from `ing_bank_srsp_valid_i` to `bank_ing_srsp_ready_o`), total negative slack 0; 388,194 cells, 56,885 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 38 min) on the sources of c423e17 |
+| `alq_victim_buffer` at 4 victims placed and routed at 480 MHz, as above | every net routed, no DRC error, no negative slack | 16,763 cells, 0, 0, setup +330.2 ps and +701.7 ps, hold +37.8 ps and +13.9 ps; leaves reset with every control output known, and `random_victims` passes on the routed netlist | `make pnr` (`alq_victim_buffer_v4`, 55 min) on the sources of c2775e1, the same at f1e8d7e; test by `make netlist NETLIST_FROM=final` |
+| `alq_snoop_engine` at 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 4,762 cells, 0, 0, setup +87.2 ps and +347.0 ps, hold +44.9 ps and +16.9 ps; leaves reset with every control output known, and `random_snoops` passes on the routed netlist | `make pnr` (`alq_snoop_engine_t8_v4`, 12 min) on the sources of c2775e1, the same at f1e8d7e; test by `make netlist NETLIST_FROM=final` |
+| `alq_tracker` at 8 trackers placed and routed at 480 MHz, as above | the same | 12,473 cells, 0, 0, setup +266.9 ps and +400.0 ps, hold +27.3 ps and +18.2 ps; leaves reset with every control output known, and `random_transactions` passes on the routed netlist | `make pnr` (`alq_tracker_t8`, 42 min) on the sources of c2775e1, the same at f1e8d7e; test by `make netlist NETLIST_FROM=final` |
+| `alq_bank_pipe` at 64 sets, 4 ways, 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 16,560 cells, 0, 0, setup +171.2 ps and +610.2 ps, hold +29.9 ps and +13.6 ps; leaves reset with every control output known; the pipe has no testbench of its own, so no case runs on it | `make pnr` (`alq_bank_pipe_s64_w4_t8`, 45 min) on the sources of f1e8d7e |
+| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | +21.8 ps under the budgets between units (worst path from `egr_bank_rsp_ready_i` into an rsp queue), total negative slack 0; 391,003 cells, 56,885 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 49 min) on the sources of f1e8d7e |
 | Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more | `make synth`, see the table below |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
@@ -178,10 +178,8 @@ requirements.
 
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
-Every row was measured on the synthesized sources of main at c423e17 (the
-files of `rtl/alq_syn.f` are the same there as in each run). The lookup
-pipe and the bank were not synthesized again after f1e8d7e, which holds the
-pipe's maintenance retry flag low without a result (one gate). Cells exclude
+Every row was measured on the synthesized sources of main at f1e8d7e (the
+files of `rtl/alq_syn.f` are the same there as in each run). Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
@@ -196,9 +194,9 @@ No row has negative slack, so every total negative slack is 0.
 | Control | `alq_ctrl:alq_ctrl:` | 20,910 | 3,479 | 0 | +157.2 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +305.1 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 20,124 | 3,589 | 0 | +23.6 ps |
-| Whole bank | `alq_bank:alq_bank:` | 388,194 | 56,885 | 101 | +35.5 ps |
+| Whole bank | `alq_bank:alq_bank:` | 391,003 | 56,885 | 101 | +21.8 ps |
 | Bank arbiter with its intake | `alq_bank_arb:alq_bank_arb:` | 23,935 | 3,610 | 0 | +45.9 ps |
-| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,732 | 4,701 | 13 | +230.1 ps |
+| Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,743 | 4,701 | 13 | +249.7 ps |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 159,798 | 28,589 | 75 | +78.8 ps |
 | Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,983 | 3,564 | 6 | +414.3 ps |
 | Atomic unit | `alq_atomic:alq_atomic:` | 10,470 | 1,871 | 0 | +1,108.7 ps |
@@ -219,7 +217,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
 | `make pnr` has not passed for every build | `alq_ctrl`, `alq_atomic`, `alq_mem_if_t16`, `alq_victim_buffer_v4`, `alq_snoop_engine_t8_v4` and `alq_tracker_t8` pass every check (see the results). The bank arbiter (`alq_bank_arb`) missed setup at WC by 15.0 ps on its first layout, on the pop output through the atomic test of a port's queue head (`ing_bank_req_i` to `bank_ing_req_pop_o`). A port's atomic is now marked by two opcode bits, which the port opcode set allows and the intake's checker asserts (4d476bf), and its second layout passes every check with +2.6 ps, the thinnest margin of the routed builds; its worst path now runs from `init_done_i` to the pop. The lookup pipe (`alq_bank_pipe_s64_w4_t8`) passed every check on its second layout; its first left reset with the maintenance retry flag unknown until the first result, which is now held low without a result. `alq_bank_data_s64_w4_t8` has not been placed: its run was stopped in synthesis to leave memory to the arbiter's layout and the CI run. The detailed router takes 5 to 9 GB a build, and several runs were stopped by the kernel for want of memory and resumed from their last finished stage. The bank part layouts' own netlist test step could not start because the Python environment was missing when they began, and their cases were run on the routed netlists with `make netlist NETLIST_FROM=final`. The reduced bank as a whole (about 18 GB) was not routed. Unit runs do not cover clock skew between units. |
-| The block is large for its job | The units add up to about 2.43 million cells, counting each instance once (four whole banks of 388,194 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
+| The block is large for its job | The units add up to about 2.44 million cells, counting each instance once (four whole banks of 391,003 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
 | Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 7,847 cycles under test-and-test&set and 3,795 under LR/SC, against 1,164 and 911 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
