@@ -23,6 +23,7 @@ from tb.protocol import (
     initial_line,
     line_with_bank,
     pack_beat,
+    pipe_of,
     unpack_beat,
 )
 
@@ -51,10 +52,6 @@ def pack_array(values, width):
     for index, value in enumerate(values):
         packed |= (value & ((1 << width) - 1)) << (index * width)
     return packed
-
-
-def pipe_of(line):
-    return (line >> 2) & 1
 
 
 class Sometimes:

@@ -94,6 +94,11 @@ def bank_of(line: int) -> int:
     return bank
 
 
+def pipe_of(line: int) -> int:
+    # set bit 0, which is line-address bit 2
+    return (line >> 2) & 1
+
+
 def line_with_bank(upper: int, bank: int) -> int:
     low = bank
     for shift in range(0, 10, 2):

@@ -4,7 +4,7 @@ import random
 import cocotb
 
 from tb.l1_model import Atomic, Fence, L1Config, Load
-from tb.protocol import WORD_MASK, AmoOp, ReqOp, RspOp, Status, addr_of, bank_of, initial_word, line_of
+from tb.protocol import WORD_MASK, AmoOp, ReqOp, RspOp, Status, addr_of, bank_of, initial_word, line_of, pipe_of
 from tb.reference import COMPLETION_BOUND
 from top_common import finish, start_env
 
@@ -23,11 +23,6 @@ MIN_PROBES = 40
 # probe's fetch-and-add is the only request of its port, so at most this many requests sent after it can
 # take their place before it in its word's order.
 ISSUED_AHEAD = 10 * (16 + 2) + 8
-
-
-def pipe_of(line):
-    # set bit 0, which is line-address bit 2
-    return (line >> 2) & 1
 
 
 def pipe_lines(count, start):

@@ -4,7 +4,7 @@ import cocotb
 
 from tb.axi_memory import MemoryConfig
 from tb.l1_model import Fence, L1Config, Load, Store
-from tb.protocol import LINE_BYTES, NUM_PORTS, bank_of, line_of
+from tb.protocol import LINE_BYTES, NUM_PORTS, bank_of, line_of, pipe_of
 from tb.top_env import TopEnv
 from tb.traffic import ValueSource, shared_traffic
 from top_common import finish, reads_issued, start_env
@@ -49,7 +49,7 @@ ISSUE_GAP_SLACK = 32
 
 
 def lane_of(line):
-    return bank_of(line) * 2 + ((line >> 2) & 1)
+    return bank_of(line) * 2 + pipe_of(line)
 
 
 class LaneIssues:

@@ -1,5 +1,5 @@
 from tb.bank_pkg import PKG
-from tb.protocol import bank_of
+from tb.protocol import bank_of, pipe_of
 
 NUM_BANKS = PKG.NumBanks
 NUM_PIPES = PKG.NumPipes
@@ -22,10 +22,6 @@ DAT_MSG = PKG.dat_msg_t
 SNP_MSG = PKG.snp_msg_t
 ERR_REPORT = PKG.err_report_t
 AMO_VALUE = PKG.amo_value_t
-
-
-def pipe_of(line):
-    return (line >> 2) & 1
 
 
 def field(value, index, width):
