@@ -112,6 +112,8 @@ NETLIST_FROM ?= synth
 NETLIST_FILES := $(if $(filter final,$(NETLIST_FROM)),6_final.v,1_synth.v 1_2_yosys.v)
 
 netlist:
+	@case "$(NETLIST_FROM)" in synth|final) ;; \
+	  *) echo "error: NETLIST_FROM is synth or final, not $(NETLIST_FROM)" >&2; exit 1;; esac
 	@for tool in $(ICARUS) vvp; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool not found on PATH" >&2; exit 1; }; \
 	done
