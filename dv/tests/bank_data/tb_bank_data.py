@@ -1,3 +1,4 @@
+import os
 import random
 from collections import Counter, deque
 from functools import partial
@@ -81,6 +82,24 @@ def unpack_array(fields, value, count):
     return [unpack(fields, value >> (index * element_bits)) for index in range(count)]
 
 
+def build_parameter(dut, name):
+    # a netlist holds no parameters, so its runner passes them as ALQ_PARAM_<name>
+    setting = os.environ.get(f"ALQ_PARAM_{name}")
+    return int(setting) if setting is not None else int(getattr(dut, name).value)
+
+
+def valid_elements(signal, fields, count, valid):
+    # on a netlist the elements not flagged valid can hold unknown bits, which read as zero here
+    text = str(signal.value).lower()
+    element_bits = width(fields)
+    unknown = int("".join("1" if char in "xz" else "0" for char in text), 2)
+    for index in range(count):
+        if bit(valid, index):
+            assert not (unknown >> (index * element_bits)) & ((1 << element_bits) - 1), \
+                f"{signal._name} element {index} is valid but not known: {text}"
+    return unpack_array(fields, int("".join("0" if char in "xz" else char for char in text), 2), count)
+
+
 def bit(value, index):
     return (value >> index) & 1
 
@@ -100,10 +119,10 @@ class Bench:
 
     def __init__(self, dut, lane_ready=0.8, mem_ready=0.7, mem_error_rate=0.05):
         self.dut = dut
-        self.sets = int(dut.Sets.value)
-        self.ways = int(dut.Ways.value)
-        self.trackers = int(dut.Trackers.value)
-        self.victims = int(dut.Victims.value)
+        self.sets = build_parameter(dut, "Sets")
+        self.ways = build_parameter(dut, "Ways")
+        self.trackers = build_parameter(dut, "Trackers")
+        self.victims = build_parameter(dut, "Victims")
         self.lane_ready_rate = lane_ready
         self.mem_ready_rate = mem_ready
         self.mem_error_rate = mem_error_rate
@@ -254,7 +273,7 @@ class Bench:
                     started()
 
         event_valid = int(dut.data_trk_event_valid_o.value)
-        events = unpack_array(EVENT, int(dut.data_trk_event_o.value), 3)
+        events = valid_elements(dut.data_trk_event_o, EVENT, 3, event_valid)
         for index in range(3):
             if bit(event_valid, index):
                 event = events[index]
@@ -278,14 +297,15 @@ class Bench:
         self.freed += int(dut.data_pipe_vb_freed_o.value)
 
         self.free_valid = int(dut.data_pipe_vb_free_valid_o.value)
-        self.free_index = int(dut.data_pipe_vb_free_idx_o.value)
+        free = valid_elements(dut.data_pipe_vb_free_idx_o, [("index", 4)], PIPES, self.free_valid)
+        self.free_index = sum(element["index"] << (4 * pipe) for pipe, element in enumerate(free))
         self.vb_valid = int(dut.data_pipe_vb_valid_o.value)
         self.vb_matchable = int(dut.data_pipe_vb_matchable_o.value)
 
     def drive_lanes(self):
         dut = self.dut
         valid = int(dut.bank_egr_dat_valid_o.value)
-        beats = unpack_array(DAT, int(dut.bank_egr_dat_o.value), PIPES)
+        beats = valid_elements(dut.bank_egr_dat_o, DAT, PIPES, valid)
         ready = 0
         for pipe in range(PIPES):
             if random.random() < self.lane_ready_rate:
