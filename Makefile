@@ -187,7 +187,9 @@ test:
 # use cases 1 and 2 on a build that exposes the internal queues, with the latency breakdowns in the log
 profile:
 	@mkdir -p build
-	ALQ_PROFILE=1 $(PYTHON) -m pytest -s -o cache_dir=build/.pytest_cache dv/tests/top/test_top.py | tee build/profile.log
+	ALQ_PROFILE=1 $(PYTHON) -m pytest -o cache_dir=build/.pytest_cache dv/tests/top/test_top.py; status=$$?; \
+	cat build/top/use_case1_profile/sim.log build/top/use_case2_profile/sim.log > build/profile.log; \
+	echo "breakdowns in build/profile.log"; exit $$status
 
 model:
 	@command -v $(RUMUR) >/dev/null || { echo "error: rumur not found (apt-get install rumur)" >&2; exit 1; }

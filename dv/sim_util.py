@@ -231,6 +231,7 @@ def run_sim(
     results = run_path / "results.xml"
     if results.exists():
         results.unlink()
+    log = run_path / "sim.log"
 
     # the runner hands its own sys.path to the simulator as PYTHONPATH
     runner = get_runner("verilator")
@@ -253,6 +254,7 @@ def run_sim(
             test_dir=run_path,
             results_xml=str(results),
             waves=waves,
+            log_file=str(log),
         )
     except SystemExit as exit_status:
         exit_code = exit_status.code if isinstance(exit_status.code, int) else 1
@@ -261,10 +263,16 @@ def run_sim(
     finally:
         del sys.path[: len(added)]
 
-    tests, failed = _read_results(results)
-    if failed:
-        raise SimFailure(f"{test_module}: {len(failed)} of {tests} failed: {', '.join(failed)}")
-    if exit_code:
-        raise SimFailure(f"{test_module}: simulator failed ({exit_code})")
-    if tests == 0:
-        raise SimFailure(f"{test_module}: no cocotb test ran")
+    try:
+        tests, failed = _read_results(results)
+        if failed:
+            raise SimFailure(f"{test_module}: {len(failed)} of {tests} failed: {', '.join(failed)}")
+        if exit_code:
+            raise SimFailure(f"{test_module}: simulator failed ({exit_code})")
+        if tests == 0:
+            raise SimFailure(f"{test_module}: no cocotb test ran")
+    except SimFailure:
+        # the simulator log goes to a file, so pytest shows it with the failure
+        if log.is_file():
+            print(log.read_text(errors="replace"))
+        raise
