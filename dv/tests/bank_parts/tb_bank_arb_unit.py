@@ -11,6 +11,7 @@ from part_bench import (
     check_width,
     pack_layout_array,
     parameter,
+    reset_in_traffic,
     start,
     value,
 )
@@ -138,11 +139,11 @@ class ArbiterModel:
 
 
 class ArbiterBench(CycleBench):
-    def __init__(self, dut, ports, seed):
+    def __init__(self, dut, ports, seed, init_cycles=12):
         super().__init__(dut, seed, [
             "pops", "back_to_back", "issued", "from_replay", "replay_over_intake", "age_ties", "age_wraps",
             "no_room", "replays", "waited_replays", "atomics", "atomic_waits", "operands_full", "init_hold",
-            "completed"])
+            "completed", "first_cycle_pops"])
         self.ports = ports
         self.sources = ports + 2
         self.model = ArbiterModel(ports)
@@ -155,6 +156,9 @@ class ArbiterBench(CycleBench):
         self.outstanding = {}
         self.events = deque([0] * (EVENT_WINDOW + 1), maxlen=EVENT_WINDOW + 1)
         self.popped_before = [False] * self.sources
+        self.init_cycles = init_cycles
+        self.first_number = None
+        self.allowed_before = None
 
     def new_request(self, source):
         self.numbers += 1
@@ -180,7 +184,8 @@ class ArbiterBench(CycleBench):
 
     def drive(self):
         dut = self.dut
-        init_done = self.cycle >= 12
+        init_done = self.cycle >= self.init_cycles
+        self.allowed_before = self.model.allowed
         self.age = (self.age + 1) & AGE_MASK
 
         # ingress heads, each source busy in spells
@@ -188,6 +193,15 @@ class ArbiterBench(CycleBench):
             busy = ((self.cycle // 40) + source) % 3 != 0
             if self.generating and busy and len(self.ingress[source]) < 3 and self.random.random() < 0.6:
                 self.ingress[source].append(self.new_request(source))
+
+        # one head offered in the first cycle after a reset
+        if self.after_reset and self.cycle == 0:
+            source = self.random.randrange(self.sources)
+            if not self.ingress[source]:
+                self.ingress[source].append(self.new_request(source))
+            self.first_number = self.ingress[source][0].number
+
+        for source in range(self.sources):
             self.heads[source] = self.ingress[source][0] if self.ingress[source] else None
         dut.ing_bank_req_valid_i.value = sum(1 << source for source, head in enumerate(self.heads) if head)
         dut.ing_bank_req_i.value = pack_layout_array(
@@ -294,6 +308,8 @@ class ArbiterBench(CycleBench):
                 self.ingress[source].popleft()
                 if self.heads[source].atomic:
                     counts["atomics"] += 1
+                if self.after_reset and self.cycle == 0:
+                    counts["first_cycle_pops"] += 1
             elif self.heads[source] is not None and self.heads[source].atomic and source < self.ports:
                 counts["atomic_waits"] += 1
         self.popped_before = self.popped
@@ -322,6 +338,8 @@ class ArbiterBench(CycleBench):
         elif self.at_p3 is not None:
             counts["completed"] += 1
             del self.outstanding[self.at_p3.number]
+            if self.at_p3.number == self.first_number:
+                self.handled_first()
             if self.at_p3.atomic:
                 del self.slot_owner[self.at_p3.slot]
 
@@ -330,6 +348,20 @@ class ArbiterBench(CycleBench):
 
     def idle(self):
         return not self.outstanding
+
+    def hazards(self):
+        found = set()
+        if sum(slot is not None for slot in self.model.slots) > 1:
+            found.add("replay_held")
+        if self.model.operands_held > 1:
+            found.add("operands_held")
+        if self.allowed_before is not None and self.model.allowed is not None:
+            found.add("atomic_port_chosen")
+        return found
+
+    def open_work(self):
+        held = sum(len(fifo) for fifo in self.model.fifos) + sum(slot is not None for slot in self.model.slots)
+        return held + self.model.operands_held
 
     def busy(self):
         return f"{len(self.outstanding)} requests not completed"
@@ -347,3 +379,20 @@ async def random_issue(dut):
         "pops": 300, "back_to_back": 50, "from_replay": 50, "replay_over_intake": 20, "age_ties": 10,
         "age_wraps": 10, "no_room": 10, "waited_replays": 20, "atomics": 50, "atomic_waits": 50,
         "operands_full": 1, "init_hold": 5})
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def reset_in_traffic_issue(dut):
+    ports = parameter("Ports", 8)
+    check_width(dut.ing_bank_req_valid_i, ports + 2, "Ports")
+    reset_state = {"bank_ing_req_pop_o": 0, "arb_pipe_valid_o": 0}
+    await start(dut, IDLE)
+
+    # the first bench waits for the initialisation, and some after a reset do
+    choices = iter([12, 0, 6, 0, 0, 4, 0])
+    bench = await reset_in_traffic(
+        dut, IDLE, reset_state, lambda seed: ArbiterBench(dut, ports, seed, next(choices)), cocotb.RANDOM_SEED,
+        hazards=["replay_held", "operands_held", "atomic_port_chosen"], resets=6, cycles=(20, 100), final=150,
+        limit=2000)
+    bench.check_counts("arbiter", {"pops": 150, "from_replay": 20, "atomics": 20, "init_hold": 3,
+                                    "first_cycle_pops": 3})

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from part_bench import VICTIM_ID_BASE, CycleBench, check_width, fields_of, known_fields, pack_layout_array
-from part_bench import parameter, start, value
+from part_bench import parameter, reset_in_traffic, start, value
 from tb.bank_pkg import Layout
 
 PIPES = 2
@@ -68,6 +68,7 @@ class SnoopBench(CycleBench):
         self.current = None
         self.last_message_end = None
         self.responses_due = []
+        self.first_records = []
 
     def drive(self):
         dut = self.dut
@@ -77,8 +78,10 @@ class SnoopBench(CycleBench):
         self.loading = [None] * PIPES
         free = [entry for entry in range(self.trackers) if entry not in self.records]
         victims_in_use = {record.victim for record in self.records.values()}
+        # a load in the first cycle after a reset
+        first_pipe = self.random.randrange(PIPES) if self.after_reset and self.cycle == 0 else None
         for pipe in range(PIPES):
-            if not (self.generating and free and self.random.random() < 0.3):
+            if not (self.generating and free and (self.random.random() < 0.3 or pipe == first_pipe)):
                 continue
             entry = free.pop(self.random.randrange(len(free)))
             back_invalidate = self.random.random() < 0.35
@@ -95,6 +98,8 @@ class SnoopBench(CycleBench):
             record = Record(entry, self.cycle, opcode, targets, back_invalidate, victim, self.lines[entry],
                             self.victim_lines[entry])
             self.loading[pipe] = record
+            if self.after_reset and self.cycle == 0:
+                self.first_records.append(record)
             requests[pipe] = {"entry": entry, "back_invalidate": int(back_invalidate),
                               "victim_valid": int(victim is not None), "victim": victim or 0,
                               "opcode": opcode, "targets": targets,
@@ -133,6 +138,8 @@ class SnoopBench(CycleBench):
     def observe(self):
         dut = self.dut
         assert not value(dut.snp_err_valid_o), f"cycle {self.cycle}: protocol error raised"
+        sent = self.last_message_end is not None and self.last_message_end == self.cycle - 1
+        assert value(dut.snp_sent_o) == sent, f"cycle {self.cycle}: sent event {value(dut.snp_sent_o)}, model {sent}"
         self.check_completion()
         self.check_message()
 
@@ -233,9 +240,25 @@ class SnoopBench(CycleBench):
             assert not release_valid, f"cycle {self.cycle}: victim release for entry {entry}"
         del self.records[entry]
         self.counts["completions"] += 1
+        if record in self.first_records:
+            self.first_records.remove(record)
+            if not self.first_records:
+                self.handled_first()
 
     def idle(self):
         return not self.records
+
+    def hazards(self):
+        found = set()
+        if self.current is not None and 0 < self.current.taken != self.current.targets:
+            found.add("message_partly_taken")
+        if any(record.taken & ~record.answered for record in self.records.values()):
+            found.add("answers_owed")
+        return found
+
+    def open_work(self):
+        # a record whose message is out and answered may already be free
+        return sum(not record.complete() for record in self.records.values())
 
     def busy(self):
         return f"entries {sorted(self.records)} not completed"
@@ -250,12 +273,15 @@ class SnoopBench(CycleBench):
         dut.srsp_snp_valid_i.value = 0
 
 
+def build_parameters(dut):
+    trackers = parameter("Trackers", 48)
+    check_width(dut.snp_trk_targets_o, trackers * PORTS, "Trackers")
+    return trackers, parameter("Victims", 16), parameter("BankId", 0)
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def random_snoops(dut):
-    trackers = parameter("Trackers", 48)
-    victims = parameter("Victims", 16)
-    bank = parameter("BankId", 0)
-    check_width(dut.snp_trk_targets_o, trackers * PORTS, "Trackers")
+    trackers, victims, bank = build_parameters(dut)
     await start(dut, IDLE)
     bench = SnoopBench(dut, trackers, victims, bank, cocotb.RANDOM_SEED)
     await bench.run(cycles=800, limit=4000)
@@ -263,3 +289,16 @@ async def random_snoops(dut):
     bench.check_counts("snoop engine", {
         "loads": 150, "both_pipes": 5, "back_invalidations": 40, "victim_ids": 20, "messages": 150,
         "partial_takes": 50, "back_to_back": 20, "early_answers": 30, "data_answers": 30, "releases": 20})
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def reset_in_traffic_snoops(dut):
+    trackers, victims, bank = build_parameters(dut)
+    reset_state = {
+        "bank_egr_snp_valid_o": 0, "snp_trk_done_valid_o": 0, "snp_trk_done_back_invalidate_o": 0,
+        "snp_trk_result_o": 0, "trk_data_vb_release_valid_o": 0, "snp_sent_o": 0, "snp_err_valid_o": 0}
+    await start(dut, IDLE)
+    bench = await reset_in_traffic(
+        dut, IDLE, reset_state, lambda seed: SnoopBench(dut, trackers, victims, bank, seed), cocotb.RANDOM_SEED,
+        hazards=["message_partly_taken", "answers_owed"], resets=6, cycles=(20, 100), final=150, limit=2000)
+    bench.check_counts("snoop engine", {"loads": 60, "messages": 60, "partial_takes": 10, "releases": 5})

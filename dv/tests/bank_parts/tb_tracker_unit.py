@@ -11,6 +11,7 @@ from part_bench import (
     fields_of,
     pack_layout_array,
     parameter,
+    reset_in_traffic,
     start,
     unpack_layout_array,
     value,
@@ -94,6 +95,8 @@ class TrackerBench(CycleBench):
         self.done_due = []
         self.fill_due = []
         self.data_due = []
+        self.first_transactions = []
+        self.first_pipe = None
 
     # offers come from registers: entries free in the previous cycle, less those allocated then
 
@@ -106,7 +109,10 @@ class TrackerBench(CycleBench):
         valid = bits(value(self.dut.trk_alloc_valid_o), PIPES)
         offered = fields_of(value(self.dut.trk_alloc_entry_o), 6, PIPES)
         count = value(self.dut.trk_free_count_o)
-        if self.cycle < 2:
+        if self.after_reset and self.cycle == 0:
+            # the offer registers still hold their reset values
+            assert valid == [0, 0] and count == 0, f"offers {valid}, free count {count} in the first cycle after reset"
+        if self.cycle < (1 if self.after_reset else 2):
             return [0, 0], offered
         pool = self.offer_pool()
         assert count == len(pool), f"cycle {self.cycle}: free count {count}, model {len(pool)} ({pool})"
@@ -177,6 +183,8 @@ class TrackerBench(CycleBench):
 
     def drive(self):
         dut = self.dut
+        if self.after_reset and self.cycle == 1:
+            self.first_pipe = self.random.randrange(PIPES)
         self.check_view()
         valid, offered = self.check_offers()
 
@@ -186,11 +194,13 @@ class TrackerBench(CycleBench):
             if self.in_pipe[pipe] and self.in_pipe[pipe][0][0] == self.cycle:
                 _, transaction, kind = self.in_pipe[pipe].pop(0)
                 commands[pipe] = self.p3_outcome(transaction, kind)
-            elif self.generating and valid[pipe] and self.random.random() < 0.5:
+            elif self.generating and valid[pipe] and (self.random.random() < 0.5 or self.leading(pipe)):
                 made = self.new_request(pipe, offered[pipe])
                 if made:
                     self.new[pipe] = made[0]
                     commands[pipe] = made[1]
+                    if self.cycle == 1 and self.after_reset:
+                        self.first_transactions.append(made[0])
         dut.pipe_trk_cmd_i.value = pack_layout_array(TRK_CMD, commands)
         self.takes = [self.random.random() < 0.8 for _ in range(PIPES)]
         dut.pipe_trk_take_i.value = sum(1 << pipe for pipe in range(PIPES) if self.takes[pipe])
@@ -240,6 +250,10 @@ class TrackerBench(CycleBench):
         dut.data_trk_event_valid_i.value = int(self.fill is not None) | int(self.data is not None) << 1
         dut.data_trk_event_i.value = pack_layout_array(SLOT_EVENT, events)
         dut.mem_bank_rd_ready_i.value = int(self.random.random() < 0.6)
+
+    def leading(self, pipe):
+        """After a reset, a pipe allocates at the first offers, which come in the second cycle."""
+        return self.after_reset and self.cycle == 1 and pipe == self.first_pipe
 
     def check_view(self):
         dut = self.dut
@@ -344,6 +358,10 @@ class TrackerBench(CycleBench):
                 del self.live[entry]
                 self.freed_at[entry] = self.cycle
                 self.counts["frees"] += 1
+                if transaction in self.first_transactions:
+                    self.first_transactions.remove(transaction)
+                    if not self.first_transactions:
+                        self.handled_first()
 
     def resume_ready(self, transaction):
         snoop = transaction.snoop
@@ -405,6 +423,21 @@ class TrackerBench(CycleBench):
     def idle(self):
         return not self.live and not any(self.in_pipe)
 
+    def hazards(self):
+        dut = self.dut
+        found = set()
+        if value(dut.bank_mem_rd_valid_o) and not value(dut.mem_bank_rd_ready_i):
+            found.add("read_waiting")
+        offers = bits(value(dut.trk_pipe_valid_o), PIPES)
+        if any(offers[pipe] and not self.takes[pipe] for pipe in range(PIPES)):
+            found.add("reentry_waiting")
+        if any(len(chain) > 1 and self.live[chain[1]].allocated < self.cycle for chain in self.chains.values()):
+            found.add("chain_waiting")
+        return found
+
+    def open_work(self):
+        return len(self.live)
+
     def busy(self):
         return f"entries {sorted(self.live)} still busy"
 
@@ -431,3 +464,20 @@ async def random_transactions(dut):
         "alloc": 100, "both_pipes": 5, "single_turns": 5, "chained": 20, "wakes": 20, "takeovers": 10,
         "wakes_after_error": 1, "fills": 40, "fill_errors": 3, "reads": 40, "resumes": 20, "resume_data_late": 3,
         "reposts": 10, "unlock_after_ack": 1, "unlock_before_ack": 3, "unlock_with_release": 1})
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def reset_in_traffic_transactions(dut):
+    trackers = parameter("Trackers", 48)
+    check_width(dut.trk_release_o, trackers, "Trackers")
+    reset_state = {
+        "trk_alloc_valid_o": 0, "trk_free_count_o": 0, "trk_pipe_valid_o": 0, "trk_tail_o": 0, "trk_vlock_o": 0,
+        "trk_hold_o": 0, "trk_release_o": 0, "trk_release_next_o": 0, "trk_prefetch_o": 0,
+        "bank_mem_rd_valid_o": 0, "bank_io_ready_valid_o": 0, "trk_data_io_wr_valid_o": 0,
+        "trk_pipe_bypass_tail_valid_o": 0, "trk_free_event_o": 0, "trk_err_valid_o": 0, "trk_maint_busy_o": 0}
+    await start(dut, IDLE)
+    bench = await reset_in_traffic(
+        dut, IDLE, reset_state, lambda seed: TrackerBench(dut, trackers, seed), cocotb.RANDOM_SEED,
+        hazards=["read_waiting", "reentry_waiting", "chain_waiting"], resets=6, cycles=(20, 120), final=200,
+        limit=2000)
+    bench.check_counts("tracker", {"alloc": 60, "chained": 10, "wakes": 10, "fills": 20, "resumes": 5, "frees": 40})

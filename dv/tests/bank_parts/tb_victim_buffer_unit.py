@@ -13,6 +13,7 @@ from part_bench import (
     known_fields,
     pack_layout_array,
     parameter,
+    reset_in_traffic,
     start,
     value,
 )
@@ -101,6 +102,9 @@ class VictimBench(CycleBench):
         self.last_written_stamp = -1
         self.matchable_before = [0] * victims
         self.matchable_now = [0] * victims
+        self.first_victims = set()
+        self.write_ready = 0.6
+        self.last_request = None
 
     # decisions at the falling edge, from the state the flops hold
 
@@ -108,6 +112,10 @@ class VictimBench(CycleBench):
         valid = bits(value(self.dut.valid_o), self.victims)
         matchable = bits(value(self.dut.matchable_o), self.victims)
         lines = known_fields(self.dut.line_o, LINE_BITS, self.victims)
+
+        if self.cycle == 1 and self.first_victims:
+            assert all(valid[victim] for victim in self.first_victims), (
+                f"entries {sorted(self.first_victims)} allocated in the first cycle after reset, valid {valid}")
 
         freed = []
         for victim in range(self.victims):
@@ -157,6 +165,10 @@ class VictimBench(CycleBench):
         else:
             self.counts["clean_finish"] += 1
         self.counts["frees"] += 1
+        if victim in self.first_victims:
+            self.first_victims.remove(victim)
+            if not self.first_victims:
+                self.handled_first()
 
     def check_offers(self):
         offer_valid = bits(value(self.dut.free_valid_o), PIPES)
@@ -178,6 +190,13 @@ class VictimBench(CycleBench):
         for pipe in range(PIPES):
             if self.generating and offer_valid[pipe] and self.random.random() < rate:
                 allocations[pipe] = self.new_entry(offer_index[pipe])
+
+        # one or both pipes allocate in the first cycle after a reset
+        if self.after_reset and self.cycle == 0:
+            assert offer_valid == [1, 1], f"offers {offer_valid} in the first cycle after reset"
+            for pipe in self.random.choice([[0], [1], [0, 1]]):
+                allocations[pipe] = allocations[pipe] or self.new_entry(offer_index[pipe])
+                self.first_victims.add(offer_index[pipe])
         dut.alloc_valid_i.value = sum(1 << pipe for pipe in range(PIPES) if allocations[pipe])
         dut.alloc_i.value = pack_layout_array(ALLOC, [allocation or {} for allocation in allocations])
         self.allocations = allocations
@@ -231,7 +250,7 @@ class VictimBench(CycleBench):
         self.answer_driven = answer
 
         dut.copy_ready_i.value = int(self.random.random() < 0.7)
-        dut.mem_wr_ready_i.value = int(self.random.random() < 0.6)
+        dut.mem_wr_ready_i.value = int(self.random.random() < self.write_ready)
         dut.mem_wdat_ready_i.value = int(self.random.random() < 0.6)
 
     def new_entry(self, victim):
@@ -379,6 +398,7 @@ class VictimBench(CycleBench):
                  if item.stamp < entry.stamp and item.needs_write() and not item.written]
         assert not older, f"cycle {self.cycle}: entry {victim} written ahead of older entries {older}"
         self.last_written_stamp = entry.stamp
+        self.last_request = self.cycle
         entry.written = True
         self.open_writes[victim] += 1
         self.beats_expected.append((victim, 0, entry.beat(0)))
@@ -397,8 +417,24 @@ class VictimBench(CycleBench):
     def idle(self):
         return not (self.entries or self.done_queue or self.beats_expected or self.copies_in_transit)
 
+    def open_work(self):
+        # an entry still waiting for data, a release or its write cannot be freed at the next edge
+        return sum(not (entry.released and entry.settled()) or (entry.needs_write() and not entry.done)
+                   for entry in self.entries.values())
+
     def busy(self):
         return f"entries {sorted(self.entries)}, {len(self.done_queue)} writes unanswered"
+
+    def hazards(self):
+        dut = self.dut
+        found = set()
+        if self.beats_expected and self.last_request != self.cycle:
+            found.add("write_data_owed")
+        if value(dut.mem_wr_valid_o) and not value(dut.mem_wr_ready_i):
+            found.add("request_waiting")
+        if value(dut.copy_valid_o) and not value(dut.copy_ready_i):
+            found.add("copy_waiting")
+        return found
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
@@ -413,3 +449,27 @@ async def random_victims(dut):
         "alloc": 100, "both_pipes": 2, "writes": 60, "clean_finish": 10, "refills": 20, "copies": 20,
         "refill_in_flight": 1, "array_after_snoop": 5, "snoop_after_array": 3, "single_turns": 20,
         "drain_only": 5, "given_up": 1})
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def reset_in_traffic_victims(dut):
+    victims = parameter("Victims", 16)
+    check_width(dut.valid_o, victims, "Victims")
+    reset_state = {
+        "valid_o": 0, "matchable_o": 0, "free_valid_o": 3, "free_index_o": (victims - 1) << 4, "freed_o": 0,
+        "copy_valid_o": 0, "mem_wr_valid_o": 0, "mem_wdat_valid_o": 0, "io_wr_ready_o": 0,
+        "io_wr_accepted_valid_o": 0, "io_slot_read_o": 0, "maint_busy_o": 0, "maint_released_o": 0}
+    await start(dut, IDLE)
+
+    # slow write requests, so that write data waits for its request
+    def make_bench(seed):
+        bench = VictimBench(dut, victims, seed)
+        bench.write_ready = bench.random.choice([0.6, 0.15])
+        return bench
+
+    bench = await reset_in_traffic(
+        dut, IDLE, reset_state, make_bench, cocotb.RANDOM_SEED,
+        hazards=["write_data_owed", "request_waiting", "copy_waiting"], resets=6, cycles=(20, 120), final=200,
+        limit=2000)
+    bench.check_state()
+    bench.check_counts("victim buffer", {"alloc": 60, "writes": 20, "copies": 3, "frees": 40})

@@ -11,7 +11,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 from tb.protocol import AmoOp, Status, amo_apply
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "bank_data"))
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "bank_parts"))
 from bank_data_model import POISON_CHECK_FLIP, check_bits  # noqa: E402
+from part_bench import pulse_reset  # noqa: E402
 
 MASK64 = (1 << 64) - 1
 MASK32 = (1 << 32) - 1
@@ -33,6 +35,11 @@ BOUNDARY64 = [
     MASK32, 1 << 32, 1 << 31, (1 << 31) - 1, MASK32 << 32,
 ]
 BOUNDARY32 = [0, 1, 2, MASK32, MASK32 - 1, 1 << 31, (1 << 31) - 1, (1 << 31) + 1]
+
+IDLE = {
+    "start_i": 0, "in_valid_i": 0, "in_forward_i": 0, "in_cmd_i": 0, "in_index_i": 0, "in_data_i": 0,
+    "in_poison_i": 0, "clear_valid_i": 0, "clear_set_i": 0, "clear_way_i": 0, "rsp_ready_i": 1,
+}
 
 
 def pack(fields, values):
@@ -89,17 +96,8 @@ class AluBench:
     async def start(self):
         dut = self.dut
         dut.rst_ni.value = 0
-        dut.start_i.value = 0
-        dut.in_valid_i.value = 0
-        dut.in_forward_i.value = 0
-        dut.in_cmd_i.value = 0
-        dut.in_index_i.value = 0
-        dut.in_data_i.value = 0
-        dut.in_poison_i.value = 0
-        dut.clear_valid_i.value = 0
-        dut.clear_set_i.value = 0
-        dut.clear_way_i.value = 0
-        dut.rsp_ready_i.value = 1
+        for name, level in IDLE.items():
+            getattr(dut, name).value = level
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         await ClockCycles(dut.clk_i, 3)
@@ -143,102 +141,121 @@ class AluBench:
                     dst=rng.randrange(8), index=rng.randrange(4))
 
     async def run(self, count):
-        dut = self.dut
-        rng = self.rng
-        keys = [(rng.randrange(512), rng.randrange(16), rng.randrange(2)) for _ in range(6)]
-        issued = 0
-        results = 0
+        self.prepare(count)
         cycles = 0
-        while results < count:
-            await FallingEdge(dut.clk_i)
+        while self.results < count:
+            await FallingEdge(self.dut.clk_i)
             cycles += 1
             assert cycles < count * 40, "atomic unit stalled"
-            dut.in_valid_i.value = 0
-            dut.start_i.value = 0
-            dut.clear_valid_i.value = 0
-            dut.rsp_ready_i.value = int(rng.random() < 0.7)
-
-            # the held copy must be the last row written without poison
-            held = (int(dut.held_valid_o.value), int(dut.held_set_o.value),
-                    int(dut.held_way_o.value), int(dut.held_beat_o.value))
-            if self.held is None:
-                assert held[0] == 0, f"row held after {self.counts}: {held}"
-            else:
-                assert held == (1, *self.held), f"held {held}, expected {self.held}"
-
-            free = [key for key in keys if key not in self.busy]
-            if issued < count and free and int(dut.room_o.value) and rng.random() < 0.8:
-                can_forward = self.held is not None and self.held not in self.busy
-                forward = can_forward and rng.random() < 0.6
-                key = self.held if forward else rng.choice(free)
-                item = self.operation(key, forward)
-                row = self.row(key)
-                old, new_row = expected(row, item["op"], item["size64"], item["offset"],
-                                        item["operand"], item["compare"])
-                poisoned = bool(item["poison"] >> ((item["offset"] >> 3) & 3) & 1)
-                item.update(old=old, new_row=new_row if not poisoned else row, poisoned=poisoned)
-                cmd = pack(CMD, dict(set=key[0], way=key[1], dst=item["dst"], txn=item["txn"],
-                                     amo_op=item["op"], size64=item["size64"],
-                                     offset=item["offset"], operand=item["operand"],
-                                     compare=item["compare"], line=rng.getrandbits(42),
-                                     entry=rng.randrange(48)))
-                dut.start_i.value = 1
-                dut.in_valid_i.value = 1
-                dut.in_forward_i.value = int(forward)
-                dut.in_cmd_i.value = cmd
-                dut.in_index_i.value = item["index"]
-                dut.in_data_i.value = 0 if forward else row
-                dut.in_poison_i.value = item["poison"]
-                self.busy.add(key)
-                self.pending.append(item)
-                self.writing.append(item)
-                issued += 1
-                self.counts["forward" if forward else "array"] += 1
-                self.counts["ops"][item["op"]] += 1
-            elif self.held is not None and self.held not in self.busy and rng.random() < 0.05:
-                # another command of the pipe to the held row
-                dut.clear_valid_i.value = 1
-                dut.clear_set_i.value = self.held[0]
-                dut.clear_way_i.value = self.held[1]
-                self.held = None
-                self.counts["cleared"] += 1
-
-            await ReadOnly()
-            self.forward_events += int(dut.forward_o.value)
-            if int(dut.done_valid_o.value):
-                item = self.writing.popleft()
-                assert int(dut.done_index_o.value) == item["index"]
-                assert int(dut.done_write_o.value) == int(not item["poisoned"]), item
-                written = int(dut.done_row_o.value)
-                if not item["poisoned"]:
-                    data = written & ((1 << 256) - 1)
-                    assert data == item["new_row"], (
-                        f"{item['op'].name} size64 {item['size64']} offset {item['offset']} "
-                        f"operand {item['operand']:#x} compare {item['compare']:#x}: "
-                        f"row {data:#x}, expected {item['new_row']:#x}")
-                    for index in range(4):
-                        check = (written >> (256 + 8 * index)) & 0xFF
-                        flip = POISON_CHECK_FLIP if (item["poison"] >> index) & 1 else 0
-                        assert check == check_bits(get_word(data, index)) ^ flip, index
-                    self.rows[item["key"]] = item["new_row"]
-                    self.held = item["key"] if item["poison"] == 0 else None
-                else:
-                    self.held = None
-                    self.counts["poisoned"] += 1
-                item["written"] = True
-                self.busy.discard(item["key"])
-            if int(dut.rsp_valid_o.value) and int(dut.rsp_ready_i.value):
-                item = self.pending.popleft()
-                assert item.get("written"), "answer before the write"
-                rsp = unpack(RSP, int(dut.rsp_o.value))
-                status = Status.POISONED if item["poisoned"] else Status.OK
-                data = 0 if item["poisoned"] else item["old"]
-                assert rsp == dict(dst=item["dst"], opcode=RSP_ATOMIC_RESULT, txn=item["txn"], id=0,
-                                   status=status, data=data), (
-                    f"{item['op'].name} size64 {item['size64']} offset {item['offset']}: "
-                    f"{rsp}, expected old {item['old']:#x}")
-                results += 1
+            await self.step()
         return cycles
+
+    def prepare(self, count):
+        rng = self.rng
+        self.keys = [(rng.randrange(512), rng.randrange(16), rng.randrange(2)) for _ in range(6)]
+        self.limit = count
+        self.issued = 0
+        self.results = 0
+
+    def reset_model(self):
+        self.held = None
+        self.pending.clear()
+        self.writing.clear()
+        self.busy.clear()
+
+    async def step(self, first=False):
+        """One cycle from its falling edge. With `first` an operation starts whenever it can."""
+        dut = self.dut
+        rng = self.rng
+        started = None
+        dut.in_valid_i.value = 0
+        dut.start_i.value = 0
+        dut.clear_valid_i.value = 0
+        dut.rsp_ready_i.value = int(rng.random() < 0.7)
+
+        # the held copy must be the last row written without poison
+        held = (int(dut.held_valid_o.value), int(dut.held_set_o.value),
+                int(dut.held_way_o.value), int(dut.held_beat_o.value))
+        if self.held is None:
+            assert held[0] == 0, f"row held after {self.counts}: {held}"
+        else:
+            assert held == (1, *self.held), f"held {held}, expected {self.held}"
+
+        free = [key for key in self.keys if key not in self.busy]
+        if self.issued < self.limit and free and int(dut.room_o.value) and (rng.random() < 0.8 or first):
+            can_forward = self.held is not None and self.held not in self.busy
+            forward = can_forward and rng.random() < 0.6
+            key = self.held if forward else rng.choice(free)
+            item = self.operation(key, forward)
+            row = self.row(key)
+            old, new_row = expected(row, item["op"], item["size64"], item["offset"],
+                                    item["operand"], item["compare"])
+            poisoned = bool(item["poison"] >> ((item["offset"] >> 3) & 3) & 1)
+            item.update(old=old, new_row=new_row if not poisoned else row, poisoned=poisoned)
+            cmd = pack(CMD, dict(set=key[0], way=key[1], dst=item["dst"], txn=item["txn"],
+                                 amo_op=item["op"], size64=item["size64"],
+                                 offset=item["offset"], operand=item["operand"],
+                                 compare=item["compare"], line=rng.getrandbits(42),
+                                 entry=rng.randrange(48)))
+            dut.start_i.value = 1
+            dut.in_valid_i.value = 1
+            dut.in_forward_i.value = int(forward)
+            dut.in_cmd_i.value = cmd
+            dut.in_index_i.value = item["index"]
+            dut.in_data_i.value = 0 if forward else row
+            dut.in_poison_i.value = item["poison"]
+            self.busy.add(key)
+            self.pending.append(item)
+            self.writing.append(item)
+            self.issued += 1
+            started = item
+            self.counts["forward" if forward else "array"] += 1
+            self.counts["ops"][item["op"]] += 1
+        elif self.held is not None and self.held not in self.busy and rng.random() < 0.05:
+            # another command of the pipe to the held row
+            dut.clear_valid_i.value = 1
+            dut.clear_set_i.value = self.held[0]
+            dut.clear_way_i.value = self.held[1]
+            self.held = None
+            self.counts["cleared"] += 1
+
+        await ReadOnly()
+        self.forward_events += int(dut.forward_o.value)
+        if int(dut.done_valid_o.value):
+            item = self.writing.popleft()
+            assert int(dut.done_index_o.value) == item["index"]
+            assert int(dut.done_write_o.value) == int(not item["poisoned"]), item
+            written = int(dut.done_row_o.value)
+            if not item["poisoned"]:
+                data = written & ((1 << 256) - 1)
+                assert data == item["new_row"], (
+                    f"{item['op'].name} size64 {item['size64']} offset {item['offset']} "
+                    f"operand {item['operand']:#x} compare {item['compare']:#x}: "
+                    f"row {data:#x}, expected {item['new_row']:#x}")
+                for index in range(4):
+                    check = (written >> (256 + 8 * index)) & 0xFF
+                    flip = POISON_CHECK_FLIP if (item["poison"] >> index) & 1 else 0
+                    assert check == check_bits(get_word(data, index)) ^ flip, index
+                self.rows[item["key"]] = item["new_row"]
+                self.held = item["key"] if item["poison"] == 0 else None
+            else:
+                self.held = None
+                self.counts["poisoned"] += 1
+            item["written"] = True
+            self.busy.discard(item["key"])
+        if int(dut.rsp_valid_o.value) and int(dut.rsp_ready_i.value):
+            item = self.pending.popleft()
+            assert item.get("written"), "answer before the write"
+            rsp = unpack(RSP, int(dut.rsp_o.value))
+            status = Status.POISONED if item["poisoned"] else Status.OK
+            data = 0 if item["poisoned"] else item["old"]
+            assert rsp == dict(dst=item["dst"], opcode=RSP_ATOMIC_RESULT, txn=item["txn"], id=0,
+                               status=status, data=data), (
+                f"{item['op'].name} size64 {item['size64']} offset {item['offset']}: "
+                f"{rsp}, expected old {item['old']:#x}")
+            item["answered"] = True
+            self.results += 1
+        return started
 
 
 @cocotb.test()
@@ -301,3 +318,53 @@ async def back_to_back_forwarding(dut):
         expected_olds.append(value)
         value = (value + index + 1) & MASK64
     assert olds == expected_olds
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Random operations cut by resets while operations are in flight. An operation starts in
+    the first cycle after each reset and must be answered before the next one."""
+    bench = AluBench(dut, 23)
+    await bench.start()
+    bench.prepare(1000)
+    reset_state = {"room_o": 1, "held_valid_o": 0, "done_valid_o": 0, "rsp_valid_o": 0, "forward_o": 0}
+    hazards = ["results_queued", "row_held"]
+    resets = 6
+    opened = []
+    first = None
+    for index in range(resets):
+        hazard = hazards[index % len(hazards)]
+        cycles = bench.rng.randint(10, 60)
+        for cycle in range(400):
+            await FallingEdge(dut.clk_i)
+            before = len(bench.pending)
+            await bench.step()
+            open_now = min(before, len(bench.pending))
+            found = set()
+            if int(dut.rsp_valid_o.value) and not int(dut.rsp_ready_i.value):
+                found.add("results_queued")
+            if int(dut.held_valid_o.value) and bench.held is not None:
+                found.add("row_held")
+            if cycle >= cycles and open_now and hazard in found and (first is None or first.get("answered")):
+                break
+        else:
+            raise AssertionError(f"no reset point with operations in flight and {hazard}")
+        opened.append(open_now)
+        await pulse_reset(dut, IDLE, reset_state, bench.rng)
+        bench.reset_model()
+        first = await bench.step(first=True)
+        assert first is not None, "no operation started in the first cycle after reset"
+        assert not first["forward"]
+
+    # answers for every operation started since the last reset
+    bench.limit = bench.issued
+    for _ in range(400):
+        if not bench.pending:
+            break
+        await FallingEdge(dut.clk_i)
+        await bench.step()
+    dut._log.info("operations in flight at each reset: %s, counts %s", opened, bench.counts)
+    assert not bench.pending, f"{len(bench.pending)} operations not answered"
+    assert first.get("answered"), "the operation of the first cycle after the last reset was not answered"
+    assert len(opened) == resets and min(opened) > 0, f"resets with nothing in flight: {opened}"
+    assert bench.counts["forward"] > 10, bench.counts
