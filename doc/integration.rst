@@ -153,11 +153,10 @@ below gives.
    * - Port
      - First transfer
    * - Control
-     - Transfers complete during initialisation. The register chapter has
-       ``pready`` low during reset and in the first cycle after it only, but
-       at the pins of ``alq_top`` a transfer whose setup phase falls in that
-       first cycle takes two wait states, so the APB bridge must honour
-       ``pready`` from the start.
+     - A transfer may start in any cycle after ``rst_ni`` rises and
+       completes during initialisation. One started before the block's reset
+       ends is held with wait states, so the APB bridge must honour
+       ``pready`` from the start (Registers, Transfers).
    * - Coherent ports
      - After initialisation the block returns 16 req credits and 8 srsp
        credits to each L1, one a cycle. An L1 may send its first request with
@@ -169,7 +168,7 @@ below gives.
        has finished. A burst may be presented in any cycle and is taken once
        they rise.
    * - Memory masters
-     - ``RREADY`` and ``BREADY`` are high from the cycle after reset. No
+     - ``RREADY`` and ``BREADY`` rise in the same cycle as ``pready``. No
        request is issued before a miss needs memory.
 
 Software then brings the block up in this order.

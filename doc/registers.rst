@@ -6,12 +6,21 @@ under the names used here, with the prefix ``ALQ_``.
 Transfers
 ~~~~~~~~~
 
-``pready`` is low during reset and in the first cycle after reset is
-released, and high from then on. Every transfer therefore completes in its
-access phase without wait states, including one whose setup phase falls in
-that first cycle. A read returns the value that the register held at the end
-of the setup phase. A transfer to an unmapped offset, or with ``paddr[1:0]``
-not zero, completes with ``pslverr`` and has no effect. Writes to read-only
+``rst_ni`` reaches the control unit through the two-flop reset synchronizer of
+the block. Cycle 1 after reset is the cycle that ends at the first rising
+edge of ``clk_i`` at which ``rst_ni`` is high, and the block's reset ends
+with cycle 2. ``pready`` is low during reset and in cycles 1 to 3, and high
+from cycle 4 on. A transfer whose setup phase falls in cycle 3, the first
+cycle after the block's reset ends, or in any later cycle completes in its
+access phase without wait states. An earlier transfer is held until
+``pready`` rises and then completes normally, with two wait states when its
+setup phase is in cycle 1 and one when it is in cycle 2. The APB bridge
+must honour ``pready`` from the start, because a release of ``rst_ni`` close
+to a clock edge may reach the control unit one cycle later.
+
+A read returns the value that the register held at the end of the setup
+phase. A transfer to an unmapped offset, or with ``paddr[1:0]`` not zero,
+completes with ``pslverr`` and has no effect. Writes to read-only
 registers are ignored without an error. ``pstrb`` selects the bytes written in
 read-write and write-one-to-clear fields. ``pprot`` is not checked. APB
 transfers complete normally while the banks are still initialising.

@@ -4,12 +4,14 @@ from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from tb.axi_memory import RESP_SLVERR
 from tb.l1_model import Load
 from tb.protocol import Status, addr_of, bank_of, line_of, line_with_bank
 from tb.top_env import TopEnv
+from tb.traffic import shared_traffic
+from top_common import finish
 
 # register header and chapter readers of the control unit tests
 sys.path.append(str(Path(__file__).resolve().parents[1] / "ctrl"))
@@ -24,6 +26,9 @@ BUILD = dict(ports=8, banks=4, ways=16, trackers=48, sets=512, io_classes=4, mas
 PATTERNS = (ALL, 0, 0xAAAA_AAAA, 0x5555_5555, 0x0F0F_F0F0, 0xF0F0_0F0F)
 ERROR_KINDS = ("ECC_CORRECTED", "ECC_UNCORRECTED", "MEM_READ", "MEM_WRITE", "PROTOCOL", "WAY_MASK", "MAINT")
 FLUSH_LIMIT = 20_000
+# block reset ends with cycle 2 after rst_ni rises
+BLOCK_RESET_CYCLES = 2
+FIRST_FREE_CYCLE = BLOCK_RESET_CYCLES + 1
 
 
 def span(high, low):
@@ -163,7 +168,7 @@ class RegisterBench:
 
     # Transfers are driven here rather than by the APB master of cocotbext-apb, which raises
     # an unexpected pslverr inside its own coroutine and does not report wait states.
-    async def transfer(self, offset, write=False, data=0, strb=0xF, prot=0):
+    async def exchange(self, offset, write=False, data=0, strb=0xF, prot=0):
         dut = self.dut
         dut.s_apb_psel.value = 1
         dut.s_apb_penable.value = 0
@@ -188,6 +193,10 @@ class RegisterBench:
         dut.s_apb_psel.value = 0
         dut.s_apb_penable.value = 0
         dut.s_apb_pwrite.value = 0
+        return value, error, waits
+
+    async def transfer(self, offset, write=False, data=0, strb=0xF, prot=0):
+        value, error, waits = await self.exchange(offset, write, data, strb, prot)
         if waits:
             self.findings.note(f"transfer at {offset:#06x} took {waits} wait states")
         return value, error
@@ -219,6 +228,62 @@ class RegisterBench:
         return int(self.dut.irq_o.value)
 
 
+def expected_waits(setup_cycle):
+    return max(0, FIRST_FREE_CYCLE - setup_cycle)
+
+
+class ResetPins:
+    """Setup phases, wait states and pready at the pins, numbered by cycle after rst_ni rises."""
+
+    # pready is recorded up to this cycle after every release
+    WINDOW = 8
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = None
+        self.releases = 0
+        self.levels = []
+        self.transfers = []
+        self.open = None
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+
+            # in reset, leaving out the first edge of the run, before which the flops may not have seen the reset
+            if not int(dut.rst_ni.value):
+                if self.cycle is not None:
+                    self.levels.append((self.releases, 0, int(dut.s_apb_pready.value)))
+                self.cycle = 0
+                self.open = None
+                continue
+            if self.cycle is None:
+                continue
+            ready = int(dut.s_apb_pready.value)
+            if self.cycle == 0:
+                self.releases += 1
+            self.cycle += 1
+            if self.cycle <= self.WINDOW:
+                self.levels.append((self.releases, self.cycle, ready))
+
+            # setup and access phases
+            if not int(dut.s_apb_psel.value):
+                self.open = None
+            elif not int(dut.s_apb_penable.value):
+                self.open = dict(release=self.releases, setup=self.cycle, offset=int(dut.s_apb_paddr.value), waits=0)
+            elif self.open is not None and not ready:
+                self.open["waits"] += 1
+            elif self.open is not None:
+                self.open.update(data=int(dut.s_apb_prdata.value), error=int(dut.s_apb_pslverr.value))
+                self.transfers.append(self.open)
+                self.open = None
+
+    def first(self, release):
+        return next((entry for entry in self.transfers if entry["release"] == release), None)
+
+
 async def open_bench(dut, seed):
     bench = RegisterBench(dut, seed)
     await bench.env.start()
@@ -244,6 +309,124 @@ async def registers_first_cycle_after_reset(dut):
     bench.findings.verdict()
 
 
+async def control_traffic(bench, written):
+    """Back-to-back reads of the identification registers and writes of PF_DISTANCE, each checked."""
+    fixed = [bench[name] for name in ("ID", "VERSION", "PARAM0", "PARAM1")]
+    distance = bench["PF_DISTANCE"]
+    while True:
+        register = bench.rng.choice(fixed)
+        await bench.check(register, register.reset, "under traffic")
+        value = bench.rng.choice([candidate for candidate in range(1, 32) if candidate != distance.reset])
+        await bench.write(distance, value)
+        written.append(value)
+        await bench.check(distance, value, "under traffic")
+
+
+@cocotb.test()
+async def registers_first_cycle_after_block_reset(dut):
+    """Reads of ID and VERSION timed from rst_ni, with no wait state from the first cycle after the block's reset."""
+    bench = RegisterBench(dut, seed=43)
+    env = bench.env
+    findings = bench.findings
+    pins = ResetPins(dut)
+    identifier = bench["ID"]
+    version = bench["VERSION"]
+    distance = bench["PF_DISTANCE"]
+
+    # hold cycles, traffic at the reset, register read, cycle of its setup phase
+    plan = [
+        (8, False, identifier, FIRST_FREE_CYCLE),
+        (8, False, version, FIRST_FREE_CYCLE),
+        (1, False, identifier, FIRST_FREE_CYCLE),
+        (1, False, version, FIRST_FREE_CYCLE),
+        (3, False, version, FIRST_FREE_CYCLE),
+        (12, True, identifier, FIRST_FREE_CYCLE),
+        (5, True, version, FIRST_FREE_CYCLE),
+        (4, False, identifier, 1),
+        (6, True, version, 1),
+        (2, False, identifier, 2),
+        (3, False, version, 2),
+    ]
+    reads = []
+    traffic_resets = 0
+    for step, (hold, traffic, register, setup) in enumerate(plan):
+        if step == 0:
+            await env.start(reset_cycles=hold)
+        elif not traffic:
+            await FallingEdge(dut.clk_i)
+            await env.reset(hold)
+        else:
+            # coherent and control traffic, with the reset asserted between two clock edges
+            await env.wait_started()
+            for port, l1 in enumerate(env.l1s):
+                l1.run(shared_traffic(port, 0x40_0000, 48, 100_000, seed=step, idle=0.1))
+            written = []
+            control = cocotb.start_soon(control_traffic(bench, written))
+            await env.cycles(300 + 40 * step)
+            await FallingEdge(dut.clk_i)
+            await Timer(500, unit="ps")
+            selected = int(dut.s_apb_psel.value)
+            in_flight = len(env.reference.outstanding)
+            control.cancel()
+            for l1 in env.l1s:
+                l1.program = None
+            for name in ("psel", "penable", "pwrite"):
+                getattr(dut, f"s_apb_{name}").value = 0
+            await env.reset(hold)
+            assert selected, f"no APB transfer open at the reset of step {step}"
+            assert in_flight, f"no port request outstanding at the reset of step {step}"
+            assert written, f"no PF_DISTANCE write before the reset of step {step}"
+            traffic_resets += 1
+
+        # rst_ni has just risen, so cycle 1 is under way
+        release = pins.releases + 1
+        if setup > 1:
+            await ClockCycles(dut.clk_i, setup - 1)
+            await FallingEdge(dut.clk_i)
+        value, error, waits = await bench.exchange(register.offset)
+        reads.append((step, release, register, setup, value, error, waits))
+        if traffic:
+            await bench.check(distance, distance.reset, f"after the reset of step {step}")
+        await ClockCycles(dut.clk_i, 4)
+
+    # the pins against the plan
+    assert pins.releases == len(plan), f"{pins.releases} releases of rst_ni seen, {len(plan)} planned"
+    for step, release, register, setup, value, error, waits in reads:
+        when = f"set up in cycle {setup} after release {release}"
+        entry = pins.first(release)
+        if entry is None:
+            findings.note(f"{register.name} {when}: no transfer seen at the pins")
+            continue
+        findings.expect(register.name, f"offset at the pins, {when}", register.offset, entry["offset"])
+        findings.expect(register.name, f"setup cycle, {when}", setup, entry["setup"])
+        findings.expect(register.name, f"wait states at the pins, {when}", expected_waits(setup), entry["waits"])
+        findings.expect(register.name, f"wait states at the master, {when}", expected_waits(setup), waits)
+        findings.expect(register.name, f"prdata, {when}", register.reset, value)
+        findings.expect(register.name, f"prdata at the pins, {when}", register.reset, entry["data"])
+        findings.expect(register.name, f"pslverr, {when}", 0, error)
+    for release, cycle, ready in pins.levels:
+        expected = int(cycle > FIRST_FREE_CYCLE)
+        if ready != expected:
+            findings.note(f"pready {ready} in cycle {cycle} after release {release}")
+
+    # every case of the plan occurred
+    covered = {(register.name, setup) for _, _, register, setup, _, _, _ in reads}
+    for name in ("ID", "VERSION"):
+        for setup in (1, 2, FIRST_FREE_CYCLE):
+            assert (name, setup) in covered, f"no read of {name} set up in cycle {setup}"
+    assert traffic_resets == 3, f"{traffic_resets} resets under traffic"
+    checked = {cycle for _, cycle, _ in pins.levels}
+    assert set(range(ResetPins.WINDOW + 1)) <= checked, f"pready seen only in cycles {sorted(checked)}"
+
+    # the ports recover after the last reset
+    await env.wait_started()
+    for port, l1 in enumerate(env.l1s):
+        l1.run(shared_traffic(port, 0x40_0000, 48, 60, seed=99))
+    await finish(env)
+    dut._log.info("%d reads timed from rst_ni over %d resets, %d under traffic", len(reads), len(plan), traffic_resets)
+    findings.verdict()
+
+
 @cocotb.test()
 async def registers_reset_values(dut):
     """Every register reads its reset value during initialisation, and STATUS shows its end."""
@@ -253,7 +436,7 @@ async def registers_reset_values(dut):
     await bench.env.start()
     released = bench.env.cycle
 
-    # pready is not checked in the first cycles here, which registers_first_cycle_after_reset covers
+    # pready is not checked in the first cycles here, which registers_first_cycle_after_block_reset covers
     await ClockCycles(dut.clk_i, 4)
     status = bench["STATUS"]
     await bench.check(status, status.reset, "during initialisation")

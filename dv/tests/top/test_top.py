@@ -116,11 +116,11 @@ EXPECTED_FAILURES = {
     "meet 0.85 lines per cycle, but demand misses and WriteBacks keep about 47 of the 48 trackers of each bank "
     "busy, above the threshold of 36, so the throttle drops every prefetch chosen in the window and none is "
     "issued and used there",
-    "registers_first_cycle_after_reset": "an APB read of ID whose setup phase falls in the first cycle after "
-    "rst_ni rises should complete without wait states, as the register chapter's Transfers section states, but "
-    "at the pins of alq_top pready stays low for two more cycles, so the read takes two wait states after each of "
-    "three resets of 8, 5 and 12 cycles; the control unit's own test, without the reset synchronizer of alq_top, "
-    "meets the rule",
+    "registers_first_cycle_after_reset": "this case keeps the register chapter's earlier sentence, that an APB "
+    "read of ID whose setup phase falls in the first cycle after rst_ni rises completes without wait states. The "
+    "chapter's Transfers section now gives the timing at the pins of alq_top, where the reset synchronizer holds "
+    "the control unit two cycles longer, so the read takes two wait states after each of three resets of 8, 5 and "
+    "12 cycles, and registers_first_cycle_after_block_reset checks the chapter as it stands",
 }
 
 # I/O-coherent port and use case 4
@@ -283,6 +283,7 @@ GROUPS["registers"] = {
 }
 CASES["registers"] = [
     "registers_first_cycle_after_reset",
+    "registers_first_cycle_after_block_reset",
     "registers_reset_values",
     "registers_read_only",
     "registers_read_write",
