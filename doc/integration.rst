@@ -454,9 +454,16 @@ header, never from the design.
      - the trigger bit of ``INJECT`` reads zero and the fields written with it
        read back
      - passed
+   * - ``registers_first_cycle_after_block_reset``
+     - reads of ``ID`` and ``VERSION`` timed from ``rst_ni`` over eleven
+       resets, three of them under port and control traffic: no wait states
+       from cycle 3, two and one wait states from cycles 1 and 2, the reset
+       values, and ``pready`` against the Transfers section
+     - passed
    * - ``registers_first_cycle_after_reset``
      - a read whose setup phase falls in the first cycle after each of three
-       resets completes without wait states
+       resets completes without wait states, as the register chapter stated
+       before it gave the timing at the pins
      - expected failure, two wait states each time
 
 The SDC at the block's pins, a synthesis or layout of the whole block, and

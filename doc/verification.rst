@@ -576,6 +576,15 @@ environment, which is how ``syn/netlist_test.py`` passes them to a netlist.
      - ``alq_snoop_engine``, 8 trackers, 4 victims
      - Snoop targets, answers and the merged completion result.
 
+Each of these testbenches and the atomic unit's own also has a
+``reset_in_traffic`` case. Its random traffic is cut by six resets (five for
+the atomic unit), each asserted at a random point of a cycle while entries
+are open and a chosen hazard holds, and every state-driven output is checked
+against its reset value while reset is held. After each reset a new model
+starts with the design, a request presented in the first cycle after reset
+must complete (the second cycle for the tracker, whose offers come from
+registers), and the traffic that follows is checked against that model.
+
 ``make netlist`` runs the reset-from-X check and the build's test case of
 every ``PNR_BUILDS`` entry on its synthesized netlist in Icarus, as ``make
 pnr`` does on the routed one. With ``NETLIST_FROM=final`` it runs them on
@@ -802,7 +811,8 @@ The ``registers`` group reads and writes every register of the C header
 through the control port. Its tests ``registers_reset_values``,
 ``registers_read_only``, ``registers_read_write``,
 ``registers_write_one_to_clear``, ``registers_write_clears_counters``,
-``registers_address_errors``, ``registers_inject_trigger`` and
+``registers_address_errors``, ``registers_inject_trigger``,
+``registers_first_cycle_after_block_reset`` and
 ``registers_first_cycle_after_reset`` are described in the integration
 chapter, section Checks. The last of them is an expected failure.
 
