@@ -576,6 +576,34 @@ environment, which is how ``syn/netlist_test.py`` passes them to a netlist.
      - ``alq_snoop_engine``, 8 trackers, 4 victims
      - Snoop targets, answers and the merged completion result.
 
+The lookup pipe's testbench (``tb_bank_pipe_unit``, case ``random_lookups``)
+plays the bank around ``alq_bank_pipe``: the arbiter with its replay slots,
+the maintenance engine, the tracker with its chains, wakes and
+acknowledgments, the victim buffer, the sub-bank credits and the snoop
+engine. ReadShared, ReadUnique, Upgrade and Evict requests from the eight
+ports and line operations by address and by set and way go to four sets of
+pipe 0, one in each of its sub-banks. The ways of those sets are first
+filled by one miss at a time, because a gate netlist reads a tag row that
+was never written as X. A Python model, written from the issue, lookup pipe,
+same-line and same-set, replay, protocol decision, tracker and maintenance
+sections of the architecture chapter, decides every operation at P3. The
+test compares the issue order, tracker update, snoop, sub-bank command,
+victim-buffer allocation and refill, rsp message, replay, line operation
+result and events with it, and asserts that each of 51 cases occurred
+(evictions under a way mask, back-invalidations, victim refills, chains
+behind the operation one stage ahead, a tail released at P3 and every
+replay cause among them). The model chooses the victim from the state row
+as read at issue and decides the rest from the row as merged at P3.
+Atomics, I/O requests, prefetches, WriteBack and refused atomics are not
+driven, and the drain counts of tracker updates are not checked. The case
+runs 5,000 cycles at 64 sets, 4 ways, 8 trackers and 4 victim entries, and
+at the full size, where the tracker entries above 8 and the victim entries
+above 4 are shown as held by the other pipe. It has passed on the
+synthesized netlist of ``alq_bank_pipe_s64_w4_t8`` with ``make netlist``
+but has not yet been run on a routed one. Icarus does not read the pipe's
+sources, whose package holds a parameterized class, so the case runs in
+Icarus only on netlists.
+
 ``make netlist`` runs the reset-from-X check and the build's test case of
 every ``PNR_BUILDS`` entry on its synthesized netlist in Icarus, as ``make
 pnr`` does on the routed one. With ``NETLIST_FROM=final`` it runs them on

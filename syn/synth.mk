@@ -34,7 +34,7 @@ PNR_BUILDS ?= \
 	alq_victim_buffer_v4:alq_victim_buffer:Victims=4:bank_parts/tb_victim_buffer_unit/random_victims \
 	alq_tracker_t8:alq_tracker:Trackers=8:bank_parts/tb_tracker_unit/random_transactions \
 	alq_snoop_engine_t8_v4:alq_snoop_engine:Trackers=8,Victims=4:bank_parts/tb_snoop_engine_unit/random_snoops \
-	alq_bank_pipe_s64_w4_t8:alq_bank_pipe:Sets=64,Ways=4,Trackers=8,Victims=4: \
+	alq_bank_pipe_s64_w4_t8:alq_bank_pipe:Sets=64,Ways=4,Trackers=8,Victims=4:bank_parts/tb_bank_pipe_unit/random_lookups \
 	alq_bank_data_s64_w4_t8:alq_bank_data:Sets=64,Ways=4,Trackers=8,Victims=4:
 
 SYN_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \

@@ -1,6 +1,12 @@
 import pytest
 from sim_util import run_sim
 
+PIPE_SOURCES = [
+    "rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_data_pkg.sv", "rtl/bank/alq_tag_array.sv", "rtl/bank/alq_state_array.sv",
+    "rtl/bank/alq_bank_decide_request.sv", "rtl/bank/alq_bank_decide_maint.sv", "rtl/bank/alq_bank_decide.sv",
+    "rtl/bank/alq_bank_lookup.sv", "rtl/bank/alq_bank_p3.sv", "rtl/bank/alq_bank_pipe.sv",
+    "rtl/bank/check/alq_bank_pipe_chk.sv", "rtl/bank/check/alq_bank_dir_chk.sv"]
+
 PARTS = {
     "victim_buffer": (
         "alq_victim_buffer",
@@ -37,13 +43,11 @@ PARTS = {
     "bank_pipe": (
         "alq_bank_pipe",
         "tb_bank_pipe_unit",
-        ["rtl/bank/alq_bank_pkg.sv", "rtl/bank/alq_data_pkg.sv", "rtl/bank/alq_tag_array.sv",
-         "rtl/bank/alq_state_array.sv", "rtl/bank/alq_bank_decide_request.sv", "rtl/bank/alq_bank_decide_maint.sv",
-         "rtl/bank/alq_bank_decide.sv", "rtl/bank/alq_bank_lookup.sv", "rtl/bank/alq_bank_p3.sv",
-         "rtl/bank/alq_bank_pipe.sv", "rtl/bank/check/alq_bank_pipe_chk.sv", "rtl/bank/check/alq_bank_dir_chk.sv"],
+        PIPE_SOURCES,
         {"Sets": 64, "Ways": 4, "Trackers": 8, "Victims": 4},
         36,
     ),
+    "bank_pipe_full": ("alq_bank_pipe", "tb_bank_pipe_unit", PIPE_SOURCES, {}, 37),
 }
 
 
