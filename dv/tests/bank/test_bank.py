@@ -197,3 +197,23 @@ TRACKER = ["io_write_accept_meets_chain", "memory_reads_held"]
 @pytest.mark.parametrize("case", TRACKER)
 def test_bank_tracker(case, size, monkeypatch):
     bank_sim("tb_bank_tracker", size, case, 8, monkeypatch)
+
+
+# refused atomics raced by a command on the line or by an atomic on another line of the pipe
+ATOMIC_RACES = [
+    "atomic_refused_meets_read",
+    "atomic_refused_meets_read_unique",
+    "atomic_refused_meets_atomic",
+    "atomic_refused_meets_io",
+    "atomic_refused_meets_writeback",
+    "atomic_refused_meets_maintenance",
+    "atomic_refused_second_line",
+]
+
+
+@pytest.mark.parametrize("size", ["small4", "full"])
+@pytest.mark.parametrize("case", ATOMIC_RACES)
+def test_bank_atomic_races(case, size, monkeypatch, request):
+    if (case, size) in ATOMIC_FAILURES:
+        request.applymarker(pytest.mark.xfail(strict=False, reason=ATOMIC_FAILURES[(case, size)]))
+    bank_sim("tb_bank_atomic_races", size, case, 4, monkeypatch)
