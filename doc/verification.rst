@@ -456,6 +456,19 @@ and every later grant of the line is compared with them by the line checker.
      - An atomic that misses on a line whose word memory returns poisoned
        gets ``StatusPoisoned``. The fill must have read memory, and the
        eviction that follows must write nothing.
+   * - ``atomic_refused_meets_read``, ``_read_unique``, ``_atomic``,
+       ``_io``, ``_writeback``, ``_maintenance``
+     - A second request on the line (a read, a read-exclusive, another
+       atomic, I/O reads and writes, a crossing WriteBack, line operations
+       by address) is sent 0 to 13 cycles after the bank accepts an atomic
+       refused for a poisoned word on a clean line. Values and L1 states must
+       follow the interface chapter, memory must equal the model's image
+       after the line is flushed or evicted, and each line is written at most
+       once. Each case asserts that at least one second request was accepted
+       before the refused atomic's answer.
+   * - ``atomic_refused_second_line``
+     - As above with an atomic on another clean line of the same lookup
+       pipe, in the same and in another set, refused or performed.
    * - ``atomic_errors``
      - Misaligned 64-bit and 32-bit atomics and the operations 10 and 15
        against a line held in M. Each gets ``StatusUnsupported`` with zero
