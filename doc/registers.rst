@@ -282,6 +282,11 @@ write whatever its data and strobes.
 Identification
 ~~~~~~~~~~~~~~
 
+``ID`` reads 0x414C5132 (the characters ``ALQ2``) in every build. ``VERSION``
+reads 0x00000100 for release 1.0 of the block, and its minor field rises with
+a release that keeps the register map, while a release that changes it raises
+the major field.
+
 ``PARAM0`` and ``PARAM1`` report the parameters the block was built with, one
 field a byte except the set count.
 
