@@ -1,212 +1,235 @@
-import itertools
 import random
 
 import cocotb
 
+from tb.axi_memory import MemoryConfig
 from tb.l1_model import Atomic, Fence, L1Config, Load
-from tb.protocol import WORD_MASK, AmoOp, ReqOp, RspOp, Status, addr_of, bank_of, initial_word, line_of, pipe_of
+from tb.protocol import L2_REQ_CREDITS, NUM_PORTS, AmoOp, ReqOp, Status, addr_of, bank_of, line_of, pipe_of
 from tb.reference import COMPLETION_BOUND
-from top_common import finish, start_env
+from tb.top_env import TopEnv
+from top_common import finish
 
 BANK = 1
 PIPE = 1
-LINES_PER_PHASE = 16
-PHASES = 3
-ROUNDS = 40
 BACKLOG_PORTS = range(7)
 PROBE_PORT = 7
-OPERAND_SLOTS = 8
-MIN_PROBES = 40
+PROBES = 24
+WARM_CYCLES = 2_500
+LOAD_LINES = 64
+ATOMIC_LINES = 4
+ATOMIC_EVERY = 8
+IO_LINES = 16
+IO_READS_OPEN = 6
 
-# A request at the head of its queue is issued after at most the requests older than it at its pipe:
-# 18 from each of the ten sources (sixteen request entries and two intake entries) and 8 replayed. The
-# probe's fetch-and-add is the only request of its port, so at most this many requests sent after it can
-# take their place before it in its word's order.
-ISSUED_AHEAD = 10 * (16 + 2) + 8
+# a queue head is issued after at most 18 requests of each of the ten sources and 8 replayed ones
+REQUEST_ENTRIES = L2_REQ_CREDITS
+INTAKE_ENTRIES = 2
+REPLAY_SLOTS = 8
+SOURCES = NUM_PORTS + 2
+BOUND = SOURCES * (REQUEST_ENTRIES + INTAKE_ENTRIES) + REPLAY_SLOTS
+ATOMICS_BEFORE = NUM_PORTS - 1
+
+# An older request still in an ingress entry when the probe is accepted is seen entering the intake
+# by the credit it returns. Those already in an intake FIFO return nothing, so the ingress entries of
+# the backlog ports are the most that can be seen.
+SEEN_AT_MOST = len(BACKLOG_PORTS) * REQUEST_ENTRIES
+BUILT_UP = BOUND // 2
+
+# credit samples at least this far after a request's own cycle fall after its acceptance, whether the
+# credit leaves in the cycle of the pop or one later
+AFTER_ACCEPT = 3
 
 
-def pipe_lines(count, start):
-    lines = []
-    sets = set()
+def pipe_lines(start):
     line = start
-    while len(lines) < count:
-        set_index = (line >> 2) & 0x1FF
-        if bank_of(line) == BANK and pipe_of(line) == PIPE and set_index not in sets:
-            lines.append(line)
-            sets.add(set_index)
+    while True:
+        if bank_of(line) == BANK and pipe_of(line) == PIPE:
+            yield line
         line += 1
-    return lines
 
 
-def backlog_op(line, hot, port, round_index, sequence):
-    # the hot line takes only 64-bit fetch-and-adds on word 0, so their old values give the word's order
-    base = addr_of(line)
-    count = next(sequence)
-    unique = (port + 1) << 24 | count
-    if hot:
-        return Atomic(base, AmoOp.ADD, unique, wait=False)
-    word = (port + round_index) % 8
-    addr = base + 8 * word
-    if word == 0:
-        return Atomic(addr, AmoOp.ADD, unique, wait=False)
-    if word == 1:
-        return Atomic(addr, AmoOp.SWAP, unique << 20 | 0xA5, wait=False)
-    if word == 2:
-        return Atomic(addr, AmoOp.XOR, (unique * 0x9E3779B97F4A7C15) & WORD_MASK, wait=False)
-    if word == 3:
-        half = 4 * (round_index % 2)
-        return Atomic(addr + half, AmoOp.ADD, unique & 0xFFFF_FFFF, size64=False, wait=False)
-    if word == 4:
-        return Atomic(addr, AmoOp.MAXU, count << 8 | port, wait=False)
-    if word == 5:
-        return Atomic(addr, AmoOp.MIN, -(count << 8 | port) & WORD_MASK, wait=False)
-    if word == 6:
-        return Atomic(addr, AmoOp.OR, 1 << ((count * 7 + port) % 64), wait=False)
-    return Atomic(addr, AmoOp.CAS, unique << 8 | 0x3C, compare=initial_word(addr), wait=False)
+def take(lines, count):
+    return [next(lines) for _ in range(count)]
 
 
-def backlog(port, phases, state):
-    sequence = itertools.count(1)
-    for phase, lines in enumerate(phases):
-        if port == 0:
-            state["phase"] = phase
-        for round_index in range(ROUNDS):
-            for index, line in enumerate(lines):
-                yield backlog_op(line, index == 0, port, round_index, sequence)
-    state["running"] -= 1
-    yield Fence()
-
-
-def prober(phases, state, probes, seed):
-    rng = random.Random(seed)
+def backlog(port, loads, atomics, state):
+    # every load misses in the L1, whose one set is smaller than the lines cycled through
     count = 0
     while state["running"]:
-        lines = phases[state["phase"]]
-        count += 1
-        op = Atomic(addr_of(lines[0]), AmoOp.ADD, (PROBE_PORT + 1) << 24 | count, wait=True)
-        probes.append(op)
-        yield op
-        yield Load(addr_of(rng.choice(lines)) + 8 * rng.randrange(8), wait=True)
+        for line in loads:
+            if not state["running"]:
+                break
+            count += 1
+            if count % ATOMIC_EVERY == 0:
+                target = atomics[(count // ATOMIC_EVERY) % len(atomics)]
+                yield Atomic(addr_of(target), AmoOp.ADD, (port + 1) << 24 | count, wait=False)
+            yield Load(addr_of(line))
     yield Fence()
 
 
-class AtomicLog:
-    """Send and answer cycles of every atomic, and the atomics of other ports open at the pipe."""
+def prober(hot, fresh, probes, state, rng):
+    # each probe is followed by two loads in the same queue, and the pop of the second shows the
+    # cycle in which the probe left the intake
+    for index in range(PROBES):
+        probe = Atomic(addr_of(hot), AmoOp.ADD, index + 1, wait=False)
+        probes.append(probe)
+        yield probe
+        yield Load(addr_of(next(fresh)))
+        yield Load(addr_of(next(fresh)))
+        yield Fence()
+        for _ in range(rng.randrange(20, 120)):
+            yield None
+    state["running"] = False
+    yield Fence()
+
+
+async def dma_reads(env, lines, state):
+    # a few single-line reads open at a time keep the I/O port's queue toward the pipe occupied
+    rng = random.Random(7)
+    while state["running"]:
+        items = [env.dma.start_read(addr_of(rng.choice(lines)), 4, ident=ident) for ident in range(IO_READS_OPEN)]
+        await env.dma.wait_all(items)
+
+
+class PipeLog:
+    """Request and credit cycles of every port, in the order of its one queue toward the pipe."""
 
     def __init__(self, env):
-        self.open = {}
-        self.done = []
-        self.others_open = 0
-        self.probe = None
-        self.probe_waits = []
-        sent = env.packed.on_req
-        answered = env.packed.on_rsp
+        self.sent = [[] for _ in range(NUM_PORTS)]
+        self.credits = [[] for _ in range(NUM_PORTS)]
+        self.elsewhere = []
+        self.initial = [0] * NUM_PORTS
+        packed = env.packed
+        requested = packed.on_req
+        read_credit = packed.read_req_credit
 
         def on_req(port, message, cycle):
-            if sent is not None:
-                sent(port, message, cycle)
-            self._sent(port, message, cycle)
+            requested(port, message, cycle)
+            line = line_of(message.addr)
+            if bank_of(line) != BANK or pipe_of(line) != PIPE:
+                self.elsewhere.append((cycle, port, line))
+            self.sent[port].append((cycle, message.opcode))
 
-        def on_rsp(port, message, cycle):
-            if answered is not None:
-                answered(port, message, cycle)
-            self._answered(port, message, cycle)
+        def credit():
+            value = read_credit()
+            if value:
+                for port in range(NUM_PORTS):
+                    if value >> port & 1:
+                        if self.initial[port] < L2_REQ_CREDITS:
+                            self.initial[port] += 1
+                        else:
+                            self.credits[port].append(env.cycle)
+            return value
 
-        env.packed.on_req = on_req
-        env.packed.on_rsp = on_rsp
-
-    def _sent(self, port, message, cycle):
-        if message.opcode != ReqOp.ATOMIC or bank_of(message.line) != BANK or pipe_of(message.line) != PIPE:
-            return
-        self.open[(port, message.txn)] = (cycle, message)
-        if port == PROBE_PORT:
-            self.probe = {"sent": cycle, "open_at_send": self.others_open, "most_open": self.others_open}
-        else:
-            self.others_open += 1
-            if self.probe is not None:
-                self.probe["most_open"] = max(self.probe["most_open"], self.others_open)
-
-    def _answered(self, port, message, cycle):
-        if message.opcode != RspOp.ATOMIC_RESULT:
-            return
-        entry = self.open.pop((port, message.txn), None)
-        if entry is None:
-            return
-        sent, request = entry
-        self.done.append((port, request, sent, cycle, message.data, message.status))
-        if port == PROBE_PORT:
-            self.probe["answered"] = cycle
-            self.probe_waits.append(self.probe)
-            self.probe = None
-        else:
-            self.others_open -= 1
+        packed.on_req = on_req
+        packed.read_req_credit = credit
 
 
-def word_order(records, initial):
-    # 64-bit fetch-and-adds of positive operands summing below 2^64 are ordered by their old values
-    ordered = sorted(records, key=lambda record: (record[4] - initial) & WORD_MASK)
-    value = initial
-    for port, request, _, answered, old, _ in ordered:
-        assert old == value, (f"fetch-and-add of port {port} answered at cycle {answered} returned {old:#x}, "
-                              f"but the word's order gives {value:#x}")
-        value = (value + request.operand) & WORD_MASK
-    return ordered
+def measure(log, index):
+    """Counts at the pipe around the probe that is request index of the probe port."""
+    accepted = log.sent[PROBE_PORT][index][0]
+    entered = log.credits[PROBE_PORT][index]
+    left = log.credits[PROBE_PORT][index + 2]
+    older = 0
+    older_after_entry = 0
+    younger_after_entry = {}
+    atomics_in_wait = 0
+    for port in BACKLOG_PORTS:
+        younger = 0
+        for (sent, opcode), popped in zip(log.sent[port], log.credits[port]):
+            if popped >= left:
+                break
+            if sent <= accepted and popped >= accepted + AFTER_ACCEPT:
+                older += 1
+                older_after_entry += popped > entered
+            if sent > accepted and entered < popped:
+                younger += 1
+            if opcode == ReqOp.ATOMIC and accepted + AFTER_ACCEPT < popped < entered:
+                atomics_in_wait += 1
+        younger_after_entry[port] = younger
+    return {
+        "accepted": accepted,
+        "entered": entered,
+        "left": left,
+        "older": older,
+        "older_after_entry": older_after_entry,
+        "younger_after_entry": younger_after_entry,
+        "atomics_in_wait": atomics_in_wait,
+    }
 
 
 @cocotb.test()
 async def atomic_backlog_fairness(dut):
-    # one atomic per line and port is open at a time, so sixteen lines use every req credit
-    backlog_l1 = L1Config(misses=LINES_PER_PHASE)
-    env = await start_env(dut, [backlog_l1] * len(BACKLOG_PORTS) + [L1Config()], seed=131)
-    phases = [pipe_lines(LINES_PER_PHASE, 0x2_0000 + 0x1000 * phase) for phase in range(PHASES)]
-    assert all(bank_of(line) == BANK and pipe_of(line) == PIPE for lines in phases for line in lines)
-    log = AtomicLog(env)
-    state = {"phase": 0, "running": len(BACKLOG_PORTS)}
+    # the backlog L1s have one set of 36 ways, so 64 lines cycled through always miss, and 23 misses
+    # keep sixteen requests waiting in the ingress behind those in the pipe
+    backlog_l1 = L1Config(sets=1, ways=36, misses=23, writebacks=8, max_ops=64)
+    probe_l1 = L1Config(sets=512, ways=4)
+    memory = MemoryConfig(read_latency=40, read_jitter=8, write_latency=20, write_jitter=8)
+    env = TopEnv(dut, [backlog_l1] * len(BACKLOG_PORTS) + [probe_l1], memory, seed=131)
+    env.enable_dma()
+    log = PipeLog(env)
+    await env.start()
+    await env.wait_started()
+
+    # private lines of one pipe for every source, so no request waits for a snoop
+    lines = pipe_lines(0x2_0000)
+    loads = [take(lines, LOAD_LINES) for _ in BACKLOG_PORTS]
+    atomics = [take(lines, ATOMIC_LINES) for _ in BACKLOG_PORTS]
+    io_lines = take(lines, IO_LINES)
+    hot = next(lines)
+    state = {"running": True}
     probes = []
 
-    # ports 0 to 6 keep sixteen atomics each open at one pipe while port 7 probes
+    # every backlog port and the I/O slave keep the pipe busy before the first probe
     for port in BACKLOG_PORTS:
-        env.l1s[port].run(backlog(port, phases, state))
-    env.l1s[PROBE_PORT].run(prober(phases, state, probes, seed=17))
-    limit = PHASES * ROUNDS * LINES_PER_PHASE * len(BACKLOG_PORTS) * 20
-    done = await env.wait_for(lambda: all(env.l1s[port].program is None for port in range(PROBE_PORT + 1)), limit)
-    assert done, f"atomic programs not finished after {limit} cycles"
+        env.l1s[port].run(backlog(port, loads[port], atomics[port], state))
+    reader = cocotb.start_soon(dma_reads(env, io_lines, state))
+    await env.cycles(WARM_CYCLES)
+    env.l1s[PROBE_PORT].run(prober(hot, lines, probes, state, random.Random(17)))
+
+    limit = PROBES * 4_000
+    done = await env.wait_for(lambda: all(l1.program is None for l1 in env.l1s), limit)
+    assert done, f"programs not finished after {limit} cycles"
+    await reader
     await env.wait_idle()
 
+    assert not log.elsewhere, f"{len(log.elsewhere)} requests went to another pipe, first {log.elsewhere[0]}"
+    for port in range(NUM_PORTS):
+        assert len(log.credits[port]) == len(log.sent[port]), (
+            f"port {port} sent {len(log.sent[port])} requests to the pipe and got {len(log.credits[port])} credits back")
     assert all(op.status == Status.OK for op in probes), "a probe fetch-and-add was not performed"
-    waits = log.probe_waits
-    assert len(waits) == len(probes), f"{len(probes)} probes sent, {len(waits)} seen answered at the pipe"
-    crowded = [wait for wait in waits if wait["open_at_send"] > OPERAND_SLOTS]
+    latency = max(op.done_cycle - op.submit_cycle for op in probes)
 
-    # the L1 models return credits at once and memory answers within 166 cycles, so the completion
-    # bound of the specification applies, and the backlog must outlast it for a starved probe to break it
-    latency = max(wait["answered"] - wait["sent"] for wait in waits)
-    backlog_cycles = max(record[3] for record in log.done if record[0] != PROBE_PORT) - waits[0]["sent"]
-
-    # place every probe in its hot word's order and count the later-sent atomics ahead of it
-    overtaken = []
-    for lines in phases:
-        hot = lines[0]
-        records = [record for record in log.done if line_of(record[1].addr) == hot]
-        ordered = word_order(records, initial_word(addr_of(hot)))
-        for position, (port, _, sent, _, _, _) in enumerate(ordered):
-            if port == PROBE_PORT:
-                ahead = sum(1 for earlier in ordered[:position] if earlier[2] > sent)
-                overtaken.append((ahead, sent))
-
-    most_ahead = max(overtaken)
-    text = (f"figure: probe fetch-and-adds = {len(probes)}, {len(crowded)} sent with more than {OPERAND_SLOTS} "
-            f"atomics of other ports open at the pipe (at most {max(wait['most_open'] for wait in waits)}), "
-            f"longest wait {latency} cycles, at most {most_ahead[0]} later-sent atomics ahead of one, "
-            f"backlog {backlog_cycles} cycles [make test]")
+    # the probe port sends a probe and two loads per round
+    indices = [index for index, (_, opcode) in enumerate(log.sent[PROBE_PORT]) if opcode == ReqOp.ATOMIC]
+    assert len(indices) == PROBES, f"{len(indices)} probe requests seen, {PROBES} sent"
+    counts = [measure(log, index) for index in indices]
+    most = max(counts, key=lambda count: count["older"])
+    waits = max(count["left"] - count["entered"] for count in counts)
+    overtaking = max(max(count["younger_after_entry"].values()) for count in counts)
+    text = (f"figure: {len(counts)} probe fetch-and-adds, at most {most['older']} older requests taken by the pipe "
+            f"after one was accepted ({most['older_after_entry']} after it entered the intake), bound {BOUND}, "
+            f"at most {SEEN_AT_MOST} visible; at most {max(count['atomics_in_wait'] for count in counts)} atomics of "
+            f"other ports took a slot while a probe waited, at most {overtaking} younger requests of one port entered "
+            f"the intake behind one; longest intake wait {waits} cycles, longest probe {latency} cycles [make test]")
     dut._log.info(text)
     print(text, flush=True)
-    assert len(crowded) >= MIN_PROBES, (
-        f"only {len(crowded)} probes met more than {OPERAND_SLOTS} atomics open at the pipe, {MIN_PROBES} needed")
-    assert backlog_cycles > COMPLETION_BOUND, f"the backlog lasted {backlog_cycles} cycles, not past the bound"
-    assert len(overtaken) == len(probes), f"{len(overtaken)} of {len(probes)} probes found in their word's order"
-    assert most_ahead[0] <= ISSUED_AHEAD, (
-        f"the probe sent at cycle {most_ahead[1]} was ordered behind {most_ahead[0]} fetch-and-adds sent after it, "
-        f"more than the {ISSUED_AHEAD} requests that may be issued ahead of a queue head")
+
+    for count in counts:
+        assert count["older"] <= BOUND, (
+            f"{count['older']} older requests were taken ahead of the probe accepted at cycle {count['accepted']}, "
+            f"more than the {BOUND} that the queues can hold")
+        assert count["atomics_in_wait"] <= ATOMICS_BEFORE, (
+            f"{count['atomics_in_wait']} atomics of other ports took a slot while the probe accepted at cycle "
+            f"{count['accepted']} waited at its head, at most {ATOMICS_BEFORE} allowed")
+        # younger requests may fill an intake FIFO behind the probe but may not leave it ahead of the probe
+        for port, younger in count["younger_after_entry"].items():
+            assert younger <= INTAKE_ENTRIES, (
+                f"{younger} requests of port {port} younger than the probe accepted at cycle {count['accepted']} "
+                f"entered the intake between the probe's entry at {count['entered']} and its issue before "
+                f"{count['left']}, so some were issued ahead of it")
+    assert most["older"] >= BUILT_UP, (
+        f"at most {most['older']} older requests were taken ahead of a probe, the backlog did not reach "
+        f"half the bound ({BUILT_UP})")
     assert latency <= COMPLETION_BOUND, f"a probe fetch-and-add took {latency} cycles, bound {COMPLETION_BOUND}"
     await finish(env)

@@ -899,46 +899,87 @@ async def counters_maintenance(dut):
 
 @cocotb.test()
 async def counters_replay_behind_line_operation(dut):
-    """Offsets count from the start of the command's register write. Counted from its end, the
-    write left a two-cycle gap in the sweep, and the intake, which delays the load by a cycle but
-    not the line operation, had moved the load that follows the clean into that gap."""
+    """The load reaches its pipe two cycles after its req transfer (head register, intake FIFO), and the
+    clean reaches its maintenance queue head a fixed number of cycles after its command write starts,
+    which the architecture chapter does not give. The sweep therefore places one load at each of a run
+    of consecutive gaps and locates the replay from the counts."""
     env, tally, check = await counting(dut, memory_config=FAST_MEMORY)
     maint = Maintenance(env)
     bank = 1
+    counter = OFFSETS[("replay_behind_maint", bank)]
+    gaps = range(-8, 12)
+    lines = (line_at(bank, 40 + index, 0x1A0) for index in range(len(gaps) + 1))
 
-    # a clean of a dirty line with no holder, and a load of the line sent from 8 cycles before to 15
-    # cycles after its command write starts, so that some load reaches P3 right behind the clean
-    offsets = range(-8, 16)
-    for offset in offsets:
-        line = line_at(bank, 40 + offset, 0x1A0)
+    # setup phases of the command writes, in the numbering of the req transfers, which are sampled a
+    # cycle after they are driven
+    pins = {name: getattr(dut, f"s_apb_{name}") for name in ("psel", "penable", "pwrite", "paddr")}
+    setups = []
+
+    def watch(cycle):
+        if int(pins["psel"].value) and not int(pins["penable"].value) and int(pins["pwrite"].value):
+            if int(pins["paddr"].value) == MAINT_CMD:
+                setups.append(cycle - 1)
+
+    env.cycle_hooks.append(watch)
+
+    async def trial(offset, port):
+        # a clean of a dirty line with no holder, and a load of the line sent offset cycles after the
+        # command write starts
+        line = next(lines)
         await env.execute(0, Store(addr_of(line), offset & 0xFF))
         assert env.l1s[0].evict(line)
         assert await env.wait_for(lambda: not env.l1s[0].writebacks, 2_000)
         await maint.aim(BY_ADDRESS, line)
+        before = await env.read_register(counter)
+        sent = len(tally.request_log)
         load = Load(addr_of(line))
-        if offset < 0:
-            env.l1s[1 + offset % 7].submit(load)
-            await env.cycles(-offset)
-        command = cocotb.start_soon(maint.start(CLEAN, BY_ADDRESS, line, aim=False))
-        if offset > 0:
-            await env.cycles(offset)
-        if offset >= 0:
-            env.l1s[1 + offset % 7].submit(load)
-        await command
-        await maint.wait()
-        assert await env.wait_for(lambda: load.done, 5_000), f"load {offset} cycles after the clean not done"
-    await env.wait_idle()
 
-    # every load hits the cleaned line, so the only replays are those behind the clean, at most one a load
+        async def command():
+            await env.cycles(max(0, -offset))
+            await maint.start(CLEAN, BY_ADDRESS, line, aim=False)
+
+        writing = cocotb.start_soon(command())
+        await env.cycles(max(0, offset))
+        env.l1s[port].submit(load)
+        await writing
+        await maint.wait()
+        assert await env.wait_for(lambda: load.done, 5_000), f"load {offset} cycles from the clean not done"
+        await env.wait_idle()
+        requests = [entry for entry in tally.request_log[sent:] if entry[2] == line]
+        assert len(requests) == 1 and requests[0][3] == ReqOp.READ_SHARED, f"line {line:#x} got {requests}"
+        return requests[0][0] - setups[-1], await env.read_register(counter) - before
+
+    # the testbench's own delay from the two starts to the pins, taken far from any replay
+    shift = (await trial(-30, 1))[0] + 30
+    replays = {}
+    for index, gap in enumerate(gaps):
+        seen, count = await trial(gap - shift, 1 + index % 7)
+        assert seen not in replays, f"two loads at gap {seen}"
+        replays[seen] = count
+    assert sorted(replays) == list(gaps), f"the loads met the gaps {sorted(replays)}, not {list(gaps)}"
+    env.cycle_hooks.remove(watch)
+
+    # only a load issued in the cycle after the clean is replayed; a load that meets the clean at the
+    # pipe goes right behind it or ahead of it, as the turn between them falls
+    for gap in gaps:
+        check.within(f"replays of the load at gap {gap}", replays[gap], 0, 1)
+    replayed = [gap for gap in gaps if replays[gap]]
+    assert replayed, "no load was replayed behind the clean of its line"
+    behind = replayed[-1]
+    together = behind - 1
+    assert replayed in ([behind], [together, behind]), f"loads replayed at gaps {replayed}"
+    assert together - 1 in replays and behind + 1 in replays, f"the sweep has no gap beside the replays at {replayed}"
+    first = "clean" if replays[together] else "load"
+    dut._log.info(f"replay behind the clean at gap {behind}; at gap {together} the load met the clean at its "
+                  f"pipe and the {first} was issued first")
+
     counts = await read_counters(env)
     compare_traffic(check, counts, tally)
-    behind = counts[("replay_behind_maint", bank)]
-    check.within(f"BANK_REPLAY_BEHIND_MAINT({bank})", behind, 1, len(offsets))
+    check.exact(f"BANK_REPLAY_BEHIND_MAINT({bank})", counts[("replay_behind_maint", bank)], sum(replays.values()))
     for other in range(NUM_BANKS):
         for name in REPLAYS:
             if (name, other) != ("replay_behind_maint", bank):
                 check.exact(f"{name} of bank {other}", counts[(name, other)], 0)
-    dut._log.info(f"{behind} of {len(offsets)} loads replayed behind the clean of their line")
     check.verdict()
     await finish(env)
 
