@@ -17,9 +17,9 @@ PROBES = 24
 WARM_CYCLES = 2_500
 LOAD_LINES = 64
 ATOMIC_LINES = 4
-ATOMIC_EVERY = 8
+ATOMIC_EVERY = 4
 IO_LINES = 16
-IO_READS_OPEN = 6
+IO_READS_OPEN = 12
 
 # a queue head is issued after at most 18 requests of each of the ten sources and 8 replayed ones
 REQUEST_ENTRIES = L2_REQ_CREDITS
@@ -83,12 +83,11 @@ def prober(hot, fresh, probes, state, rng):
     yield Fence()
 
 
-async def dma_reads(env, lines, state):
-    # a few single-line reads open at a time keep the I/O port's queue toward the pipe occupied
-    rng = random.Random(7)
+async def dma_reads(env, lines, ident, state):
+    # one single-line read open per id keeps the I/O port's queue toward the pipe occupied
+    rng = random.Random(ident)
     while state["running"]:
-        items = [env.dma.start_read(addr_of(rng.choice(lines)), 4, ident=ident) for ident in range(IO_READS_OPEN)]
-        await env.dma.wait_all(items)
+        await env.dma.read(addr_of(rng.choice(lines)), 4, ident=ident)
 
 
 class PipeLog:
@@ -183,14 +182,15 @@ async def atomic_backlog_fairness(dut):
     # every backlog port and the I/O slave keep the pipe busy before the first probe
     for port in BACKLOG_PORTS:
         env.l1s[port].run(backlog(port, loads[port], atomics[port], state))
-    reader = cocotb.start_soon(dma_reads(env, io_lines, state))
+    readers = [cocotb.start_soon(dma_reads(env, io_lines, ident, state)) for ident in range(IO_READS_OPEN)]
     await env.cycles(WARM_CYCLES)
     env.l1s[PROBE_PORT].run(prober(hot, lines, probes, state, random.Random(17)))
 
     limit = PROBES * 4_000
     done = await env.wait_for(lambda: all(l1.program is None for l1 in env.l1s), limit)
     assert done, f"programs not finished after {limit} cycles"
-    await reader
+    for reader in readers:
+        await reader
     await env.wait_idle()
 
     assert not log.elsewhere, f"{len(log.elsewhere)} requests went to another pipe, first {log.elsewhere[0]}"

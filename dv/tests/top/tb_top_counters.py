@@ -899,10 +899,9 @@ async def counters_maintenance(dut):
 
 @cocotb.test()
 async def counters_replay_behind_line_operation(dut):
-    """The load reaches its pipe two cycles after its req transfer (head register, intake FIFO), and the
-    clean reaches its maintenance queue head a fixed number of cycles after its command write starts,
-    which the architecture chapter does not give. The sweep therefore places one load at each of a run
-    of consecutive gaps and locates the replay from the counts."""
+    """A load reaches its pipe two cycles after its req transfer, through the head register and the
+    intake FIFO. The delay from the command write to the clean's queue head is not specified, so the
+    sweep places one load at each of a run of consecutive gaps and locates the replay from the counts."""
     env, tally, check = await counting(dut, memory_config=FAST_MEMORY)
     maint = Maintenance(env)
     bank = 1
@@ -971,7 +970,8 @@ async def counters_replay_behind_line_operation(dut):
     assert together - 1 in replays and behind + 1 in replays, f"the sweep has no gap beside the replays at {replayed}"
     first = "clean" if replays[together] else "load"
     dut._log.info(f"replay behind the clean at gap {behind}; at gap {together} the load met the clean at its "
-                  f"pipe and the {first} was issued first")
+                  f"pipe and the {first} was issued first, so the clean reached its pipe {together + 2} cycles "
+                  f"after its command write started")
 
     counts = await read_counters(env)
     compare_traffic(check, counts, tally)
