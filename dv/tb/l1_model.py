@@ -395,6 +395,9 @@ class L1Model:
         reserves_way = opcode in (ReqOp.READ_SHARED, ReqOp.READ_UNIQUE)
         if reserves_way and not self._make_room(line):
             return "stall"
+        if not self.free_txns:
+            # the eviction that made room took the last transaction ID
+            return "stall"
         txn = self.free_txns.popleft()
         miss = Miss(line, opcode, txn, self.cycle, reserves_way, op, set_index=self._index(line))
         self.misses[line] = miss
