@@ -749,13 +749,18 @@ the others.
        counter must read 80, and every L1 model must count at least ten
        stores.
    * - ``atomic_backlog_fairness``
-     - Ports 0 to 6 each keep 16 far atomics open to lines of one pipe of one
-       bank, more than its eight operand slots, while port 7 sends single
-       fetch-and-adds to a hot word and loads. At most 188 fetch-and-adds sent
-       after one of port 7's may come before it in the word's order, and each
-       completes within the 20,000-cycle bound. The test asserts that most of
-       port 7's fetch-and-adds were sent while more than eight atomics of
-       other ports were open at the pipe.
+     - Ports 0 to 6 keep 23 requests each open to one pipe of one bank,
+       loads that miss in their L1 with an atomic every fourth request, and
+       the I/O slave keeps one read open on each AXI ID to the same pipe,
+       while port 7 sends a fetch-and-add followed by two loads, 24 times.
+       The credit returns of ``l2_l1_req_credit_o`` show when each request
+       enters the intake. At most 188 older requests may be taken ahead of a
+       probe, no port may put more than two younger requests into the intake
+       while the probe is there, and at most seven atomics of other ports may
+       take an operand slot while it waits. At least 94 older requests must
+       be ahead of some probe. The ingress entries of the seven ports allow
+       at most 112, because a request already in the intake returns no
+       credit.
    * - ``atomic_refused_state_top``
      - An atomic on a word with an injected double-bit error, on a clean and
        on a dirty line, gets ``StatusPoisoned`` with zero data and one
@@ -1200,11 +1205,13 @@ counts a demand request only when the prefetch of its own line was placed.
        flush. Every count is exact. The banks count no lookup and no replay,
        and bank 2 counts the three snoops of the operations.
    * - ``counters_replay_behind_line_operation``
-     - A load of a dirty line with no holder, sent from 8 cycles before to 15
-       cycles after the start of the register write that commands a clean of
-       the line, for 24 lines of one bank. Every load hits, so
-       ``BANK_REPLAY_BEHIND_MAINT`` must count at least one replay and at most
-       one a load, and every other replay count stays zero.
+     - One load of a dirty line with no holder at each of 20 consecutive gaps,
+       from 8 cycles before to 11 cycles after the start of the register
+       write that commands a clean of the line. Only the load issued in the
+       cycle after the clean is replayed, and the load that meets the clean
+       at the lookup pipe is replayed only if the clean is issued first, an
+       order the specification leaves free. Every other replay count stays
+       zero.
    * - ``counters_errors``
      - Injected single-bit and double-bit errors, three failed line reads,
        two failed writes and five protocol errors. The request with an
