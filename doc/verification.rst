@@ -576,6 +576,29 @@ environment, which is how ``syn/netlist_test.py`` passes them to a netlist.
      - ``alq_snoop_engine``, 8 trackers, 4 victims
      - Snoop targets, answers and the merged completion result.
 
+The data path is laid out as its parts, so the sub-bank (``alq_subbank``, 64
+sets and 4 ways) and the slot store (``alq_slot_store``, 8 trackers) have
+testbenches of their own as well. ``random_rows`` writes every line of one
+sub-bank and then runs 4,000 cycles of random commands, with starts held back
+in spells and runs of atomics to one word that are forwarded. Every command
+offered, every credit and every row read is checked bit for bit against a
+Python image of the array. The testbench stands in for the ECC stage and the
+slot write path. It writes rows with one or two flipped bits or a poisoned
+word, decodes each row read, requests the write-back of a line with a
+single-bit error and supplies the corrected rows when the re-read returns. A
+row with a double-bit error must read back unchanged, poisoning its word each
+time. The sub-bank itself has no decoder and no write mask, so the test checks
+that it returns exactly the bits written, runs write-backs ahead of its queue
+and drops the requests named in the Sub-banks section of the architecture
+chapter. ``random_slots`` clears slots as the tracker allocates them and fills
+them from memory, both array pipes, victim copies and snoop data under random
+back-pressure, followed by I/O commits with random byte strobes. It checks the
+write port's priorities and round robin, every slot event and commit
+completion, and each byte and poison bit of a read that the model knows. Both
+tests assert counts of their corner cases, among them write-backs, rows found
+clean after one, dropped requests, bytes kept from the first writer and poison
+cleared by a full word strobe.
+
 ``make netlist`` runs the reset-from-X check and the build's test case of
 every ``PNR_BUILDS`` entry on its synthesized netlist in Icarus, as ``make
 pnr`` does on the routed one. With ``NETLIST_FROM=final`` it runs them on

@@ -35,7 +35,9 @@ PNR_BUILDS ?= \
 	alq_tracker_t8:alq_tracker:Trackers=8:bank_parts/tb_tracker_unit/random_transactions \
 	alq_snoop_engine_t8_v4:alq_snoop_engine:Trackers=8,Victims=4:bank_parts/tb_snoop_engine_unit/random_snoops \
 	alq_bank_pipe_s64_w4_t8:alq_bank_pipe:Sets=64,Ways=4,Trackers=8,Victims=4: \
-	alq_bank_data_s64_w4_t8:alq_bank_data:Sets=64,Ways=4,Trackers=8,Victims=4:bank_data/tb_bank_data/random_mix
+	alq_bank_data_s64_w4_t8:alq_bank_data:Sets=64,Ways=4,Trackers=8,Victims=4:bank_data/tb_bank_data/random_mix \
+	alq_subbank_s64_w4:alq_subbank:Sets=64,Ways=4:bank_parts/tb_subbank_unit/random_rows \
+	alq_slot_store_t8:alq_slot_store:Trackers=8:bank_parts/tb_slot_store_unit/random_slots
 
 SYN_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(SYN_HOME)/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)

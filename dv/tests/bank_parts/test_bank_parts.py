@@ -34,6 +34,20 @@ PARTS = {
         {"Trackers": 8, "Victims": 4},
         34,
     ),
+    "subbank": (
+        "alq_subbank",
+        "tb_subbank_unit",
+        ["rtl/bank/alq_data_pkg.sv", "rtl/bank/alq_subbank.sv", "rtl/bank/check/alq_subbank_chk.sv"],
+        {"Sets": 64, "Ways": 4},
+        37,
+    ),
+    "slot_store": (
+        "alq_slot_store",
+        "tb_slot_store_unit",
+        ["rtl/bank/alq_data_pkg.sv", "rtl/bank/alq_slot_store.sv", "rtl/bank/check/alq_slot_store_chk.sv"],
+        {"Trackers": 8},
+        38,
+    ),
 }
 
 
