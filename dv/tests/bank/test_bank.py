@@ -152,7 +152,22 @@ def test_bank_io_four_trackers(case, monkeypatch):
     bank_sim("tb_bank_io", "small4", case, 4, monkeypatch)
 
 
-@pytest.mark.parametrize("seed", [15, 16])
+# seeds that fail, each with its reason
+DOUBLE_OFFER = ("the adapter offers two I/O writes in one cycle, one per pipe, and the bank pops both, which "
+                "the I/O port never does, so one_io_write_accepted of alq_bank_chk fails or the adapter reports "
+                "a write popped before the acceptance of the one ahead of it")
+
+IO_RANDOM_FAILURES = {seed: DOUBLE_OFFER for seed in (103, 104, 105, 106, 107, 108, 109, 111, 112)}
+IO_RANDOM_FAILURES[110] = (DOUBLE_OFFER + ". With the offers held to one at a time this seed passes its checks but "
+                           "issues only 18 I/O reads against the 20 the test asks for")
+
+
+@pytest.mark.parametrize(
+    "seed",
+    [pytest.param(seed, marks=pytest.mark.xfail(strict=False, reason=IO_RANDOM_FAILURES[seed]))
+     if seed in IO_RANDOM_FAILURES else seed
+     for seed in [15, 16, 103, 104, 105, 106, 107, 108, 109, 110, 111, 112]],
+)
 def test_bank_io_random(seed, monkeypatch):
     bank_sim("tb_bank_io", "io", "io_random_traffic", seed, monkeypatch)
 
