@@ -292,6 +292,21 @@ CASES["registers"] = [
     "registers_inject_trigger",
 ]
 
+# random DMA bursts on hot lines at a further seed
+GROUPS["dma_seeds"] = {
+    "modules": ["tb_top_dma_seeds"],
+    "seed": 502,
+}
+CASES["dma_seeds"] = [
+    "dma_random_hot_lines_seed_503",
+]
+EXPECTED_FAILURES["dma_random_hot_lines_seed_503"] = (
+    "a full-line I/O read of line 0xa003, issued at cycle 4601 and answered at cycle 4847, returns words 0 to 3 "
+    "after the two stores that port 0 made in cycle 4765 (words 2 and 6) but words 4 to 7 from before them, a "
+    "value the line never held. A SnpDown of the line reached port 0 at cycle 4777 while its WriteBack of the "
+    "line was in flight, and port 0 answered with that WriteBack's whole line, both stores included"
+)
+
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"], "use_case2_profile": ["use_case2_streaming"]}
 
