@@ -32,3 +32,13 @@ async def random_hot_lines(dut, seed):
 @cocotb.test()
 async def dma_random_hot_lines_seed_503(dut):
     await random_hot_lines(dut, 503)
+
+
+@cocotb.test()
+async def dma_random_hot_lines_seed_522(dut):
+    await random_hot_lines(dut, 522)
+
+
+@cocotb.test()
+async def dma_random_hot_lines_seed_532(dut):
+    await random_hot_lines(dut, 532)

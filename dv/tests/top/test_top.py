@@ -292,19 +292,31 @@ CASES["registers"] = [
     "registers_inject_trigger",
 ]
 
-# random DMA bursts on hot lines at a further seed
+# random DMA bursts on hot lines at further seeds
 GROUPS["dma_seeds"] = {
     "modules": ["tb_top_dma_seeds"],
     "seed": 502,
 }
 CASES["dma_seeds"] = [
     "dma_random_hot_lines_seed_503",
+    "dma_random_hot_lines_seed_522",
+    "dma_random_hot_lines_seed_532",
 ]
-EXPECTED_FAILURES["dma_random_hot_lines_seed_503"] = (
-    "a full-line I/O read of line 0xa003, issued at cycle 4601 and answered at cycle 4847, returns words 0 to 3 "
-    "after the two stores that port 0 made in cycle 4765 (words 2 and 6) but words 4 to 7 from before them, a "
-    "value the line never held. A SnpDown of the line reached port 0 at cycle 4777 while its WriteBack of the "
-    "line was in flight, and port 0 answered with that WriteBack's whole line, both stores included"
+TORN_IO_READ = (
+    "a full-line I/O read returns words 0 to 3 of the owner's data after its last stores but words 4 to 7 from "
+    "before them, a value the line never held, although the owner answered the read's SnpDown with the whole line. "
+)
+EXPECTED_FAILURES["dma_random_hot_lines_seed_503"] = TORN_IO_READ + (
+    "Line 0xa003, read answered at cycle 4847, port 0 stored words 2 and 6 in cycle 4765 and answered the SnpDown "
+    "of cycle 4777 from its WriteBack in flight"
+)
+EXPECTED_FAILURES["dma_random_hot_lines_seed_522"] = TORN_IO_READ + (
+    "Line 0xa007, read answered at cycle 1047, port 0 stored words 2 and 5 in cycle 1006 and answered the SnpDown "
+    "of cycle 1018 from its WriteBack in flight"
+)
+EXPECTED_FAILURES["dma_random_hot_lines_seed_532"] = TORN_IO_READ + (
+    "Line 0xa002, read answered at cycle 1063, port 4 stored words 1 and 5 in cycle 998 and answered the SnpDown "
+    "of cycle 1010 from M"
 )
 
 if PROFILE:
