@@ -373,6 +373,7 @@ class BankAdapter:
         self.io_unaccepted = None
         self.io_accepted_tags = set()
         self.io_accepts = []
+        self.io_enqueued = 0
 
     def enqueue_io(self, opcode, line, txn, mask_index=0, io_full=False):
         if bank_of(line) != self.bank:
@@ -380,7 +381,8 @@ class BankAdapter:
         age = self.cycle & 0xFFFF
         packed = REQ.pack(opcode=int(opcode), src=PKG.SrcIo, line=line, offset=0, txn=txn,
                           mask_index=mask_index, io_full=int(io_full), age=age)
-        msg = SimpleNamespace(opcode=int(opcode), addr=line << 6, txn=txn)
+        msg = SimpleNamespace(opcode=int(opcode), addr=line << 6, txn=txn, order=self.io_enqueued)
+        self.io_enqueued += 1
         self.req_queues[self.ports][pipe_of(line)].append((packed, msg, age))
 
     def enqueue_prefetch(self, line, port):
@@ -406,8 +408,14 @@ class BankAdapter:
                 and not (self.amo_order[src] and self.amo_order[src][0] is msg))
 
     def _io_held(self, src, queue):
-        return (src == self.ports and self.io_unaccepted is not None
-                and queue[0][1].opcode == PKG.OpIoWrite)
+        if src != self.ports or queue[0][1].opcode != PKG.OpIoWrite:
+            return False
+        if self.io_unaccepted is not None:
+            return True
+        # one write is offered at a time, the older when both pipes hold one at their heads
+        writes = [other[0][1].order for other in self.req_queues[src]
+                  if other and other[0][1].opcode == PKG.OpIoWrite]
+        return queue[0][1].order != min(writes)
 
     def _io_popped(self, cycle, msg):
         if msg.opcode != PKG.OpIoWrite:

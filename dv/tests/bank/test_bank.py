@@ -153,13 +153,11 @@ def test_bank_io_four_trackers(case, monkeypatch):
 
 
 # seeds that fail, each with its reason
-DOUBLE_OFFER = ("the adapter offers two I/O writes in one cycle, one per pipe, and the bank pops both, which "
-                "the I/O port never does, so one_io_write_accepted of alq_bank_chk fails or the adapter reports "
-                "a write popped before the acceptance of the one ahead of it")
-
-IO_RANDOM_FAILURES = {seed: DOUBLE_OFFER for seed in (103, 104, 105, 106, 107, 108, 109, 111, 112)}
-IO_RANDOM_FAILURES[110] = (DOUBLE_OFFER + ". With the offers held to one at a time this seed passes its checks but "
-                           "issues only 18 I/O reads against the 20 the test asks for")
+IO_RANDOM_FAILURES = {
+    seed: (f"the random mix of this seed issues {full} full-line I/O writes, not the more than 5 that the test "
+           "asks for, so it ends on its check of the mix and not on a check of the bank")
+    for seed, full in ((105, 5), (111, 5))
+}
 
 
 @pytest.mark.parametrize(
