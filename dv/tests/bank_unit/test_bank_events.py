@@ -8,7 +8,7 @@ def test_bank_events():
         toplevel="alq_bank",
         test_module="tb_bank_events",
         build_dir="build/bank_ctrl/events_medium",
-        filelists=["rtl/bank.f"],
+        filelists=["rtl/bank.f", "dv/tests/bank/proof_checkers.f"],
         parameters=MEDIUM,
         seed=7,
     )

@@ -13,7 +13,7 @@ def test_bank_replacement(size):
         toplevel="alq_bank",
         test_module="tb_bank_replacement",
         build_dir=f"build/bank_fix/replacement_{size}",
-        filelists=["rtl/bank.f"],
+        filelists=["rtl/bank.f", "dv/tests/bank/proof_checkers.f"],
         parameters=SIZES[size],
         seed=7,
     )

@@ -6,7 +6,7 @@ def test_bank_throughput():
         toplevel="alq_bank",
         test_module="tb_bank_throughput",
         build_dir="build/bank_fix/throughput",
-        filelists=["rtl/bank.f"],
+        filelists=["rtl/bank.f", "dv/tests/bank/proof_checkers.f"],
         parameters={"BankId": "2'd0"},
         seed=7,
     )

@@ -13,7 +13,7 @@ def test_bank_victim_hit(size):
         toplevel="alq_bank",
         test_module="tb_bank_victim_hit",
         build_dir=f"build/bank_fix/victim_hit_{size}",
-        filelists=["rtl/bank.f"],
+        filelists=["rtl/bank.f", "dv/tests/bank/proof_checkers.f"],
         parameters=SIZES[size],
         seed=7,
     )

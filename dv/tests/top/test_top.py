@@ -327,6 +327,9 @@ SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 TOP = Path("build/top")
 BUILD_DIRS = {"ports": TOP / "alq_top", "profile": TOP / "alq_top_profile"}
 
+# the whole-bank answer checker of the bank tests is bound in all four banks
+TOP_LISTS = ["rtl/bank.f", "rtl/top.f", "dv/tests/bank/proof_checkers.f"]
+
 # -O1 compiles the model about three times faster than the default -Os and runs about as fast
 OPT_FAST = "-O1"
 
@@ -357,7 +360,7 @@ def _build(kind):
         build_sim(
             toplevel="alq_top",
             build_dir=str(BUILD_DIRS[kind]),
-            filelists=["rtl/bank.f", "rtl/top.f"],
+            filelists=TOP_LISTS,
             extra_build_args=extra,
             ports_only=True,
             opt_fast=OPT_FAST,
