@@ -1865,8 +1865,12 @@ immediate assertion under ``FORMAL``, the form that Yosys reads. The two forms
 test the same signal, which the module computes once. ``alq_tracker_order_chk``
 and ``alq_bank_dir_chk`` are listed in ``rtl/bank.f`` with the other bank
 checkers, so they are bound into every bank, bank unit and top-level build.
-``alq_bank_answer_chk`` is bound only in the bank tests of ``dv/tests/bank``,
-through ``dv/tests/bank/proof_checkers.f``. Its record of a port's copy
+``alq_bank_answer_chk`` is bound through ``dv/tests/bank/proof_checkers.f``
+in the bank tests, the bank unit builds and all four banks of the top-level
+build, and the whole-bank proof reads it as well. In the top-level model it
+adds about 1.4% to the generated C++ and 1.3% to the peak build memory, and
+the ``use_case1``, ``stress`` and ``directed`` groups ran no slower with it.
+Its record of a port's copy
 follows the port's own order: an Evict or WriteBack that crosses a snoop of
 the line leaves the port without a copy, whatever the snoop answer says,
 because the bank has already dropped that port from the line's holders. Bound

@@ -17,7 +17,7 @@ def test_bank_flush(case, monkeypatch):
         toplevel="alq_bank",
         test_module="tb_bank_flush",
         build_dir=f"build/bank/{case}",
-        filelists=["rtl/bank.f"],
+        filelists=["rtl/bank.f", "dv/tests/bank/proof_checkers.f"],
         parameters=SIZES[case],
         seed=7,
         extra_build_args=["-CFLAGS", "-O0"],
