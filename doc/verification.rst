@@ -395,8 +395,12 @@ allocate.
    * - ``io_random_traffic``
      - I/O reads and partial and full writes, one at a time per line, under
        the random L1 traffic of ``random_traffic`` with random class masks,
-       on seeds 15 and 16. Each word of an I/O read must hold a value that the
-       word had during the read, and the L1 loads check every I/O write.
+       on seeds 15, 16 and 103 to 112, with one I/O write offered to the bank
+       at a time, the older of the two pipes' heads, as the I/O port offers
+       them. Each word of an I/O read must hold a value that the word had
+       during the read, and the L1 loads check every I/O write. Seeds 105 and
+       111 are expected failures on the test's own check of its mix, which
+       asks for more than five full-line writes and gets five.
 
 Atomic tests
 ~~~~~~~~~~~~
