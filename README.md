@@ -213,7 +213,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 |---|---|
 | The prefetcher places no prefetch in the use case 2 window | With about 47 of the 48 trackers of each bank busy, the throttle at its reset threshold of 36 drops every prefetch chosen in the window, so a streaming workload near the tracker limit runs at the same rate with the prefetcher on as off, and `PF_DROPPED` counts every prefetch. `use_case2_streaming_prefetch` meets the rate but fails its check that prefetches were placed and used, and is an expected failure. At the target rate fewer than 36 busy trackers would need less than 169 cycles of tracker time per line, below the memory round trip and the WriteBack together (architecture chapter, Prefetcher). |
 | Streaming misses are limited by the trackers and then by the slot store's write port | A line holds tracker entries for 210 cycles (183 for the miss, 27 for the WriteBack), so a bank carries at most 0.229 lines a cycle and the block 0.91, 6% above the use case 2 target. A streaming workload therefore sees requests replayed for want of a tracker (`BANK_REPLAY_NO_TRACKER`) and gains nothing from more misses in flight. Behind the trackers, memory data takes the single slot write port in 45% of cycles and a snoop or WriteBack beat waits for it in 37% (`make profile`). |
-| A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). `atomic_refused_keeps_state`, `atomic_refused_keeps_dirty` and `atomic_refused_after_miss` (`dv/tests/bank`) cover the single refused atomic at both sizes, not these races. ECC injection applies to slot writes only, never to an atomic's row write. |
+| A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). The bank tests of `tb_bank_atomic_races` (`dv/tests/bank`) create these races at both sizes. Values, L1 states and memory stay correct, and the extra write is seen when the other request is accepted within 11 cycles of the atomic. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
 | `make pnr` has not passed for every build | `alq_ctrl`, `alq_atomic`, `alq_mem_if_t16`, `alq_victim_buffer_v4`, `alq_snoop_engine_t8_v4` and `alq_tracker_t8` pass every check (see the results). The bank arbiter (`alq_bank_arb`) missed setup at WC by 15.0 ps on its first layout, on the pop output through the atomic test of a port's queue head (`ing_bank_req_i` to `bank_ing_req_pop_o`). A port's atomic is now marked by two opcode bits, which the port opcode set allows and the intake's checker asserts (4d476bf), and its second layout passes every check with +2.6 ps, the thinnest margin of the routed builds; its worst path now runs from `init_done_i` to the pop. The lookup pipe (`alq_bank_pipe_s64_w4_t8`) passed every check on its second layout; its first left reset with the maintenance retry flag unknown until the first result, which is now held low without a result. `alq_bank_data_s64_w4_t8` has not been placed: its run was stopped in synthesis to leave memory to the arbiter's layout and the CI run. The detailed router takes 5 to 9 GB a build, and several runs were stopped by the kernel for want of memory and resumed from their last finished stage. The bank part layouts' own netlist test step could not start because the Python environment was missing when they began, and their cases were run on the routed netlists with `make netlist NETLIST_FROM=final`. The reduced bank as a whole (about 18 GB) was not routed. Unit runs do not cover clock skew between units. |
@@ -223,11 +223,10 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 7,847 cycles under test-and-test&set and 3,795 under LR/SC, against 1,164 and 911 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
 | The prefetcher is off at reset and loses training samples under load | `PF_CTRL` resets to zero, so software must enable the prefetcher. Each port queues two requests for training and one request a cycle is trained, so a request that finds its port's queue full is not seen, which delays the confirmation of its stream. `PF_USED` counts demand requests that found a prefetch placed ahead, not hits in the banks. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines was stopped after 12.35 million states (two L1s) and 8.02 million (three L1s), with no error in the states explored. The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
-| A control transfer in the first two cycles after reset waits | The register chapter (Transfers) states that a transfer whose setup phase is in the first cycle after reset completes without wait states. At the pins of `alq_top` the control unit is still held by the two-flop reset synchronizer then, so `pready` stays low two more cycles and the transfer takes two wait states. The transfer completes correctly. `registers_first_cycle_after_reset` is an expected failure for it. |
+| A control transfer in the first two cycles after reset waits | The register chapter (Transfers) gives the timing at the pins of `alq_top`. The block's reset ends two cycles after `rst_ni` rises, so a transfer set up in the first or second cycle takes two or one wait states and completes with correct data, as `registers_first_cycle_after_block_reset` checks. `registers_first_cycle_after_reset` keeps the chapter's earlier sentence, that a transfer in the first cycle after `rst_ni` rises has no wait states, and stays an expected failure. |
 | The protocol-error log of a port holds 15 reports | A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst, and a report queued behind the first carries the first one's line address into `ERR_ADDR_LO` and `ERR_ADDR_HI`, as the interface specification states (`protocol_log_overflow`, `dv/tests/top_unit`). |
+| Two seeds of the bank's I/O random test fail on their own mix | `io_random_traffic` asks for more than five full-line I/O writes, and seeds 105 and 111 issue five, so they end on that check and not on a check of the bank. Both are expected failures. |
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The SymbiYosys proof of row 31 on the I/O send queue passes by k-induction in about a minute. |
-| The whole-bank answer checker runs only in the bank tests | `alq_bank_answer_chk` is bound in `dv/tests/bank` and in the whole-bank proof, not in the bank unit or top-level builds. |
 | The whole-bank proofs in CI are bounded | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads but no fill. `alq_bank:one_line` (40 cycles, both ports on line 0) passes the first snoop answer but chooses no victim. `alq_bank:evict` (36 cycles, three lines of one set) passes the first back-invalidation, and its victim's memory write and the refills are checked only by `alq_bank:evict_deep` (60 cycles, about 45 minutes) outside CI. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) showed no failure in its first 29 cycles and was stopped there. |
 | The tuned Verilator builds rely on a private method of cocotb's runner | `dv/sim_util.py` overrides `_build_command` of cocotb's Verilator runner to build the top with only its ports visible and to set the build's jobs and optimisation. A cocotb upgrade can break it. The ports-only build makes the top-level model several times faster. |
-| Some directed checks are looser than their case | `atomic_backlog_fairness` measures at most 2 later atomics ahead of a probe against the bound of 188 older requests, so it does not exercise the bound itself. The bank testbench's drain can return before a WriteBack's install pass re-enters the pipe, which can move a request timed just after it (`writeback_ahead_keeps_free_way` waits 20 cycles for this reason). The counter sweep of `counters_replay_behind_line_operation` places two offsets at the same gap and never sends a load that reaches the pipe in the same cycle as the clean. The bank part testbenches have no reset in traffic. |
-| CI takes longer than half an hour | `make ci` runs lint, elaboration, the suite with coverage, the proofs and the CI mutants side by side. `.ci/run` on a fresh clone of f1e8d7e with an empty HOME took 26 minutes on 8 cores with one layout running beside it: lint 194 s, elaboration 385 s, proofs 1,522 s, mutants 847 s (77 of 77 killed), and the suite with coverage 1,523 s (330 passed, 2 expected failures). The proofs and the suite set the time. |
+| Some directed checks are looser than their case | The bank testbench's drain can return before a WriteBack's install pass re-enters the pipe, which can move a request timed just after it (`writeback_ahead_keeps_free_way` waits 20 cycles for this reason). `atomic_backlog_fairness` shows at most 112 of the 188 older requests that the bound allows ahead of an atomic, because a request already in the intake returns no credit and the seven ports' ingress entries hold 112. |
