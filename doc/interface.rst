@@ -1095,7 +1095,9 @@ address, so bytes outside the beat's lanes carry line data as well.
 
 The line requests of one burst are made in beat order. A burst that leaves a
 line and comes back to it (a ``WRAP`` burst over several lines) makes a second
-request for that line. A line written with all 64 strobes set is installed
+request for that line. The two requests are separate reads of the line, so
+when another agent writes the line between them, the beats of the first
+request can return the older value and those of the second the newer one. A line written with all 64 strobes set is installed
 without reading its old contents.
 
 .. list-table:: Request fields

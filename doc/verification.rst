@@ -914,11 +914,15 @@ its data is seen or its B response arrives. Data read back by a core or by the
 DMA that contains a pending write places that write, every older write of its
 line and every older write of its ID at that point in the line's serial order.
 Writes to one line commit in the order of their data, so only a prefix of a
-line's pending writes is tried. A DMA read is compared, line by line and over
-the whole 16-byte quarter of every beat, with each value the line held between
-its AR and its last beat and with the line's pending writes. A beat is expected
-to be ``SLVERR`` when its byte lanes fall in a poisoned word and on every beat
-of a line whose memory read failed, and its data is then not compared.
+line's pending writes is tried. A DMA read is split into line requests in the
+same way, and each request is compared, over the whole 16-byte quarter of
+every beat, with each value the line held between its AR and its last beat and
+with the line's pending writes. The two requests of a ``WRAP`` burst that
+comes back to its first line are compared separately, because the bank serves
+them as two reads and another agent can write the line between them
+(``test_io_read_check``). A beat is expected to be ``SLVERR`` when its byte
+lanes fall in a poisoned word and on every beat of a line whose memory read
+failed, and its data is then not compared.
 
 The checker ``alq_io_axi_chk`` is bound into ``alq_top`` and runs in every
 top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.

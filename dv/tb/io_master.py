@@ -99,6 +99,15 @@ class IoBurst:
                 seen.append(line_of(beat))
         return seen
 
+    def visits(self):
+        """Beat indices of each line request in beat order, a new one each time the burst changes line."""
+        visits = []
+        for index, (beat, _, _) in enumerate(self.beats):
+            if not visits or visits[-1][0] != line_of(beat):
+                visits.append((line_of(beat), []))
+            visits[-1][1].append(index)
+        return visits
+
     def pieces(self):
         """Strobed bytes of a write as line requests in beat order, a new one each time the burst changes line."""
         pieces = []
@@ -157,6 +166,7 @@ class DmaMaster:
         self.writes_open = {}
         self.reads_open = {}
         self.completed = []
+        self.revisited_lines = 0
         # (id, last) of every R beat, kept only when a test sets it to a list
         self.r_log = None
         # The channel sinks run from construction, and before the first reset the block's
@@ -390,11 +400,13 @@ class DmaMaster:
             item.event.set()
 
     def _check_read(self, item):
-        # every beat carries the whole 16-byte quarter of the line that holds its address
-        beats_of_line = {}
-        for index, (beat, _, _) in enumerate(item.beats):
-            beats_of_line.setdefault(line_of(beat), []).append(index)
-        for line, indices in beats_of_line.items():
+        # every beat carries the whole 16-byte quarter of the line that holds its address, and a burst
+        # that comes back to a line reads it again, so each line request is checked on its own
+        lines = set()
+        for line, indices in item.visits():
+            if line in lines:
+                self.revisited_lines += 1
+            lines.add(line)
             if line in item.expected_error:
                 wrong = [index for index in indices if item.resp[index] != AxiResp.SLVERR]
                 if wrong:

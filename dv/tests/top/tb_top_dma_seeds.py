@@ -27,6 +27,7 @@ async def random_hot_lines(dut, seed):
     await settle(env)
     assert env.reference.io_pending() == 0
     assert env.reference._io.settled > 0, "no DMA write was seen before its B response"
+    assert env.dma.revisited_lines > 0, "no WRAP read came back to its first line"
 
 
 @cocotb.test()

@@ -303,23 +303,6 @@ CASES["dma_seeds"] = [
     "dma_random_hot_lines_seed_522",
     "dma_random_hot_lines_seed_532",
 ]
-TORN_IO_READ = (
-    "a full-line I/O read returns words 0 to 3 of the owner's data after its last stores but words 4 to 7 from "
-    "before them, a value the line never held, although the owner answered the read's SnpDown with the whole line. "
-)
-EXPECTED_FAILURES["dma_random_hot_lines_seed_503"] = TORN_IO_READ + (
-    "Line 0xa003, read answered at cycle 4847, port 0 stored words 2 and 6 in cycle 4765 and answered the SnpDown "
-    "of cycle 4777 from its WriteBack in flight"
-)
-EXPECTED_FAILURES["dma_random_hot_lines_seed_522"] = TORN_IO_READ + (
-    "Line 0xa007, read answered at cycle 1047, port 0 stored words 2 and 5 in cycle 1006 and answered the SnpDown "
-    "of cycle 1018 from its WriteBack in flight"
-)
-EXPECTED_FAILURES["dma_random_hot_lines_seed_532"] = TORN_IO_READ + (
-    "Line 0xa002, read answered at cycle 1063, port 4 stored words 1 and 5 in cycle 998 and answered the SnpDown "
-    "of cycle 1010 from M"
-)
-
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"], "use_case2_profile": ["use_case2_streaming"]}
 
