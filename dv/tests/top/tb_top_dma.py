@@ -158,10 +158,7 @@ async def dma_random_bursts(dut):
     env.dut._log.info(f"{len(env.dma.completed)} bursts, {env.reference._io.settled} writes placed by data seen before their B")
 
 
-@cocotb.test()
-async def dma_random_hot_lines(dut):
-    # narrow bursts of many IDs on eight lines, so that writes of different IDs and core stores meet on one line
-    seed = 77
+async def random_hot_lines(dut, seed):
     rng = random.Random(seed)
     env = await start_dma_env(dut, seed, L1Config(sets=2, ways=2, credit_delay=3, evict_rate=0.01))
     env.dma.backpressure(0.25)
@@ -180,6 +177,13 @@ async def dma_random_hot_lines(dut):
     assert env.reference.io_pending() == 0
     assert env.reference._io.settled > 0, "no DMA write was seen before its B response"
     env.dut._log.info(f"{len(env.dma.completed)} bursts, {env.reference._io.settled} writes placed by data seen before their B")
+    return env
+
+
+@cocotb.test()
+async def dma_random_hot_lines(dut):
+    # narrow bursts of many IDs on eight lines, so that writes of different IDs and core stores meet on one line
+    await random_hot_lines(dut, 77)
 
 
 # the per-ID commit order against way allocation
