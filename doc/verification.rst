@@ -996,7 +996,11 @@ top-level test. Its properties use no ``or``, ``within`` or ``[->N]``.
        loads and stores to the same lines from small L1s with random
        evictions, with backpressure on every AXI channel, so that writes of
        different IDs, reads and core stores meet on one line. At least one
-       write must be seen before its B response.
+       write must be seen before its B response. The ``dma_seeds`` group runs
+       the same test on seeds 503, 522 and 532
+       (``dma_random_hot_lines_seed_503`` and the two after it), on each of
+       which a ``WRAP`` read comes back to its first line after a core has
+       written it, and asserts that this occurred.
    * - ``io_write_one_way_read_error``
      - Design review R6: an I/O class confined to one way, a core miss kept
        off that way whose memory read fails, and three writes of one ID, the
