@@ -2466,8 +2466,7 @@ the build.
 * The routed netlist, started from X in Icarus with the ASAP7 cell models,
   leaves reset with every control output known.
 * One case of the unit's own testbench passes on the routed netlist in
-  Icarus with the ASAP7 cell models and the macro models. A bank part with
-  no testbench of its own runs no netlist test, and its summary says so.
+  Icarus with the ASAP7 cell models and the macro models.
 
 .. list-table:: Testbench case run on each routed netlist
    :header-rows: 1
@@ -2496,9 +2495,18 @@ the build.
    * - ``alq_snoop_engine_t8_v4``
      - snoop engine testbench
      - ``random_snoops``
-   * - ``alq_bank_pipe_s64_w4_t8``, ``alq_bank_data_s64_w4_t8``
-     - none
-     - none
+   * - ``alq_bank_pipe_s64_w4_t8``
+     - lookup pipe testbench
+     - ``random_lookups``
+   * - ``alq_bank_data_s64_w4_t8``
+     - data path testbench
+     - ``random_mix``
+   * - ``alq_subbank_s64_w4``
+     - sub-bank testbench
+     - ``random_rows``
+   * - ``alq_slot_store_t8``
+     - slot store testbench
+     - ``random_slots``
 
 Results
 ^^^^^^^
@@ -2568,16 +2576,41 @@ when their layouts began, so the case could not start in the layout run.
      - 0, 0
      - +171.2, +610.2
      - +29.9, +13.6
-     - pass, no testbench
+     - pass, ``random_lookups`` pass
+   * - ``alq_subbank_s64_w4``
+     - 7,372
+     - 0, 0
+     - +757.1, +1,143.5
+     - +54.4, +8.8
+     - pass, ``random_rows`` pass
+   * - ``alq_slot_store_t8``
+     - 8,223
+     - 0, 0
+     - +336.5, +842.1
+     - +51.2, +16.2
+     - pass, ``random_slots`` pass
 
-The arbiter was routed on the sources of 4d476bf and the lookup pipe on those
-of f1e8d7e, both the same as those of f1e8d7e for these units. The
-arbiter's first layout missed setup at WC by 15.0 ps on its pop output,
-through the atomic test of a port's queue head, and a port's atomic is now
-marked by two opcode bits (Budgets between units). The lookup pipe's first
-layout left reset with its maintenance retry flag unknown until the first
-result, and the flag is now held low without a result. The data path at the
-reduced size (``alq_bank_data_s64_w4_t8``) has not been routed.
+The arbiter was routed on the sources of 4d476bf, the lookup pipe on those of
+37db2ad, the snoop engine again on those of a54965d with its testbench's
+added checks, and the sub-bank and slot store on those of 3dc004c, all the
+same as those of e4c8f09 for these units. The arbiter's first layout missed
+setup at WC by 15.0 ps on its pop output, through the atomic test of a port's
+queue head, and a port's atomic is now marked by two opcode bits (Budgets
+between units). The lookup pipe's first layout left reset with its
+maintenance retry flag unknown until the first result, and the flag is now
+held low without a result. The lookup pipe, sub-bank and slot store cases
+ran on the routed netlists with ``make netlist NETLIST_FROM=final``.
+
+The data path at the reduced size (``alq_bank_data_s64_w4_t8``, 146,856
+cells) was placed on the sources of 37db2ad and did not route. After clock
+tree synthesis its worst setup slack at WC was -103.0 ps (total -139.9 ns),
+on the path from the tracker's I/O write port (``trk_data_io_wr_i``) through
+a line compare of 35 cell levels into the first stage of an atomic unit, and
+global routing stopped with 141 overflowing routing cells. Its synthesized
+netlist passes ``random_mix`` with ``make netlist``. Its sub-bank and slot
+store are routed on their own, as are its victim buffer and atomic unit, but
+the data pipe's own logic around them and the data path's top level have no
+layout.
 
 The detailed router of one build needs 5 to 9 GB (9.1 GB for the arbiter),
 so at most two layouts fit beside the tests on these machines. Several runs

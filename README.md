@@ -1,5 +1,7 @@
 # Alenquer-L2
 
+## Release 1.0
+
 Alenquer-L2 is an inclusive 2 MiB, 16-way L2 cache shared by eight RV64
 cores. Four address-sliced banks each order their own lines and hold the MESI
 directory in their tag entries, so a snoop goes only to the L1s that the
@@ -7,6 +9,40 @@ directory names. Each bank has two lookup pipes and 48 transaction trackers.
 Eight credit-controlled coherent ports face the L1s, two 256-bit AXI4 masters
 face memory, and an APB4 port controls the block, all on one 480 MHz clock.
 The RTL is SystemVerilog and the testbench is cocotb on Verilator.
+
+This commit is the candidate for release 1.0 of the block, and `VERSION`
+reads 0x00000100. Release 1.0 waits on one layout: the bank's data path as a
+whole misses setup after placement and did not route, which a release may not
+leave open (see Layout and the known issues). The block has every unit of the
+requirements: eight coherent ports, four banks with the
+in-tag directory, snoop engine, 48 trackers, data array and victim buffer
+each, far atomics, the I/O-coherent AXI slave, two AXI memory masters, the
+prefetcher and the APB control unit with maintenance. The figures of this
+README were measured on commit e4c8f09 unless a row names another commit, and
+`.ci/run` on a fresh clone of e4c8f09 with an empty HOME passed in 24 min 53 s.
+
+| Target | Figure | Met |
+|---|---|---|
+| Use case 1: at least 3.2 line transfers a cycle, first data beat of an uncontended hit within 14 cycles | 3.254 line transfers a cycle, first data beat of a hit in 12 cycles | yes |
+| Use case 2: memory read data at least 0.85 lines a cycle | 0.899 lines a cycle with the prefetcher off | yes |
+| Use case 3: counters exact, no port starved, the chapter's three-processor sequence | every lock and barrier program exact, longest wait under a ticket or array lock 7 acquisitions | yes |
+| Use case 4: a flag never seen before its data, DMA reads of lines modified in an L1 | passed | yes |
+| Use case 5: memory equals the model's image after a flush, a port confined to four ways evicts no other partition's line | passed | yes |
+| Use case 6: single-bit errors corrected and counted, double-bit errors poisoned and logged, AXI errors propagated, reset under traffic | passed | yes |
+| 480 MHz on ASAP7, every unit synthesized and timed at full size | worst setup slack +21.8 ps (whole bank) | yes |
+| `make pnr`: every net routed, no DRC error, no negative slack, gate-level tests | ten builds pass every check; the bank's data path as a whole misses setup by 103.0 ps after clock tree synthesis and did not route | no |
+| Coverage: 90% of lines and branches, every cover point | 100.0% of lines, 99.9% of branch arms, every bin but two listed gaps | yes |
+| Mutants: at least 30 one-line faults, survivors killed, proved equivalent or waived (two at most) | 98 rows: 93 killed, 3 equivalent, 1 waived, 1 retired | yes |
+| Proofs of the bank and tracker at two ports, four sets, two ways and four trackers | tracker and bank decisions unbounded; whole bank bounded at 14, 40 and 36 cycles in CI | bounded |
+| Protocol model with rumur at three caches and two lines | stopped after 8.02 million states with no error | no |
+| CI within half an hour | 24 min 53 s | yes |
+
+A user of the block will meet these known issues first, all listed with their
+reasons at the end: a prefetcher that drops every prefetch near the tracker
+limit at its reset threshold, streaming bounded by the trackers, unfair
+test-and-test&set and LR/SC locks, wait states on a control transfer in the
+first two cycles after reset, and a write of the I/O slave behind an older
+write of its line that holds back later writes.
 
 ```
         L1 0 .. L1 7   (req, rsp, dat, snp, srsp; credit-controlled)
@@ -90,7 +126,9 @@ The suite runs once, with coverage, so `make test` is the same run without
 the instrumentation. The tests get one pytest worker per core (`nproc`, or
 `CORES=N` on the make command line), lint, elaboration and the mutants a
 quarter of the cores each, and the proofs one core. Tests with the same build settings share one Verilator model under
-`build/models/`. The first case of each top-level group is handed out first,
+`build/models/`. Each simulation writes its log, with the figures a test
+measures, to `sim.log` in its run folder (`build/top/<group>/` for the
+top-level groups), and pytest prints it when the run fails. The first case of each top-level group is handed out first,
 one per worker, because it waits for the top build, the longest in the suite.
 
 Outside CI: `make formal-mutants` runs the equivalence proofs of mutants 12
@@ -111,7 +149,8 @@ engine at the bank's parameters), because the whole top, about 2.44 million
 cells by the sum of its unit instances, is too large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
 bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
-4 victims, from one config and SDC in `syn/`, checks that each routed netlist
+4 victims (the data path also as its sub-bank and slot store), from one config
+and SDC in `syn/`, checks that each routed netlist
 leaves reset with every control output known, runs one case of the unit's own
 testbench on it where the build names one, and checks every report with
 `syn/check_reports.py`. Every signal
@@ -130,56 +169,76 @@ requirements.
 
 ## Measured results
 
+Every figure of the first table was measured by `make test` on commit e4c8f09, in the `.ci/run` of a fresh clone with an empty HOME, and read from the simulation logs (`build/top/<group>/sim.log`, and the run folders of the unit tests). The proofs and models were run on the commits named.
+
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Use case 1, line transfers per cycle, 8 ports, 80% reads | at least 3.2 | 3.250 with the bank intake, before the bank's outputs were registered, and passed on the merged design | `make test` (`dv/tests/top`, `use_case1_bandwidth`); breakdown by `make profile` |
-| Use case 1, first data beat of an uncontended hit | at most 14 cycles | 12 cycles, one more than before the bank intake | `make test` (`use_case1_hit_latency`) |
-| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.899, in a window where every miss evicts a dirty line (memory writes 0.897 a cycle) | `make test` (`use_case2_streaming`); breakdown by `make profile` |
-| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85 | 0.899, but no prefetch placed in the window (expected failure) | `make test` (`use_case2_streaming_prefetch`) |
-| Prefetcher gain, four ports with two misses open each, distance 8, stride one: lines per cycle off and on, gain, placed prefetches used | 0.0457 off and 0.2210 on within 15%, gain at least 85% of 4.83, at least 80% used (derived in the architecture chapter, Prefetcher) | 0.0449 and 0.2168, gain 4.82, 468 of 503 used (0.930) | `make test` (`prefetch_gain_stride_one`) |
+| Use case 1, line transfers per cycle over 20,000 cycles, 8 ports, 80% reads | at least 3.2 | 3.254 | `make test` (`use_case1_bandwidth`); breakdown by `make profile` |
+| Use case 1, first data beat of an uncontended hit after acceptance | at most 14 cycles | 12 cycles in each of 16 samples | `make test` (`use_case1_hit_latency`) |
+| Use case 2, memory read data in lines per cycle, prefetcher off | at least 0.85 | 0.899, in a window where every miss evicts a dirty line | `make test` (`use_case2_streaming`); breakdown by `make profile` |
+| Use case 2, prefetcher on at its reset distance and threshold | at least 0.85, with prefetches used | 0.897, but no prefetch issued in the window (18,537 dropped by the throttle), so the case is an expected failure | `make test` (`use_case2_streaming_prefetch`, expected failure) |
+| Prefetcher gain, four ports with two misses open each, distance 8, stride one: lines per cycle off and on, gain, placed prefetches used | 0.0457 off and 0.2210 on within 15%, gain at least 85% of 4.83, at least 80% used (architecture chapter, Prefetcher) | 0.0449 and 0.2168, gain 4.82 (derived 4.83), 468 of 503 used (0.930) | `make test` (`prefetch_gain_stride_one`) |
 | Prefetcher gain, as above at stride four | the same | 0.0449 and 0.2168, gain 4.82, 468 of 503 used (0.930) | `make test` (`prefetch_gain_stride_four`) |
-| Prefetcher gain on hits, four ports with one miss open each, distance 16, stride four: lines per cycle off and on, gain, placed prefetches used | 0.0229 off and 0.2857 on within 15%, gain at least 85% of 12.50, at least 80% used and 80% of demands answered within 14 cycles | 0.0225 and 0.2857, gain 12.71, 808 of 872 used (0.927), 99% within 14 cycles | `make test` (`prefetch_gain_hits`) |
+| Prefetcher gain on hits, four ports with one miss open each, distance 16, stride four | 0.0229 off and 0.2857 on within 15%, gain at least 85% of 12.50, at least 80% used and 80% of demands answered within 14 cycles | 0.0225 and 0.2857, gain 12.71 (derived 12.50), 808 of 872 used (0.927), 99% within 14 cycles | `make test` (`prefetch_gain_hits`) |
 | Use case 3, longest lock wait of a port, in acquisitions by other ports (ticket and array locks) | at most 7 | 7 | `make test` (`use_case3_ticket_lock`, `use_case3_array_lock`) |
-| I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput`) |
-| I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 1.000 | `make test` (`io_throughput_read_miss`) |
-| I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
-| I/O slave alone, full-line reads that miss with the banks answering after 150 to 190 cycles, R beats per cycle over the middle 80% of the beats, one ID and four IDs | 1.0 | 1.000 | `make test` (`dv/tests/io_port`, `read_miss_jitter_throughput`) |
-| Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.171, 0.981 with the bank intake (0.249, 0.173, 0.994 before) | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
+| Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 4,510, 8,302, 3,696, 1,248, 983, 582 | `make test` (`use_case3` group, `build/top/use_case3/use_case3_figures.txt`) |
+| I/O slave, full-line writes and reads at once, 128-bit beats per cycle each way, one ID and eight IDs | 1.0 | 1.000 each way, one ID and eight IDs | `make test` (`io_throughput`) |
+| I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 1.000, one ID and eight IDs | `make test` (`io_throughput_read_miss`) |
+| I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000, one ID and four IDs | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
+| I/O slave alone, reads that miss with the banks answering after 150 to 190 cycles, R beats per cycle over the middle 80% of the beats, one ID and four IDs | 1.0 | 1.000, one ID and four IDs | `make test` (`dv/tests/io_port`, `read_miss_jitter_throughput`) |
 | Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
-| Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,769 cycles on an earlier design, and passed on the merged design, with the lines written equal to the lines dirty in the model and no line evicted during the fill | `make test` (`flush_time_full_cache`) |
-| Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,473 cycles | `make test` (`flush_time_full_cache`) |
+| Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,827 cycles, 32,768 lines written, equal to the lines dirty in the model, none written during the fill | `make test` (`flush_time_full_cache`) |
+| Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,470 cycles, each of the eight lanes issuing its 4,096 operations with none returned | `make test` (`flush_time_full_cache`) |
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
-| One bank, use case 1 traffic, grants per cycle | 0.8 | 0.87 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
-| `alq_ctrl` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 24,904 cells, 0, 0, setup +77.7 ps and +159.6 ps, hold +33.1 ps and +19.3 ps; leaves reset with every control output known, and `way_masks` passes on the routed netlist | `make pnr` (`alq_ctrl:alq_ctrl::ctrl/tb_alq_ctrl/way_masks`, 2 h 35 min beside the tests) |
-| `alq_atomic` placed and routed at 480 MHz: cells, nets unrouted, router DRC errors, worst setup and hold slack at the slow (WC) and fast (BC) corners, routed netlist from X and one testbench case | every net routed, no DRC error, no negative slack | 10,941 cells, 0, 0, setup +832.9 ps and +1,178.8 ps, hold +44.9 ps and +16.5 ps; leaves reset with every control output known, and `back_to_back_forwarding` passes on the routed netlist | `make pnr` (`alq_atomic:alq_atomic::bank_unit/tb_atomic_unit/back_to_back_forwarding`, 1 h 46 min) |
-| `alq_mem_if` at 16 trackers and 32 reads and writes outstanding placed and routed at 480 MHz, as above | the same | 23,759 cells, 0, 0, setup +69.0 ps and +275.7 ps, hold +50.4 ps and +17.0 ps; leaves reset with every control output known, and `random_traffic` passes on the routed netlist | `make pnr` (`alq_mem_if_t16`, its detailed routing and the rest 37 min after the run stopped there for want of memory) on the sources of c2775e1, the same at f1e8d7e |
-| `alq_bank_arb` (full size, the bank's arbiter with its intake) placed and routed at 480 MHz, as above | the same | 25,998 cells, 0, 0, setup +2.6 ps and +121.2 ps, hold +49.3 ps and +20.2 ps; leaves reset with every control output known, and `random_issue` passes on the routed netlist | `make pnr` (`alq_bank_arb`, 42 min from global routing) on the sources of 4d476bf, the same at f1e8d7e |
-| `alq_victim_buffer` at 4 victims placed and routed at 480 MHz, as above | every net routed, no DRC error, no negative slack | 16,763 cells, 0, 0, setup +330.2 ps and +701.7 ps, hold +37.8 ps and +13.9 ps; leaves reset with every control output known, and `random_victims` passes on the routed netlist | `make pnr` (`alq_victim_buffer_v4`, 55 min) on the sources of c2775e1, the same at f1e8d7e; test by `make netlist NETLIST_FROM=final` |
-| `alq_snoop_engine` at 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 4,762 cells, 0, 0, setup +87.2 ps and +347.0 ps, hold +44.9 ps and +16.9 ps; leaves reset with every control output known, and `random_snoops` passes on the routed netlist | `make pnr` (`alq_snoop_engine_t8_v4`, 12 min) on the sources of c2775e1, the same at f1e8d7e; test by `make netlist NETLIST_FROM=final` |
-| `alq_tracker` at 8 trackers placed and routed at 480 MHz, as above | the same | 12,473 cells, 0, 0, setup +266.9 ps and +400.0 ps, hold +27.3 ps and +18.2 ps; leaves reset with every control output known, and `random_transactions` passes on the routed netlist | `make pnr` (`alq_tracker_t8`, 42 min) on the sources of c2775e1, the same at f1e8d7e; test by `make netlist NETLIST_FROM=final` |
-| `alq_bank_pipe` at 64 sets, 4 ways, 8 trackers and 4 victims placed and routed at 480 MHz, as above | the same | 16,560 cells, 0, 0, setup +171.2 ps and +610.2 ps, hold +29.9 ps and +13.6 ps; leaves reset with every control output known; the pipe has no testbench of its own, so no case runs on it | `make pnr` (`alq_bank_pipe_s64_w4_t8`, 45 min) on the sources of f1e8d7e |
-| Full-size bank after synthesis at 480 MHz, slow corner: worst setup slack, cells, flip-flops, macros | 0 ps or more | +21.8 ps under the budgets between units (worst path from `egr_bank_rsp_ready_i` into an rsp queue), total negative slack 0; 391,003 cells, 56,885 flip-flops, 101 macros | `make synth` (`alq_bank:alq_bank:`, 49 min) on the sources of f1e8d7e |
-| Worst setup slack of every other unit after synthesis at full size, slow corner, top-level units under the budgets between units | 0 ps or more | +5 ps or more | `make synth`, see the table below |
-| Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` |
-| Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` |
-| Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` |
-| Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model-full` |
-| Message model, one L1, atomics, victim entries matched while their memory write is open, two victim entries | completes | 323,138 states, no error | `make model` |
-| Message model, one L1, I/O writes with fill errors, victim entries matched while their memory write is open | completes | 334,285 states, no error | `make model` |
-| Message model, one L1 with one request, I/O writes on two AXI IDs, a flag never read ahead of its data | completes | 2,151,383 states, no error | `make model` |
-| Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` |
-| Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`) |
-| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2 (12 s), and again with an I/O write allocated with its memory write pending (10 s); a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`) |
-| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing, which covers the first decisions and memory reads, nor in 40 cycles with both ports requesting only line 0, past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), nor in 36 cycles with both ports requesting three lines of one set, past the first back-invalidation of a line held in an L1 (33), nor in 60 cycles of that run by hand, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal` (`alq_bank:bmc`, `alq_bank:one_line`, `alq_bank:evict`); `alq_bank:evict_deep` and the cover cycles by `make formal FORMAL_TASKS=alq_bank:one_line_cover` and `FORMAL_TASKS=alq_bank:evict_cover`, outside CI |
-| Use case 3, longest lock wait of a port in cycles: test&set with backoff, test-and-test&set, LR/SC, ticket, array, barrier | none stated | 2,927, 7,847, 3,795, 1,164, 911, 542 | `make test` (`use_case3` group, written to `build/top/use_case3/use_case3_figures.txt`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 100.0% of lines (3,820 of 3,820) and 99.8% of branch arms (3,804 of 3,810), every bin hit but the two listed gaps | `make coverage` (in `.ci/run` on f1e8d7e) |
+| Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.171, 0.974 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
+| One bank, use case 1 traffic, grants per cycle | 0.8 | 0.856 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 100.0% of lines (3,820 of 3,820) and 99.9% of branch arms (3,805 of 3,810), every bin hit but the two listed gaps | `make coverage` |
+| CI, `.ci/run` on a fresh clone with an empty HOME: lint, elaboration, proofs, CI mutants, suite with coverage | half an hour | passed in 24 min 53 s on 8 cores: lint 100 s, elaboration 220 s, proofs 1,000 s, mutants 634 s (77 of 77 killed), suite with coverage 1,482 s (362 passed, 4 expected failures) | `.ci/run` |
+
+### Layout
+
+`make pnr` places and routes each build of `PNR_BUILDS` at 480 MHz on ASAP7 from the one config and SDC of `syn/`, at the slow (WC) and fast (BC) corners. The target of every row is every net routed, no router DRC error and no negative setup or hold slack at either corner, a routed netlist that leaves reset with every control output known when started from X in Icarus, and one case of the part's own testbench passing on the routed netlist. Every row below meets all of these. The synthesized files of each build are the same at e4c8f09 as on the commit it was routed on, but for comments.
+
+| Build | Cells | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Case on the routed netlist | Layout time | Sources |
+|---|---|---|---|---|---|---|
+| `alq_ctrl` | 24,904 | +77.7 / +159.6 | +33.1 / +19.3 | `way_masks` | 2 h 35 min beside the tests | 3131a20 |
+| `alq_mem_if_t16` (16 trackers, 32 reads and writes outstanding) | 23,759 | +69.0 / +275.7 | +50.4 / +17.0 | `random_traffic` | 37 min from detailed routing | c2775e1 |
+| `alq_atomic` | 10,941 | +832.9 / +1,178.8 | +44.9 / +16.5 | `back_to_back_forwarding` | 1 h 46 min | 3719791 |
+| `alq_bank_arb` (full size, with its intake) | 25,998 | +2.6 / +121.2 | +49.3 / +20.2 | `random_issue` | 42 min from global routing | 4d476bf |
+| `alq_bank_pipe_s64_w4_t8` | 16,560 | +171.2 / +610.2 | +29.9 / +13.6 | `random_lookups` | 1 h 4 min | 37db2ad |
+| `alq_tracker_t8` | 12,473 | +266.9 / +400.0 | +27.3 / +18.2 | `random_transactions` | 42 min | c2775e1 |
+| `alq_snoop_engine_t8_v4` | 4,762 | +87.2 / +347.0 | +44.9 / +16.9 | `random_snoops` | 15 min | a54965d |
+| `alq_victim_buffer_v4` | 16,763 | +330.2 / +701.7 | +37.8 / +13.9 | `random_victims` | 55 min | c2775e1 |
+| `alq_subbank_s64_w4` | 7,372 | +757.1 / +1,143.5 | +54.4 / +8.8 | `random_rows` | 41 min | 3dc004c |
+| `alq_slot_store_t8` | 8,223 | +336.5 / +842.1 | +51.2 / +16.2 | `random_slots` | 29 min | 3dc004c |
+
+The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 trackers and 4 victims, and `alq_mem_if` at reduced size, because a reduced bank of about 60,000 cells needs about 18 GB to route and the machines here have 23 GB. The data path as a whole at this size (`alq_bank_data_s64_w4_t8`, 146,856 cells) was placed but did not route and misses setup (see the known issues), so its sub-bank and slot store are laid out on their own, besides its victim buffer and atomic unit. Each case ran on its routed netlist as it stood on the commit named. The testbenches of the arbiter, tracker, victim buffer and atomic unit have since gained reset-in-traffic cases, and the checks of the cases named are unchanged. Unit runs do not cover clock skew between units.
+
+### Proofs and protocol models
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`), in `.ci/run` on e4c8f09 |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2, and again with an I/O write allocated with its memory write pending; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`), in `.ci/run` on e4c8f09 |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing (`alq_bank:bmc`), in 40 cycles with both ports requesting only line 0 (`alq_bank:one_line`), past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), and in 36 cycles with both ports requesting three lines of one set (`alq_bank:evict`), past the first back-invalidation of a line held in an L1 (33) | `make formal`, in `.ci/run` on e4c8f09 |
+| Formal, whole bank as above, three lines of one set, by hand | proved | no failure in 60 cycles, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal FORMAL_TASKS=alq_bank:evict_deep` and `alq_bank:evict_cover`, outside CI, on f1e8d7e, the bank's files the same at e4c8f09 |
+| Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` on a54965d (the models are the same at e4c8f09) |
+| Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` on a54965d |
+| Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` on a54965d |
+| Message model, one line | completes | 14,270 states, no error | `make model` on a54965d |
+| Message model, one L1, atomics, victim entries matched while their memory write is open, two victim entries | completes | 323,138 states, no error | `make model` on a54965d |
+| Message model, one L1, I/O writes with fill errors, victim entries matched while their memory write is open | completes | 334,285 states, no error | `make model` on a54965d |
+| Message model, one L1 with one request, I/O writes on two AXI IDs, a flag never read ahead of its data | completes | 2,151,383 states, no error | `make model` on a54965d |
+| Pipeline model, one pipe, three lines in one set | completes | 946,383 states, no error | `make model` on a54965d |
+| Message model, three L1s, atomics, one request per L1, no I/O requests | completes | 863,056 states, no error | `make model MODEL_RUNS="alq_msg:PORTS=3,IO_REQUESTS=0,REQUESTS=1"` (one run of `make model-full`) on a54965d |
 
 ### Synthesis of the units
 
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
 Every row was measured on the synthesized sources of main at f1e8d7e (the
-files of `rtl/alq_syn.f` are the same there as in each run). Cells exclude
+files of `rtl/alq_syn.f` are the same there as in each run, and the same at
+e4c8f09). Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
@@ -216,13 +275,14 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). The bank tests of `tb_bank_atomic_races` (`dv/tests/bank`) create these races at both sizes. Values, L1 states and memory stay correct, and the extra write is seen when the other request is accepted within 11 cycles of the atomic. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
-| `make pnr` has not passed for every build | `alq_ctrl`, `alq_atomic`, `alq_mem_if_t16`, `alq_victim_buffer_v4`, `alq_snoop_engine_t8_v4` and `alq_tracker_t8` pass every check (see the results). The bank arbiter (`alq_bank_arb`) missed setup at WC by 15.0 ps on its first layout, on the pop output through the atomic test of a port's queue head (`ing_bank_req_i` to `bank_ing_req_pop_o`). A port's atomic is now marked by two opcode bits, which the port opcode set allows and the intake's checker asserts (4d476bf), and its second layout passes every check with +2.6 ps, the thinnest margin of the routed builds; its worst path now runs from `init_done_i` to the pop. The lookup pipe (`alq_bank_pipe_s64_w4_t8`) passed every check on its second layout; its first left reset with the maintenance retry flag unknown until the first result, which is now held low without a result. `alq_bank_data_s64_w4_t8` has not been placed: its run was stopped in synthesis to leave memory to the arbiter's layout and the CI run. The detailed router takes 5 to 9 GB a build, and several runs were stopped by the kernel for want of memory and resumed from their last finished stage. The bank part layouts' own netlist test step could not start because the Python environment was missing when they began, and their cases were run on the routed netlists with `make netlist NETLIST_FROM=final`. The reduced bank as a whole (about 18 GB) was not routed. Unit runs do not cover clock skew between units. |
+| `make pnr` has not passed for the bank's data path | The data path at the reduced bank's size (`alq_bank_data_s64_w4_t8`, 146,856 cells: eight sub-banks, the slot store, the victim buffer and two atomic units) was placed in one layout run of 2 h 19 min on 37db2ad. After clock tree synthesis its worst setup slack at WC was -103.0 ps (total -139.9 ns), and its worst path runs from the tracker's I/O write port (`trk_data_io_wr_i`) through a line compare of 35 cell levels into the first stage of an atomic unit (`s1_info_q`), which met its budget after synthesis (+78.8 ps at full size). Global routing then stopped with 141 overflowing routing cells at 21% use of the routing resources. Its sub-bank, slot store, victim buffer and atomic unit pass every check when laid out on their own, but the data pipe's own logic around them (lanes, scrub, operand queues) and the data path's top level have no layout. The compare must be registered or split in the RTL before a second attempt. The whole reduced bank (about 18 GB to route) was not attempted, and unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to about 2.44 million cells, counting each instance once (four whole banks of 391,003 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
-| Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 7,847 cycles under test-and-test&set and 3,795 under LR/SC, against 1,164 and 911 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
+| Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 8,302 cycles under test-and-test&set and 3,696 under LR/SC, against 1,248 and 983 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
 | The prefetcher is off at reset and loses training samples under load | `PF_CTRL` resets to zero, so software must enable the prefetcher. Each port queues two requests for training and one request a cycle is trained, so a request that finds its port's queue full is not seen, which delays the confirmation of its stream. `PF_USED` counts demand requests that found a prefetch placed ahead, not hits in the banks. |
 | The whole message model did not finish | Every agent with two L1 requests and two lines was stopped after 12.35 million states (two L1s) and 8.02 million (three L1s), with no error in the states explored. The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
+| A `WRAP` read over several lines can return two versions of its first line | A burst that leaves its first line and comes back to it makes a second request for that line, and the two requests are separate reads (interface chapter, I/O slave). When a core writes the line between them, the first beats return the older value and the wrap-around beats the newer one, so a DMA engine that needs one value of a line must not wrap a burst over a line boundary. `dma_random_hot_lines_seed_503` and the two cases after it (`dma_seeds`) meet this case and check each request on its own. |
 | A control transfer in the first two cycles after reset waits | The register chapter (Transfers) gives the timing at the pins of `alq_top`. The block's reset ends two cycles after `rst_ni` rises, so a transfer set up in the first or second cycle takes two or one wait states and completes with correct data, as `registers_first_cycle_after_block_reset` checks. `registers_first_cycle_after_reset` keeps the chapter's earlier sentence, that a transfer in the first cycle after `rst_ni` rises has no wait states, and stays an expected failure. |
 | The protocol-error log of a port holds 15 reports | A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst, and a report queued behind the first carries the first one's line address into `ERR_ADDR_LO` and `ERR_ADDR_HI`, as the interface specification states (`protocol_log_overflow`, `dv/tests/top_unit`). |
 | Two seeds of the bank's I/O random test fail on their own mix | `io_random_traffic` asks for more than five full-line I/O writes, and seeds 105 and 111 issue five, so they end on that check and not on a check of the bank. Both are expected failures. |
