@@ -221,7 +221,7 @@ The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 t
 | Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`), in `.ci/run` on e4c8f09 |
 | Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2, and again with an I/O write allocated with its memory write pending; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`), in `.ci/run` on e4c8f09 |
 | Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing (`alq_bank:bmc`), in 40 cycles with both ports requesting only line 0 (`alq_bank:one_line`), past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), and in 36 cycles with both ports requesting three lines of one set (`alq_bank:evict`), past the first back-invalidation of a line held in an L1 (33) | `make formal`, in `.ci/run` on e4c8f09 |
-| Formal, whole bank as above, three lines of one set, by hand | proved | no failure in 60 cycles, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal FORMAL_TASKS=alq_bank:evict_deep` and `alq_bank:evict_cover`, outside CI, on f507b25 (the bank's intake and lookup pipe have changed in two commits since, 4d476bf and 95c2483) |
+| Formal, whole bank as above, three lines of one set, by hand | proved | no failure in 60 cycles, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal FORMAL_TASKS=alq_bank:evict_deep` and `alq_bank:evict_cover`, outside CI, on f507b25 (the bank's intake and lookup pipe have changed in two commits since, 4d476bf and 95c2483); on e4c8f09 `alq_bank:evict_deep` checked 57 of its 60 cycles with no failure in 45 minutes and was stopped there for time |
 | Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` on a54965d (the models are the same at e4c8f09) |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` on a54965d |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` on a54965d |
