@@ -94,6 +94,14 @@ def bank_of(line: int) -> int:
     return bank
 
 
+def line_in_bank(upper: int, bank: int) -> int:
+    """The line with the given bits above line-address bit 1 that hashes to the bank."""
+    low = bank
+    for shift in range(0, 10, 2):
+        low ^= (upper >> shift) & 3
+    return (upper << 2) | low
+
+
 def pipe_of(line: int) -> int:
     # set bit 0, which is line-address bit 2
     return (line >> 2) & 1

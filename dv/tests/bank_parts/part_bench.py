@@ -40,15 +40,16 @@ def fields_of(word, field_bits, count):
     return [(word >> (index * field_bits)) & mask for index in range(count)]
 
 
+def known_bits(text, low, width):
+    """Bits low to low + width - 1 of a port's bit string, None where any of them is X."""
+    chunk = text[len(text) - low - width:len(text) - low]
+    return int(chunk, 2) if set(chunk) <= {"0", "1"} else None
+
+
 def known_fields(signal, field_bits, count):
     """Fields of an array port, None where a field holds X, as a data register does before its first load."""
     text = str(signal.value)
-    fields = []
-    for index in range(count):
-        end = len(text) - index * field_bits
-        chunk = text[end - field_bits:end]
-        fields.append(int(chunk, 2) if set(chunk) <= {"0", "1"} else None)
-    return fields
+    return [known_bits(text, index * field_bits, field_bits) for index in range(count)]
 
 
 def value(signal):

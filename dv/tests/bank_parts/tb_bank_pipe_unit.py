@@ -4,8 +4,10 @@ from dataclasses import dataclass, field, replace
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from part_bench import BANK_REQ, CycleBench, check_width, parameter, start, value
+from part_bench import BANK_REQ, CycleBench, check_width, known_bits, parameter, start, value
 from tb.bank_pkg import PKG
+from tb.plru import TreePlru
+from tb.protocol import line_in_bank
 from tb_bank_arb_unit import REPLAY
 from tb_snoop_engine_unit import SNOOP_REQUEST
 from tb_tracker_unit import PIPE_OP, TRK_CMD
@@ -51,22 +53,14 @@ IDLE = {
 }
 
 
-def line_of(upper):
-    low = BANK_ID
-    for shift in range(0, 10, 2):
-        low ^= (upper >> shift) & 3
-    return upper << 2 | low
-
-
 def decode(text, layout):
     """Fields of a packed struct from its bit string, None where a field holds X."""
     fields = {}
     for name, kind, offset, width in layout.fields:
-        chunk = text[len(text) - offset - width:len(text) - offset]
-        if not isinstance(kind, int):
-            fields[name] = decode(chunk, kind)
+        if isinstance(kind, int):
+            fields[name] = known_bits(text, offset, width)
         else:
-            fields[name] = int(chunk, 2) if set(chunk) <= {"0", "1"} else None
+            fields[name] = decode(text[len(text) - offset - width:len(text) - offset], kind)
     return fields
 
 
@@ -87,39 +81,6 @@ class Directory:
     sharers: int = 0
     owner_valid: int = 0
     owner: int = 0
-
-
-class TreePlru:
-    """Binary tree over the ways, heap ordered. A node that is set points the victim walk right."""
-
-    def __init__(self, ways):
-        self.ways = ways
-        self.nodes = [False] * (ways - 1)
-
-    def touch(self, way):
-        node, low, span = 0, 0, self.ways
-        while span > 1:
-            span //= 2
-            right = way >= low + span
-            self.nodes[node] = not right
-            low += span if right else 0
-            node = 2 * node + (2 if right else 1)
-
-    def walk(self, allowed):
-        node, low, span = 0, 0, self.ways
-        while span > 1:
-            span //= 2
-            left_open = any(low <= way < low + span for way in allowed)
-            right_open = any(low + span <= way < low + 2 * span for way in allowed)
-            right = right_open if self.nodes[node] else not left_open
-            low += span if right else 0
-            node = 2 * node + (2 if right else 1)
-        return low
-
-    def copy(self):
-        twin = TreePlru(self.ways)
-        twin.nodes = list(self.nodes)
-        return twin
 
 
 class CacheSet:
@@ -195,7 +156,7 @@ class PipeBench(CycleBench):
             index = (self.random.randrange(max(1, sets // 8)) * 8 + subbank) % sets
             self.cache[index] = CacheSet(ways)
             tags = self.random.sample(range(1, 1 << 20), ways + 3 + ways // 4)
-            self.lines += [line_of(tag << self.set_bits | index) for tag in tags]
+            self.lines += [line_in_bank(tag << self.set_bits | index, BANK_ID) for tag in tags]
         self.warm = []
         for index in self.cache:
             self.warm += [line for line in self.lines if self.set_of(line) == index][:ways]
@@ -205,10 +166,10 @@ class PipeBench(CycleBench):
             self.masks.append((1 << ways) - 1 if self.random.random() < 0.5 else sum(1 << way for way in allowed))
 
         # entries above the first few are held by the other pipe, on lines of its own sets
-        self.other_lines = {number: line_of(self.random.getrandbits(30) << self.set_bits | 1)
+        self.other_lines = {number: line_in_bank(self.random.getrandbits(30) << self.set_bits | 1, BANK_ID)
                             for number in range(OWN_TRACKERS, trackers)}
         self.other_ways = {number: self.random.randrange(ways) for number in self.other_lines}
-        self.other_victims = {index: line_of(self.random.getrandbits(30) << self.set_bits | 1)
+        self.other_victims = {index: line_in_bank(self.random.getrandbits(30) << self.set_bits | 1, BANK_ID)
                               for index in range(OWN_VICTIMS, victims)}
         self.pipe = deque()
         self.views = {}
@@ -482,7 +443,7 @@ class PipeBench(CycleBench):
         index = self.set_of(op.req["line"])
         if op.kind == KIND_REQUEST and op.req["src"] == PKG.SrcMaint and op.way_valid:
             assert op.tags[op.way] is not None, f"cycle {self.cycle}: line operation on an unwritten way"
-            op.req["line"] = line_of(op.tags[op.way] << self.set_bits | index)
+            op.req["line"] = line_in_bank(op.tags[op.way] << self.set_bits | index, BANK_ID)
         line = op.req["line"]
         op.tag_match = [known == self.tag_of(line) for known in op.tags]
         before = self.views[self.cycle - 1]
@@ -647,7 +608,7 @@ class PipeBench(CycleBench):
         if victim.valid and victim.dirty and not self.credit_ok(op):
             return self.retry(op, PKG.ReplaySubbankFull, WAIT_CREDIT)
 
-        victim_line = line_of(op.tags[way] << self.set_bits | self.set_of(line)) if victim.valid else None
+        victim_line = line_in_bank(op.tags[way] << self.set_bits | self.set_of(line), BANK_ID) if victim.valid else None
         trk.update(phase=PHASE_FILL, way_valid=1, way=way, mem_read=int(found["refill"] is None),
                    victim_lock=int(bool(victim.valid and victim.sharers)))
         outcome.update(row=(way, Directory(), True), tag_write=way, victim=(way, victim, victim_line),

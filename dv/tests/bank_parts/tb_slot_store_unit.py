@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 
-from part_bench import CycleBench, bits, pack_layout_array, parameter, start, value
+from part_bench import CycleBench, bits, known_bits, pack_layout_array, parameter, start, value
 from tb.bank_pkg import Layout
 
 PIPES = 2
@@ -38,14 +38,8 @@ SOURCE_OF = {"mem": SLOT_MEM_FILL, "srsp": SLOT_SRSP_DATA, "fill": SLOT_ARRAY_RE
 def stored_bytes(signal):
     """Data bytes and poison bits of the read port, None where a bit is unknown."""
     text = str(signal.value)
-    width = len(text)
-
-    def chunk(low, count):
-        part = text[width - low - count:width - low]
-        return int(part, 2) if set(part) <= {"0", "1"} else None
-
-    data = [chunk(index * 8, 8) for index in range(BEAT_BYTES)]
-    poison = [chunk(BEAT_BITS + word, 1) for word in range(WORDS)]
+    data = [known_bits(text, index * 8, 8) for index in range(BEAT_BYTES)]
+    poison = [known_bits(text, BEAT_BITS + word, 1) for word in range(WORDS)]
     return data, poison
 
 

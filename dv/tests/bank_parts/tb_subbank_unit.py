@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 
-from part_bench import CycleBench, parameter, start, value
+from part_bench import CycleBench, known_bits, parameter, start, value
 from tb.bank_pkg import Layout
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "bank_data"))
@@ -40,8 +40,7 @@ def known_field(signal, layout, name):
     text = str(signal.value)
     for field_name, _, offset, width in layout.fields:
         if field_name == name:
-            chunk = text[len(text) - offset - width:len(text) - offset]
-            return int(chunk, 2) if set(chunk) <= {"0", "1"} else None
+            return known_bits(text, offset, width)
     raise KeyError(name)
 
 

@@ -1,47 +1,19 @@
 import cocotb
 
+from tb.plru import TreePlru
 from tb_bank_smoke import OP_READ_SHARED, BankBench, line_of
 
 
-class TreePlru:
+class PlruSet(TreePlru):
     """Tree pseudo-LRU of one set, with invalid ways taken first, lowest index first."""
 
     def __init__(self, ways):
-        self.ways = ways
-        self.lru_right = [False] * (ways - 1)
+        super().__init__(ways)
         self.lines = [None] * ways
-
-    def path(self, way):
-        """Internal nodes from the root down to a way, each with the side the way is on."""
-        node, low, span = 0, 0, self.ways
-        steps = []
-        while span > 1:
-            span //= 2
-            right = way >= low + span
-            steps.append((node, right))
-            if right:
-                low += span
-            node = 2 * node + (2 if right else 1)
-        return steps
-
-    def touch(self, way):
-        for node, right in self.path(way):
-            self.lru_right[node] = not right
 
     def victim(self, allowed):
         free = [way for way in range(self.ways) if self.lines[way] is None and way in allowed]
-        if free:
-            return free[0]
-        node, low, span = 0, 0, self.ways
-        while span > 1:
-            span //= 2
-            left_ok = any(low <= way < low + span for way in allowed)
-            right_ok = any(low + span <= way < low + 2 * span for way in allowed)
-            right = right_ok if self.lru_right[node] else not left_ok
-            if right:
-                low += span
-            node = 2 * node + (2 if right else 1)
-        return low
+        return free[0] if free else self.walk(allowed)
 
     def hit(self, line):
         self.touch(self.lines.index(line))
@@ -73,7 +45,7 @@ async def victim_order(dut):
     bench = BankBench(dut, seed=31, lines=[])
     await bench.start()
     ways = int(dut.Ways.value)
-    model = TreePlru(ways)
+    model = PlruSet(ways)
     set_index = 6
     tags = iter(range(1, 10000))
     resident = []

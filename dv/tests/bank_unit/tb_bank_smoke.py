@@ -6,6 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
+from tb.protocol import line_in_bank as line_of
+
 NUM_PIPES = 2
 AGE_MASK = 0xFFFF
 
@@ -68,13 +70,6 @@ EVENTS = Struct(
 )
 REPLAY_CAUSES = ("set_alloc", "no_tracker", "no_victim", "ways_busy", "subbank_full", "victim_drain", "behind_maint")
 ERR = Struct(("kind", 3), ("line", 42), ("word", 3), ("syndrome", 8))
-
-
-def line_of(upper, bank):
-    low = bank
-    for shift in range(0, 10, 2):
-        low ^= (upper >> shift) & 3
-    return (upper << 2) | low
 
 
 def beat_value(line, version, beat):
