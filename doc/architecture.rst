@@ -2194,11 +2194,11 @@ maintenance take has 400 ps from the engine's valid. It stays in the
 handshake class, because it is the valid ANDed with the room of the bank's
 maintenance queue, which comes from flops (see Maintenance).
 
-For hold, no output may change earlier than 100 ps after the clock edge and
-every input is assumed to change no earlier. This stands for the clock
-insertion delay of the sending unit and its clock-to-output time, and
-routed units are checked against it at both corners. Outputs carry a load
-of 2 fF and inputs are driven by a ``BUFx2`` cell.
+For hold, no output may change earlier than 25 ps after the clock edge at
+the clock pin of the unit's first flop by name, and every input is assumed to
+change no earlier. Only the builds that ``make pnr`` routes are timed for hold, at
+the slow and fast corners (see Layout). Outputs carry a load of 2 fF and
+inputs are driven by a ``BUFx2`` cell.
 
 Bank parts synthesized alone (arbiter, lookup pipe, data path, victim
 buffer, atomic unit) have no rows for their ports. They keep a quarter of
