@@ -414,6 +414,9 @@ Messages
    * - ``operand``, ``compare``
      - operand and compare value of an Atomic, in bits 31:0 for 32-bit
 
+``amo_op``, ``amo_size64``, ``operand`` and ``compare`` are ignored except by
+Atomic.
+
 .. list-table:: rsp
    :header-rows: 1
 
@@ -448,8 +451,8 @@ Messages
    * - ``beat``
      - 0 for bytes 31:0 of the line, 1 for bytes 63:32
    * - ``status``
-     - ``StatusOk``, or ``StatusBusError`` when memory returned an error; the
-       L1 must not install the line
+     - ``StatusOk``, or ``StatusBusError`` on both beats of the grant when
+       either beat of the memory read failed; the L1 must not install the line
    * - ``poison``
      - bit w marks 64-bit word w of the beat as poisoned
    * - ``data``
@@ -627,7 +630,11 @@ An L1 connected to a coherent port must behave as follows. The testbench's L1
 models implement exactly these rules.
 
 * It has at most one request outstanding per line, and sends no request for a
-  line while its WriteBack or Evict of that line is unanswered.
+  line while its WriteBack or Evict of that line is unanswered. A request is
+  outstanding until its answer has fully arrived, so the next request for the
+  line may be sent before the ``SrspCompAck`` of the line's last grant.
+* It sends ReadShared, ReadUnique and Upgrade only for a line that it holds
+  in I or S (Upgrade in S only).
 * It never drops a line silently. S and E lines leave with Evict and M lines
   with WriteBack.
 * It answers every snoop from its current state, without waiting for any of
@@ -795,9 +802,9 @@ of the line still in the victim buffer. It holds the line until the memory
 interface has accepted that write, and from then on the memory interface holds
 every read of the line until the write's B response.
 
-I/O requests allocate under the way mask of the I/O class in the request's
+A request from port p allocates under ``PORT_MASK(p)``. I/O requests
+allocate under the way mask of the I/O class in the request's
 ``mask_index``, and prefetches under the mask of the port in ``mask_index``.
-Requests of every other source use the mask of I/O class 0.
 
 A miss allocates a way in the set under the requester's way mask, choosing an
 invalid way first and otherwise the pseudo-LRU way among the allowed ways that
@@ -1005,7 +1012,9 @@ that has both a line operation and a new request to issue takes them in turn,
 so an operation proceeds under traffic and requests keep half of the pipe.
 Lines allocated after the operation has visited their way are not affected.
 After a flush during which no request is sent, no line is valid and memory
-holds the latest data of every line.
+holds the latest data of every line. When no line is dirty and no request is
+sent, a whole-cache operation completes within 5,120 cycles of its starting
+write.
 
 .. list-table:: Maintenance meeting other operations on one line
    :header-rows: 1
@@ -1288,7 +1297,7 @@ Errors
    * - Event
      - Outcome
    * - single-bit data error
-     - corrected data used, the line rewritten corrected, counted
+     - corrected data used, the line rewritten corrected, counted, logged
    * - double-bit error on a read for an L1
      - poison set on the affected words, logged, interrupt
    * - double-bit error on a dirty victim
@@ -1303,7 +1312,9 @@ Errors
        array is read
      - not performed, ``StatusPoisoned``, one report of kind 1 (ECC
        uncorrected) with the line and word; only an error found in the array
-       read is also counted as uncorrectable
+       read is also counted as uncorrectable. The array keeps a double-bit
+       error until the word is written, so every read that finds it, an
+       atomic's included, counts and reports it again.
    * - Atomic with a misaligned address or an ``amo_op`` above 9
      - not performed, ``StatusUnsupported``, logged as a protocol error with
        its line and port
