@@ -374,10 +374,10 @@ The first error capture holds one error until software clears it. While bit 0
 of ``ERR_INFO`` is clear, the next error report is captured. When several
 reports arrive in one cycle, the lowest-numbered bank is taken first, then
 memory master 0, then master 1, then a way-mask refusal, then a refused
-maintenance command. Errors that the banks
-count only as ECC events, without a report, are not captured. Writing one to
-bit 0 of ``ERR_INFO`` frees the capture, and a report in the same cycle is
-captured.
+maintenance command. A bank reports at most one ECC error a cycle, an
+uncorrectable one first, and only counts the others of that cycle. A reported
+error is captured whether it was corrected or not. Writing one to bit 0 of
+``ERR_INFO`` frees the capture, and a report in the same cycle is captured.
 
 .. list-table:: ``ERR_INFO`` fields
    :header-rows: 1
@@ -393,7 +393,9 @@ captured.
      - error kind
    * - 9:8
      - bank
-     - reporting bank for an ECC error, otherwise the bank of the line address
+     - reporting bank for an ECC error, zero for a way-mask refusal, a refused
+       maintenance command and an srsp message, otherwise the bank of the line
+       address
    * - 18:16
      - word
      - 64-bit word of the line for an ECC error, the port for a protocol error
@@ -403,7 +405,8 @@ captured.
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the line-aligned physical address of
 the captured error. For a way-mask refusal they hold the mask register's
-offset, and for a refused maintenance command the offset of ``MAINT_CMD``.
+offset, and for a refused maintenance command the offset of ``MAINT_CMD``. An
+srsp message has no address, so its report captures address zero.
 
 The ECC counts are taken from the banks' event pulses and can grow by up to two
 per bank and cycle, one for each lookup pipe. The memory and protocol counts
@@ -418,7 +421,8 @@ on the target that the address or set-and-way registers hold at that moment.
 A write with a zero operation field only updates the register. The operations
 are specified in the interface specification's Maintenance operations section.
 While an operation is busy, a starting write is refused as described under
-Error log, and ``MAINT_CMD`` keeps the command that is busy.
+Error log, a write with a zero operation field is ignored without an error,
+and ``MAINT_CMD`` keeps the command that is busy.
 
 .. list-table:: Maintenance fields
    :header-rows: 1
@@ -553,7 +557,8 @@ whole lines from 1 to 63 in either direction.
 A confirmed stream keeps ``PF_DISTANCE`` prefetches ahead of the last request.
 A confirmation that finds no prefetch of the stream ahead starts the pointer
 one stride past the request, and every other confirmation lets the stream
-issue one more line. A stride change restarts the pointer. One prefetch is issued a cycle, the streams taking turns,
+issue one more line. A confirmed stream fewer than ``PF_DISTANCE`` lines ahead
+issues without waiting for a confirmation. A stride change restarts the pointer. One prefetch is issued a cycle, the streams taking turns,
 and it goes to the queue head of its bank and lookup pipe. A prefetch is
 dropped and counted in ``PF_DROPPED`` when its bank has ``PF_THRESHOLD`` or
 more trackers busy, when the queue head is still taken, or when the prefetcher
