@@ -186,7 +186,7 @@ Every figure of the first table was measured by `make test` on commit e4c8f09, i
 | I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 1.000, one ID and eight IDs | `make test` (`io_throughput_read_miss`) |
 | I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000, one ID and four IDs | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
 | I/O slave alone, reads that miss with the banks answering after 150 to 190 cycles, R beats per cycle over the middle 80% of the beats, one ID and four IDs | 1.0 | 1.000, one ID and four IDs | `make test` (`dv/tests/io_port`, `read_miss_jitter_throughput`) |
-| Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | 4,096 cycles at one operation per pipe and cycle | 4,244 cycles | `make test` (`flush_after_traffic`) |
+| Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | none stated (the ideal is 4,096 cycles at one operation per pipe and cycle) | 4,244 cycles | `make test` (`flush_after_traffic`) |
 | Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,827 cycles, 32,768 lines written, equal to the lines dirty in the model, none written during the fill | `make test` (`flush_time_full_cache`) |
 | Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,470 cycles, each of the eight lanes issuing its 4,096 operations with none returned | `make test` (`flush_time_full_cache`) |
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
