@@ -1058,10 +1058,10 @@ The control unit is an APB slave. It holds the way masks of the eight ports
 and of the four I/O classes, arms ECC injection per bank, captures the first
 error, counts errors and events (15 counters per bank, port requests and
 memory beats), takes maintenance commands and raises the interrupt. A mask write that would leave no
-valid way is refused and logged. An I/O request chooses its victim under the
-mask of the I/O class in its ``mask_index``, a prefetch under the mask of the
-port in its ``mask_index``, and any other source under the mask of I/O
-class 0. The registers are given in the register chapter.
+valid way is refused and logged. A request from port p chooses its victim
+under ``PORT_MASK(p)``, an I/O request under the mask of the I/O class in its
+``mask_index``, and a prefetch under the mask of the port in its
+``mask_index``. The registers are given in the register chapter.
 
 Prefetcher
 ----------
@@ -2194,9 +2194,9 @@ maintenance take has 400 ps from the engine's valid. It stays in the
 handshake class, because it is the valid ANDed with the room of the bank's
 maintenance queue, which comes from flops (see Maintenance).
 
-For hold, no output may change earlier than 25 ps after the clock edge at
-the clock pin of the unit's first flop by name, and every input is assumed to
-change no earlier. Only the builds that ``make pnr`` routes are timed for hold, at
+For hold, no output may change earlier than 25 ps after the clock edge, and
+every input is assumed to change no earlier. Both delays are measured from
+the clock pin of the unit's first flop by name, as are all port delays. Only the builds that ``make pnr`` routes are timed for hold, at
 the slow and fast corners (see Layout). Outputs carry a load of 2 fF and
 inputs are driven by a ``BUFx2`` cell.
 
