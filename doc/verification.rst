@@ -50,7 +50,7 @@ The shared components sit in ``dv/tb`` and are used by both testbenches.
    * - AXI memory model
      - A sparse word store with per-word poison behind each memory master,
        with latency, reordering between IDs, protocol checks and injected
-       error responses.
+       error responses, which a line read carries on both R beats or on one.
 
 Atomics in the reference model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -893,6 +893,48 @@ through the control port. Its tests ``registers_reset_values``,
 ``registers_first_cycle_after_block_reset`` and
 ``registers_first_cycle_after_reset`` are described in the integration
 chapter, section Checks. The last of them is an expected failure.
+
+The ``error_latency`` group has one test, ``error_log_latency``, which
+measures how long every source of the registers chapter's Error log takes to
+reach ``IRQ_STATUS``, the first error capture (``ERR_INFO``, ``ERR_ADDR_LO``
+and ``ERR_ADDR_HI``) and the error's count. The sources are a request with the
+undefined opcode 6, a misaligned Atomic, an ``SrspCompAck`` from port 5 to an
+idle tracker entry, a line read with ``SLVERR`` or ``DECERR`` on both R beats,
+on the first beat only or on the last beat only, a victim write answered
+``SLVERR`` and one answered ``DECERR``, an all-zero write to ``PORT_MASK(7)``,
+and a clean command written during a flush.
+
+The reference of a source is the rising edge at which its transfer completes
+at the pins. That is the edge at which ``valid`` is high on req or srsp, the
+edge at which ``RVALID`` and ``RREADY`` (or ``BVALID`` and ``BREADY``) are both
+high with an error response, for a line read the first such beat, and for an
+APB write the edge that ends the access phase with ``pready``. A register shows
+the error from the first edge after which a read would return the new value,
+and its latency is the number of cycles from the reference to that edge.
+
+Every shot sends one error and places one read of one register, with its
+setup phase beginning a chosen number of cycles after the reference. Every
+error kind is enabled in ``IRQ_ENABLE``, and ``irq_o``, which follows
+``IRQ_STATUS`` by one cycle, times ``IRQ_STATUS`` in every shot. A read that
+finds the new value bounds the register's lag behind ``IRQ_STATUS`` from above
+and one that finds the old value bounds it from below, and the delay moves
+down or up by one cycle after each shot until the two bounds meet. Before
+every shot a request with an undefined opcode from port 6 is captured at an
+address that no source uses and then freed, so that the address registers
+cannot hold the coming error's address before it arrives. The address registers are not timed for the srsp
+message, for which the chapter gives no address, and a register that reads
+the same before and after the error (``ERR_ADDR_HI`` of the two APB sources)
+is reported as held. Each source then gets 16 more shots that only add to the
+spread of its ``IRQ_STATUS`` latency, and the idle gap before a shot changes
+from shot to shot. The Atomics go to both lookup pipes of every bank and the
+acknowledgments to every bank, because an Atomic refused by a pipe that has
+taken no request since reset is logged one cycle later than the ones after it.
+
+Every shot must show its transfer at the pins, the error kind in
+``IRQ_STATUS`` and ``ERR_INFO``, the source's address in the capture and its
+count raised by one. The test logs a table of the latencies of every source
+and register, and asserts that the reads place ``IRQ_STATUS`` where ``irq_o``
+does and that every latency is within 9 cycles, the longest measured.
 
 I/O slave and use case 4
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -28,6 +28,8 @@ class Burst:
     addr: int
     due: int
     resp: int = RESP_OKAY
+    # beats that carry resp, bit 0 for the first
+    error_beats: int = 0b11
     beats: list = field(default_factory=list)
     sent: int = 0
 
@@ -110,8 +112,8 @@ class AxiMemoryModel:
         self.errors_injected = 0
         self.lines_written = {}
 
-    def inject_read_error(self, line, resp=RESP_SLVERR, count=1):
-        self.read_errors[line] = [resp, count]
+    def inject_read_error(self, line, resp=RESP_SLVERR, count=1, beats=0b11):
+        self.read_errors[line] = [resp, count, beats]
 
     def inject_write_error(self, line, resp=RESP_SLVERR, count=1):
         self.write_errors[line] = [resp, count]
@@ -167,7 +169,10 @@ class AxiMemoryModel:
             if line in self.writes_open:
                 self.error(cycle, self.name, f"read of line {line:#x} while its write is outstanding")
             burst = Burst(sampled["ar"]["id"], addr, cycle + config.read_latency + self.rng.randint(0, config.read_jitter))
+            injected = self.read_errors.get(line)
             burst.resp = self._injected(self.read_errors, line, config.read_error_rate)
+            if injected is not None:
+                burst.error_beats = injected[2]
             for beat in range(2):
                 burst.beats.append(self.memory.read_beat(addr + 32 * beat))
             self.reads.append(burst)
@@ -251,7 +256,8 @@ class AxiMemoryModel:
         if self.read_active is not None:
             burst = self.read_active
             data, poison = burst.beats[burst.sent]
-            self.r_beat = {"id": burst.id, "data": data, "user": poison, "resp": burst.resp, "last": int(burst.sent == 1)}
+            resp = burst.resp if burst.error_beats >> burst.sent & 1 else RESP_OKAY
+            self.r_beat = {"id": burst.id, "data": data, "user": poison, "resp": resp, "last": int(burst.sent == 1)}
             drive["rvalid"] = 1
         else:
             drive["rvalid"] = 0

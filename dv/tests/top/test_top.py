@@ -303,6 +303,15 @@ CASES["dma_seeds"] = [
     "dma_random_hot_lines_seed_522",
     "dma_random_hot_lines_seed_532",
 ]
+
+# latency of every error source from its transfer at the pins to the error log
+GROUPS["error_latency"] = {
+    "modules": ["tb_top_error_latency"],
+    "seed": 37,
+}
+CASES["error_latency"] = [
+    "error_log_latency",
+]
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"], "use_case2_profile": ["use_case2_streaming"]}
 
