@@ -88,9 +88,10 @@ module alq_ctrl
   localparam int unsigned IrqMaintDone = 8;
   localparam way_mask_t ValidWays = way_mask_t'((17'd1 << Ways) - 17'd1);
 
-  // apb handshake, read data and decode registered in the setup phase
+  // apb handshake, read data and decode
   logic ready_q;
   logic apb_setup;
+  logic apb_decode;
   logic apb_write;
   logic [RegAddrW-1:0] apb_word;
   logic [RegAddrW-1:0] word_q;
@@ -109,14 +110,19 @@ module alq_ctrl
     end
   end
 
-  assign apb_setup = s_apb_psel_i && !s_apb_penable_i;
-  assign apb_word  = s_apb_paddr_i[ApbAddrW-1:2];
-  assign apb_write = s_apb_psel_i && s_apb_penable_i && ready_q && s_apb_pwrite_i && !slverr_q;
+  assign apb_setup  = s_apb_psel_i && !s_apb_penable_i;
+  assign apb_word   = s_apb_paddr_i[ApbAddrW-1:2];
+  assign apb_write  = s_apb_psel_i && s_apb_penable_i && ready_q && s_apb_pwrite_i && !slverr_q;
+
+  // Retake the decode in an access phase that waits for pready, because a setup phase in the
+  // unit's reset leaves the reset flops below cleared. pready is low in the first cycle after
+  // reset, and the bus holds address, data and strobes until the transfer completes.
+  assign apb_decode = s_apb_psel_i && !(s_apb_penable_i && ready_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slverr_q <= 1'b0;
-    end else if (apb_setup) begin
+    end else if (apb_decode) begin
       slverr_q <= !read_hit || s_apb_paddr_i[1:0] != '0;
     end
   end
@@ -273,12 +279,12 @@ module alq_ctrl
   assign maint_addr_lo_write = apb_write && word_q == AddrMaintAddrLo;
   assign maint_addr_hi_write = apb_write && word_q == AddrMaintAddrHi;
   assign maint_set_way_write = apb_write && word_q == AddrMaintSetWay;
-  // A starting command write is decoded in the setup phase, whose address and data hold through
-  // the access phase, so that the start to the maintenance engine is only qualified by penable.
+  // A starting command write is decoded ahead of the completing access phase, whose address and
+  // data are held from the setup phase, so that the start is only qualified by penable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_armed_q <= 1'b0;
-    end else if (apb_setup) begin
+    end else if (apb_decode) begin
       maint_armed_q <= apb_word == AddrMaintCmd && s_apb_paddr_i[1:0] == '0 && s_apb_pwrite_i
           && s_apb_pstrb_i[0] && s_apb_pwdata_i[1:0] != '0;
     end

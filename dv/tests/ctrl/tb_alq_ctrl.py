@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from regs_header import Registers
+from tb.bank_pkg import PKG
 
 PORTS = 8
 BANKS = 4
@@ -286,6 +287,47 @@ class Bench:
                 fields = (inject >> (bank * INJECT_BITS)) & 0x1F
                 if fields >> 4:
                     self.inject_seen.append((bank, (fields >> 3) & 1, fields & 7))
+
+    async def transfer_after_reset(self, setup_cycle, offset, write, data=0):
+        """Drive one transfer by hand with its setup phase in the given cycle after a reset of the unit."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 3)
+
+        # the reset ends with cycle 2, as the block's synchronized reset does
+        seen = dict(setup_in_reset=None, done=None, slverr=None, rdata=None, starts=[])
+        cycle = 0
+        while seen["done"] is None:
+            await FallingEdge(dut.clk_i)
+            cycle += 1
+            if cycle == 3:
+                dut.rst_ni.value = 1
+            if cycle == setup_cycle:
+                dut.s_apb_psel_i.value = 1
+                dut.s_apb_penable_i.value = 0
+                dut.s_apb_pwrite_i.value = int(write)
+                dut.s_apb_paddr_i.value = offset
+                dut.s_apb_pwdata_i.value = data
+                dut.s_apb_pstrb_i.value = 0xF if write else 0
+            elif cycle > setup_cycle:
+                dut.s_apb_penable_i.value = 1
+            await ReadOnly()
+            if cycle == setup_cycle:
+                seen["setup_in_reset"] = not int(dut.rst_ni.value)
+            if int(dut.ctrl_maint_start_o.value):
+                seen["starts"].append(PKG.maint_cmd_t.unpack(int(dut.ctrl_maint_cmd_o.value)))
+            if cycle > setup_cycle and int(dut.s_apb_pready_o.value):
+                seen["done"] = cycle
+                seen["slverr"] = int(dut.s_apb_pslverr_o.value)
+                seen["rdata"] = int(dut.s_apb_prdata_o.value)
+            assert cycle < 12, f"transfer set up in cycle {setup_cycle} did not complete"
+
+        await FallingEdge(dut.clk_i)
+        dut.s_apb_psel_i.value = 0
+        dut.s_apb_penable_i.value = 0
+        dut.s_apb_pwrite_i.value = 0
+        return seen
 
     async def quiesce(self):
         self.traffic = False
@@ -592,3 +634,54 @@ async def inject_quiet_through_reset(dut):
     await bench.write(regs.at("INJECT", 3), regs.INJECT_TRIGGER | regs.INJECT_DOUBLE | (2 << regs.INJECT_WORD_SHIFT))
     await ClockCycles(dut.clk_i, 4)
     assert pulses == [(3, 1, 2, 1)], pulses
+
+
+@cocotb.test()
+async def transfers_set_up_in_reset(dut):
+    """A transfer set up in the last two cycles of reset completes as it would after reset."""
+    bench = Bench(dut)
+    regs = bench.regs
+    dut.rst_ni.value = 0
+    dut.init_done_i.value = 0
+    bench.quiet_inputs()
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    await ClockCycles(dut.clk_i, 2)
+
+    flush = regs.MAINT_FLUSH_VALUE
+    misaligned = regs.at("PORT_MASK", 1) + 1
+    unmapped = 0x0FF0
+    for setup_cycle in (1, 2, 3):
+        wait_states = {1: 2, 2: 1, 3: 0}[setup_cycle]
+
+        async def transfer(offset, write, data=0):
+            seen = await bench.transfer_after_reset(setup_cycle, offset, write, data)
+            where = f"{'write' if write else 'read'} of {offset:#06x} set up in cycle {setup_cycle}"
+            assert seen["setup_in_reset"] == (setup_cycle < 3), where
+            assert seen["done"] == setup_cycle + 1 + wait_states, f"{where} completed in cycle {seen['done']}"
+            return seen, where
+
+        # flush
+        seen, where = await transfer(regs.MAINT_CMD, True, flush)
+        assert not seen["slverr"], where
+        assert [(cmd.kind, cmd.target) for cmd in seen["starts"]] == [(3, 2)], f"{where} started {seen['starts']}"
+        assert await bench.read(regs.MAINT_CMD) == flush, where
+
+        # misaligned and unmapped writes
+        seen, where = await transfer(misaligned, True, 0x5)
+        assert seen["slverr"], f"{where} completed without pslverr"
+        assert await bench.read(regs.at("PORT_MASK", 1)) == regs.WAY_MASK_ALL, where
+        seen, where = await transfer(unmapped, True, 0xFFFFFFFF)
+        assert seen["slverr"], f"{where} completed without pslverr"
+        for port in range(PORTS):
+            assert await bench.read(regs.at("PORT_MASK", port)) == regs.WAY_MASK_ALL, where
+        assert await bench.read(regs.IRQ_STATUS) == 0, where
+        assert not seen["starts"], where
+
+        # a legal write, a read and a misaligned read
+        seen, where = await transfer(regs.at("PORT_MASK", 2), True, 0x00F0)
+        assert not seen["slverr"], where
+        assert await bench.read(regs.at("PORT_MASK", 2)) == 0x00F0, where
+        seen, where = await transfer(regs.ID, False)
+        assert not seen["slverr"] and seen["rdata"] == regs.ID_VALUE, f"{where} returned {seen['rdata']:#x}"
+        seen, where = await transfer(regs.at("PORT_MASK", 0) + 2, False)
+        assert seen["slverr"], f"{where} completed without pslverr"

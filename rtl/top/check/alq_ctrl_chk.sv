@@ -9,6 +9,7 @@ module alq_ctrl_chk
     input logic clk_i,
     input logic rst_ni,
 
+    input logic [1:0] apb_byte_offset,
     input logic s_apb_psel_i,
     input logic s_apb_penable_i,
     input logic s_apb_pready_o,
@@ -29,6 +30,8 @@ module alq_ctrl_chk
 
     // maintenance
     input logic maint_irq,
+    input logic maint_cmd_write,
+    input logic [1:0] maint_kind,
     input logic ctrl_maint_start_o,
     input logic maint_ctrl_busy_i
 );
@@ -64,6 +67,11 @@ module alq_ctrl_chk
   assert property (@(posedge clk_i) disable iff (!armed)
       s_apb_pslverr_o |-> s_apb_psel_i && s_apb_penable_i);
 
+  misaligned_gets_pslverr :
+  assert property (@(posedge clk_i) disable iff (!armed)
+      s_apb_psel_i && s_apb_penable_i && s_apb_pready_o && apb_byte_offset != '0
+      |-> s_apb_pslverr_o);
+
   // masks keep at least one way
   for (genvar port = 0; port < Ports; port++) begin : g_port
     port_mask_not_empty :
@@ -95,6 +103,10 @@ module alq_ctrl_chk
   maint_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!armed) ctrl_maint_start_o |-> !maint_ctrl_busy_i);
 
+  maint_start_on_command :
+  assert property (@(posedge clk_i) disable iff (!armed)
+      maint_cmd_write && maint_kind != '0 && !maint_ctrl_busy_i |-> ctrl_maint_start_o);
+
   for (genvar kind = 0; kind < NumKinds; kind++) begin : g_kind
     status_sticky :
     assert property (@(posedge clk_i) disable iff (!armed)
@@ -118,6 +130,7 @@ bind alq_ctrl alq_ctrl_chk #(
 ) u_alq_ctrl_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .apb_byte_offset(s_apb_paddr_i[1:0]),
     .s_apb_psel_i(s_apb_psel_i),
     .s_apb_penable_i(s_apb_penable_i),
     .s_apb_pready_o(s_apb_pready_o),
@@ -134,6 +147,8 @@ bind alq_ctrl alq_ctrl_chk #(
     .capture_valid(u_errors.capture_q.valid),
     .capture_clear(u_errors.capture_clear),
     .maint_irq(maint_done_q && maint_done_enable_q),
+    .maint_cmd_write(maint_cmd_write),
+    .maint_kind(s_apb_pwdata_i[1:0]),
     .ctrl_maint_start_o(ctrl_maint_start_o),
     .maint_ctrl_busy_i(maint_ctrl_busy_i)
 );
