@@ -465,6 +465,34 @@ header, never from the design.
        resets completes without wait states, as the register chapter stated
        before it gave the timing at the pins
      - expected failure, two wait states each time
+   * - ``registers_flush_after_reset``
+     - a flush written to ``MAINT_CMD`` completes without ``pslverr``,
+       ``MAINT_STATUS`` reads busy until bit 8 of ``IRQ_STATUS`` is set,
+       between 4,096 cycles (every way of every bank at eight line operations
+       a cycle) and 20,000 cycles after the command, and then reads zero
+     - passed from cycle 3, failed from cycles 1 and 2, where
+       ``MAINT_STATUS`` reads zero and bit 8 stays clear
+   * - ``registers_misaligned_write_after_reset``
+     - a write of 0x5 to the offset of ``PORT_MASK(1)`` plus one completes
+       with ``pslverr``, and every register but ``STATUS`` then reads its
+       reset value
+     - passed from cycle 3, failed from cycles 1 and 2, where ``pslverr``
+       stays low and ``PORT_MASK(1)`` reads 0x5
+   * - ``registers_unmapped_write_after_reset``
+     - a write of 0x5 to the unmapped offset 0x0FF0 completes with
+       ``pslverr``, and every register but ``STATUS`` then reads its reset
+       value
+     - passed from cycle 3, failed from cycles 1 and 2, where ``pslverr``
+       stays low
+   * - ``registers_read_after_reset``
+     - a read of ``IRQ_ENABLE`` returns its reset value without ``pslverr``
+     - passed
+
+The last four cases release ``rst_ni`` in a low phase of ``clk_i`` and set up
+their transfer in cycle 1, 2 or 3 after it, one run per cycle (``/setup=1`` to
+``/setup=3``). Each run checks at the pins that the transfer was set up in the
+planned cycle and took the wait states of the register chapter, section
+Transfers.
 
 The SDC at the block's pins, a synthesis or layout of the whole block, and
 any build at other than the default parameters have not been run.

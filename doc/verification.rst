@@ -890,9 +890,16 @@ through the control port. Its tests ``registers_reset_values``,
 ``registers_read_only``, ``registers_read_write``,
 ``registers_write_one_to_clear``, ``registers_write_clears_counters``,
 ``registers_address_errors``, ``registers_inject_trigger``,
-``registers_first_cycle_after_block_reset`` and
-``registers_first_cycle_after_reset`` are described in the integration
-chapter, section Checks. The last of them is an expected failure.
+``registers_first_cycle_after_block_reset``,
+``registers_first_cycle_after_reset``, ``registers_flush_after_reset``,
+``registers_misaligned_write_after_reset``,
+``registers_unmapped_write_after_reset`` and ``registers_read_after_reset``
+are described in the integration chapter, section Checks. The last four set
+up a transfer in cycle 1, 2 or 3 after reset, one run per cycle.
+``registers_first_cycle_after_reset`` is an expected failure. The runs from
+cycles 1 and 2 of the flush, misaligned and unmapped cases fail on a design
+fault listed in the known issues and are not marked, so ``make test`` fails
+until it is mended.
 
 I/O slave and use case 4
 ~~~~~~~~~~~~~~~~~~~~~~~~

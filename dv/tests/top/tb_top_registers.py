@@ -26,9 +26,12 @@ BUILD = dict(ports=8, banks=4, ways=16, trackers=48, sets=512, io_classes=4, mas
 PATTERNS = (ALL, 0, 0xAAAA_AAAA, 0x5555_5555, 0x0F0F_F0F0, 0xF0F0_0F0F)
 ERROR_KINDS = ("ECC_CORRECTED", "ECC_UNCORRECTED", "MEM_READ", "MEM_WRITE", "PROTOCOL", "WAY_MASK", "MAINT")
 FLUSH_LIMIT = 20_000
+# a whole-cache operation visits every way of every bank, at most eight line operations a cycle
+FLUSH_MINIMUM = BUILD["banks"] * BUILD["sets"] * BUILD["ways"] // 8
 # block reset ends with cycle 2 after rst_ni rises
 BLOCK_RESET_CYCLES = 2
 FIRST_FREE_CYCLE = BLOCK_RESET_CYCLES + 1
+SETUP_CYCLES = (1, 2, FIRST_FREE_CYCLE)
 
 
 def span(high, low):
@@ -284,6 +287,37 @@ class ResetPins:
         return next((entry for entry in self.transfers if entry["release"] == release), None)
 
 
+async def to_setup_cycle(dut, setup):
+    """From the low phase in which rst_ni rose to the low phase of the given cycle after it."""
+    if setup > 1:
+        await ClockCycles(dut.clk_i, setup - 1)
+        await FallingEdge(dut.clk_i)
+
+
+async def early_transfer(bench, setup, offset, write=False, data=0):
+    """Starts the block, releasing rst_ni in a low phase, and sets up one transfer in the given cycle after it."""
+    pins = ResetPins(bench.dut)
+    await bench.env.start(reset_cycles=5)
+    await to_setup_cycle(bench.dut, setup)
+    value, error, waits = await bench.exchange(offset, write=write, data=data)
+
+    entry = pins.first(1)
+    assert entry is not None, f"no transfer at {offset:#06x} seen at the pins"
+    assert (entry["offset"], entry["setup"]) == (offset, setup), (
+        f"transfer at {entry['offset']:#06x} set up in cycle {entry['setup']}, planned at {offset:#06x} in cycle {setup}")
+    bench.findings.expect(f"offset {offset:#06x}", f"wait states, set up in cycle {setup}", expected_waits(setup), waits)
+    bench.findings.expect(f"offset {offset:#06x}", f"wait states at the pins, set up in cycle {setup}",
+                          expected_waits(setup), entry["waits"])
+    return value, error
+
+
+async def check_reset_values(bench, when):
+    """Every register but STATUS, whose bit 0 follows the initialisation, against its reset value."""
+    for register in bench.registers:
+        if register.name != "STATUS":
+            await bench.check(register, register.reset, when)
+
+
 async def open_bench(dut, seed):
     bench = RegisterBench(dut, seed)
     await bench.env.start()
@@ -380,9 +414,7 @@ async def registers_first_cycle_after_block_reset(dut):
 
         # rst_ni has just risen, so cycle 1 is under way
         release = pins.releases + 1
-        if setup > 1:
-            await ClockCycles(dut.clk_i, setup - 1)
-            await FallingEdge(dut.clk_i)
+        await to_setup_cycle(dut, setup)
         value, error, waits = await bench.exchange(register.offset)
         reads.append((step, release, register, setup, value, error, waits))
         if traffic:
@@ -428,6 +460,92 @@ async def registers_first_cycle_after_block_reset(dut):
 
 
 @cocotb.test()
+@cocotb.parametrize(setup=SETUP_CYCLES)
+async def registers_flush_after_reset(dut, setup):
+    """A flush written in the first cycles after reset is held until the banks are ready and then completes."""
+    bench = RegisterBench(dut, seed=44)
+    regs = bench.regs
+    findings = bench.findings
+    command = bench["MAINT_CMD"]
+    maint_status = bench["MAINT_STATUS"]
+    irq_status = bench["IRQ_STATUS"]
+    busy = regs.MAINT_STATUS_BUSY_MASK
+    done = regs.IRQ_MAINT_DONE_MASK
+    _, error = await early_transfer(bench, setup, command.offset, write=True, data=regs.MAINT_FLUSH_VALUE)
+    findings.expect(command.name, f"pslverr, set up in cycle {setup}", 0, error)
+
+    # busy must read set on every poll until the done bit, which is set in the cycle busy clears
+    start = bench.env.cycle
+    busy_reads = 0
+    finished = None
+    idle_seen = False
+    while bench.env.cycle - start < FLUSH_LIMIT:
+        status = await bench.read(maint_status)
+        if await bench.read(irq_status) & done:
+            finished = bench.env.cycle - start
+            break
+        if status & busy:
+            busy_reads += 1
+        elif not idle_seen:
+            idle_seen = True
+            findings.note(f"MAINT_STATUS read {status:#x} before the done bit, {bench.env.cycle - start} cycles "
+                          f"after the command")
+        await ClockCycles(dut.clk_i, 32)
+
+    if finished is None:
+        findings.note(f"IRQ_STATUS bit 8 not set within {FLUSH_LIMIT} cycles of the command")
+    elif finished < FLUSH_MINIMUM:
+        findings.note(f"done bit read {finished} cycles after the command, sooner than the {FLUSH_MINIMUM} cycles "
+                      f"needed to visit every way")
+    when = f"after a flush set up in cycle {setup}"
+    await bench.check(maint_status, 0, when)
+    await bench.check(irq_status, done, when)
+    await bench.check(command, regs.MAINT_FLUSH_VALUE, when)
+    dut._log.info("flush set up in cycle %d: busy on %d reads, done bit read %s cycles after the command",
+                  setup, busy_reads, finished)
+    findings.verdict()
+    assert busy_reads and finished is not None, f"flush seen busy on {busy_reads} reads and done after {finished} cycles"
+
+
+async def refused_write_after_reset(bench, setup, offset, what):
+    """A write of a value every mask would take, which must get pslverr and leave every register at reset."""
+    _, error = await early_transfer(bench, setup, offset, write=True, data=0x5)
+    bench.findings.expect(f"offset {offset:#06x}", f"pslverr on {what}, set up in cycle {setup}", 1, error)
+    await check_reset_values(bench, f"after {what} set up in cycle {setup}")
+    bench.findings.verdict()
+
+
+@cocotb.test()
+@cocotb.parametrize(setup=SETUP_CYCLES)
+async def registers_misaligned_write_after_reset(dut, setup):
+    """A write to PORT_MASK(1) plus one in the first cycles after reset completes with pslverr and has no effect."""
+    bench = RegisterBench(dut, seed=45)
+    await refused_write_after_reset(bench, setup, bench["PORT_MASK(1)"].offset + 1, "a misaligned write")
+
+
+@cocotb.test()
+@cocotb.parametrize(setup=SETUP_CYCLES)
+async def registers_unmapped_write_after_reset(dut, setup):
+    """A write to an unmapped offset in the first cycles after reset completes with pslverr and has no effect."""
+    bench = RegisterBench(dut, seed=46)
+    offset = 0x0FF0
+    assert offset not in {register.offset for register in bench.registers}, f"{offset:#06x} is mapped"
+    await refused_write_after_reset(bench, setup, offset, "an unmapped write")
+
+
+@cocotb.test()
+@cocotb.parametrize(setup=SETUP_CYCLES)
+async def registers_read_after_reset(dut, setup):
+    """A read of IRQ_ENABLE in the first cycles after reset returns its reset value."""
+    bench = RegisterBench(dut, seed=47)
+    enable = bench["IRQ_ENABLE"]
+    value, error = await early_transfer(bench, setup, enable.offset)
+    bench.findings.expect(enable.name, f"prdata, set up in cycle {setup}", enable.reset, value)
+    bench.findings.expect(enable.name, f"pslverr, set up in cycle {setup}", 0, error)
+    bench.findings.verdict()
+
+
+@cocotb.test()
 async def registers_reset_values(dut):
     """Every register reads its reset value during initialisation, and STATUS shows its end."""
     bench = RegisterBench(dut, seed=35)
@@ -440,9 +558,7 @@ async def registers_reset_values(dut):
     await ClockCycles(dut.clk_i, 4)
     status = bench["STATUS"]
     await bench.check(status, status.reset, "during initialisation")
-    for register in bench.registers:
-        if register is not status:
-            await bench.check(register, register.reset, "after reset")
+    await check_reset_values(bench, "after reset")
     walked = bench.env.cycle
 
     while not await bench.read(status) & regs.STATUS_INIT_DONE:

@@ -284,6 +284,11 @@ GROUPS["registers"] = {
 CASES["registers"] = [
     "registers_first_cycle_after_reset",
     "registers_first_cycle_after_block_reset",
+    *[
+        f"registers_{case}_after_reset/setup={setup}"
+        for case in ("flush", "misaligned_write", "unmapped_write", "read")
+        for setup in (1, 2, 3)
+    ],
     "registers_reset_values",
     "registers_read_only",
     "registers_read_write",
