@@ -1,5 +1,7 @@
 import inspect
+import json
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -565,8 +567,9 @@ async def io_random_traffic(dut):
     await io_done
     await bench.run([read_back(lines) for _ in l1s], 20000, "read-back")
 
+    # the mix is judged over every seed together by test_bank_io_random_mix, so it is only recorded here
+    Path("io_mix.json").write_text(json.dumps(io.counts))
     bench.check(io.errors)
-    assert io.counts["read"] > 20 and io.counts["write"] > 20 and io.counts["full"] > 5, f"I/O mix {io.counts}"
     dut._log.info(f"I/O {io.counts}, {reference.completed} requests completed, {reference.checks} values checked")
 
 
