@@ -287,7 +287,6 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A control transfer in the first two cycles after reset waits | The register chapter (Transfers) gives the timing at the pins of `alq_top`. The block's reset ends two cycles after `rst_ni` rises, so a transfer set up in the first or second cycle takes two or one wait states and completes with correct data, as `registers_first_cycle_after_block_reset` checks. `registers_first_cycle_after_reset` keeps the chapter's earlier sentence, that a transfer in the first cycle after `rst_ni` rises has no wait states, and stays an expected failure. |
 | A control transfer set up in the first two cycles after reset can lose its effect or its error | Set up in cycle 1 or 2 after `rst_ni` rises, a flush written to `MAINT_CMD` (0x23) completes without error and `MAINT_CMD` reads it back, but `MAINT_STATUS` reads zero and bit 8 of `IRQ_STATUS` is still clear 20,000 cycles later. A write of 0x5 to 0x0045 completes without `pslverr` and sets `PORT_MASK(1)` to 0x5, and a write to the unmapped offset 0x0FF0 completes without `pslverr`. Reads in that window and every transfer set up from cycle 3 behave as the register chapter (Transfers) gives. The runs from cycles 1 and 2 of `registers_flush_after_reset`, `registers_misaligned_write_after_reset` and `registers_unmapped_write_after_reset` fail on this and are not marked as expected failures. |
 | The protocol-error log of a port holds 15 reports | A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst, and a report queued behind the first carries the first one's line address into `ERR_ADDR_LO` and `ERR_ADDR_HI`, as the interface specification states (`protocol_log_overflow`, `dv/tests/top_unit`). |
-| Two seeds of the bank's I/O random test fail on their own mix | `io_random_traffic` asks for more than five full-line I/O writes, and seeds 105 and 111 issue five, so they end on that check and not on a check of the bank. Both are expected failures. |
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The SymbiYosys proof of row 31 on the I/O send queue passes by k-induction in about a minute. |
 | The whole-bank proofs in CI are bounded | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads but no fill. `alq_bank:one_line` (40 cycles, both ports on line 0) passes the first snoop answer but chooses no victim. `alq_bank:evict` (36 cycles, three lines of one set) passes the first back-invalidation, and its victim's memory write and the refills are checked only by `alq_bank:evict_deep` (60 cycles, about 45 minutes) outside CI. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) showed no failure in its first 29 cycles and was stopped there. |
 | The tuned Verilator builds rely on a private method of cocotb's runner | `dv/sim_util.py` overrides `_build_command` of cocotb's Verilator runner to build the top with only its ports visible and to set the build's jobs and optimisation. A cocotb upgrade can break it. The ports-only build makes the top-level model several times faster. |
