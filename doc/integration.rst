@@ -470,20 +470,17 @@ header, never from the design.
        ``MAINT_STATUS`` reads busy until bit 8 of ``IRQ_STATUS`` is set,
        between 4,096 cycles (every way of every bank at eight line operations
        a cycle) and 20,000 cycles after the command, and then reads zero
-     - passed from cycle 3, failed from cycles 1 and 2, where
-       ``MAINT_STATUS`` reads zero and bit 8 stays clear
+     - passed
    * - ``registers_misaligned_write_after_reset``
      - a write of 0x5 to the offset of ``PORT_MASK(1)`` plus one completes
        with ``pslverr``, and every register but ``STATUS`` then reads its
        reset value
-     - passed from cycle 3, failed from cycles 1 and 2, where ``pslverr``
-       stays low and ``PORT_MASK(1)`` reads 0x5
+     - passed
    * - ``registers_unmapped_write_after_reset``
      - a write of 0x5 to the unmapped offset 0x0FF0 completes with
        ``pslverr``, and every register but ``STATUS`` then reads its reset
        value
-     - passed from cycle 3, failed from cycles 1 and 2, where ``pslverr``
-       stays low
+     - passed
    * - ``registers_read_after_reset``
      - a read of ``IRQ_ENABLE`` returns its reset value without ``pslverr``
      - passed

@@ -899,10 +899,7 @@ through the control port. Its tests ``registers_reset_values``,
 ``registers_unmapped_write_after_reset`` and ``registers_read_after_reset``
 are described in the integration chapter, section Checks. The last four set
 up a transfer in cycle 1, 2 or 3 after reset, one run per cycle.
-``registers_first_cycle_after_reset`` is an expected failure. The runs from
-cycles 1 and 2 of the flush, misaligned and unmapped cases fail on a design
-fault listed in the known issues and are not marked, so ``make test`` fails
-until it is mended.
+``registers_first_cycle_after_reset`` is an expected failure.
 
 The ``error_latency`` group has one test, ``error_log_latency``, which
 measures how long every source of the registers chapter's Error log takes to
