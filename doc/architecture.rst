@@ -2468,6 +2468,17 @@ the build.
 * One case of the unit's own testbench passes on the routed netlist in
   Icarus with the ASAP7 cell models and the macro models.
 
+The reset check drives every input to zero, holds ``rst_ni`` low for four
+cycles and reads the outputs three cycles after its release. Every output is
+a control output and must be known in every bit, except the payload outputs
+that ``syn/netlist_tb.py`` lists for each top. A payload output is listed
+with the valid of its interface, or the ports that otherwise qualify it, and
+may be unknown only while that qualifier is known to be low. Where a struct
+output leads with its own valid bit (``pipe_trk_cmd_o`` of the lookup pipe),
+only the bits below that valid are payload. A top without a list, a listed
+name that is not a port of the netlist and a port whose declaration does not
+parse each fail the check.
+
 .. list-table:: Testbench case run on each routed netlist
    :header-rows: 1
 
@@ -2512,13 +2523,17 @@ Results
 ^^^^^^^
 
 Each row below is one build of ``make pnr`` with every check of the list
-above. The control unit and the atomic unit were routed in an earlier round
-and not again. The memory interface,
-victim buffer, snoop engine and tracker were routed on the sources of
-c2775e1, which are the same as those of f1e8d7e for these units. The bank
-parts' testbench cases on the routed netlists were run again with ``make
-netlist NETLIST_FROM=final``, because the Python environment was missing
-when their layouts began, so the case could not start in the layout run.
+above, except that its reset check counted an output wider than one bit as
+payload unless its name marked it as control. The reset check as described
+above passes on the synthesized netlists of all eleven builds from the
+sources of 6432b65 (``make netlist``), and has not been run on the routed
+netlists of these rows. The control unit and the atomic unit were routed in
+an earlier round and not again. The memory interface, victim buffer, snoop
+engine and tracker were routed on the sources of c2775e1, which are the same
+as those of f1e8d7e for these units. The bank parts' testbench cases on the
+routed netlists were run again with ``make netlist NETLIST_FROM=final``,
+because the Python environment was missing when their layouts began, so the
+case could not start in the layout run.
 
 .. list-table:: Routed builds (``make pnr``), slow (WC) and fast (BC) corner
    :header-rows: 1

@@ -49,11 +49,11 @@ SYN_MACRO_MODELS = $(abspath $(SYN_HOME)/../dv)/tests/common/asap7_macro_models.
 # parameters. The loop that expands this sets the entry's fields, netlist, gate, log and summary.
 define SYN_GATE_STEPS
 mkdir -p $$gate; \
-$(PYTHON) $(SYN_HOME)/netlist_tb.py $$netlist $$top > $$gate/alq_netlist_tb.v && \
+$(PYTHON) $(SYN_HOME)/netlist_tb.py $$netlist $$top > $$gate/alq_netlist_tb.v 2>> $$log && \
 $(ICARUS) -g2012 -o $$gate/alq_netlist_tb.vvp $$gate/alq_netlist_tb.v $$netlist \
   $(SYN_MACRO_MODELS) $(SYN_CELL_MODELS) >> $$log 2>&1 && \
 vvp -n $$gate/alq_netlist_tb.vvp > $$gate/alq_netlist_tb.out 2>&1 && \
-grep -q "^control outputs with x: 0$$" $$gate/alq_netlist_tb.out && \
+grep -q "^failing outputs with x: 0$$" $$gate/alq_netlist_tb.out && \
 echo "reset_from_x pass" >> $$summary || echo "fail reset from x" >> $$summary; \
 IFS=/ read -r test_dir test_module test_case <<< "$$test"; \
 if [ -z "$$test" ]; then \
