@@ -4,7 +4,8 @@ module alq_tracker
 #(
     parameter int unsigned Ports = NumPorts,
     parameter int unsigned Trackers = NumTrackers,
-    localparam int unsigned FreeCountW = $clog2(Trackers + 1)
+    localparam int unsigned FreeCountW = $clog2(Trackers + 1),
+    localparam int unsigned SentLanes = 2 * NumPipes
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,9 +30,15 @@ module alq_tracker
     output logic [NumPipes-1:0][EntryW-1:0] trk_alloc_entry_o,
     output logic [FreeCountW-1:0] trk_free_count_o,
 
-    // acknowledgments, snoop completion and slot events
+    // grants and WriteBackGo taken by the egresses, from registers: rsp of each pipe, then dat
+    input logic [SentLanes-1:0] egr_trk_sent_valid_i,
+    input logic [SentLanes-1:0][EntryW-1:0] egr_trk_sent_entry_i,
+
+    // acknowledgments, writeback data, snoop completion and slot events
     input logic [Ports-1:0] srsp_trk_ack_valid_i,
     input logic [Ports-1:0][EntryW-1:0] srsp_trk_ack_entry_i,
+    input logic srsp_trk_wb_valid_i,
+    input logic [EntryW-1:0] srsp_trk_wb_entry_i,
     input logic snp_trk_done_valid_i,
     input logic [EntryW-1:0] snp_trk_done_entry_i,
     input logic snp_trk_done_back_invalidate_i,
@@ -61,8 +68,11 @@ module alq_tracker
     output logic [NumPipes-1:0] trk_pipe_bypass_tail_valid_o,
     output logic [NumPipes-1:0][EntryW-1:0] trk_pipe_bypass_tail_o,
 
+    // ports whose acknowledgment or writeback data each entry waits for
+    output port_vec_t [Trackers-1:0] trk_srsp_ack_wait_o,
+    output port_vec_t [Trackers-1:0] trk_srsp_wb_wait_o,
+
     output logic trk_free_event_o,
-    output logic trk_err_valid_o,
 
     // maintenance
     output logic trk_maint_busy_o
@@ -104,10 +114,11 @@ module alq_tracker
   logic [Trackers-1:0] ack_arrived;
   logic [Trackers-1:0] acked_q;
   logic [Trackers-1:0] acked;
-  logic [Trackers-1:0] ack_error;
+  logic [Trackers-1:0] wb_taken_q;
+  logic [Trackers-1:0] sent_q;
+  logic [Trackers-1:0] sent;
   logic [Trackers-1:0] filled_q;
   logic [Trackers-1:0] prefetch;
-  logic ack_unknown;
   logic [Trackers-1:0] release_line;
   logic [Trackers-1:0] release_held;
   logic [NumPipes-1:0] release_cmd;
@@ -227,7 +238,6 @@ module alq_tracker
     assign credit_back = data_pipe_credit_i[subbank_q[entry]];
     assign wait_event = wait_events_i[wait_q[entry]];
 
-    assign ack_error[entry] = acked[entry] && phase_q[entry] != PhaseAck;
     assign release_held[entry] = trk_release_o[entry] || io_accepted_q[entry];
     assign release_line[entry] = release_held[entry] || (cmd_hit != '0 && cmd.release_line);
     assign freed[entry] = valid[entry] && (
@@ -366,6 +376,37 @@ module alq_tracker
         mem_read_q[entry] <= 1'b0;
       end
     end
+
+    // grant or WriteBackGo sent, and first writeback beat taken
+    logic sent_now;
+
+    always_comb begin
+      sent_now = 1'b0;
+      for (int unsigned lane = 0; lane < SentLanes; lane++) begin
+        if (egr_trk_sent_valid_i[lane] && egr_trk_sent_entry_i[lane] == Self) begin
+          sent_now = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sent_q[entry] <= 1'b0;
+        wb_taken_q[entry] <= 1'b0;
+      end else if (cmd_hit != '0 && cmd.alloc) begin
+        sent_q[entry] <= 1'b0;
+        wb_taken_q[entry] <= 1'b0;
+      end else begin
+        if (sent_now) begin
+          sent_q[entry] <= 1'b1;
+        end
+        if (srsp_trk_wb_valid_i && srsp_trk_wb_entry_i == Self) begin
+          wb_taken_q[entry] <= 1'b1;
+        end
+      end
+    end
+
+    assign sent[entry] = sent_q[entry] || sent_now;
 
     // a prefetch is taken over by a demand only before its data has arrived
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -603,17 +644,17 @@ module alq_tracker
 
   assign trk_free_event_o = freed != '0 || release_held != '0 || release_cmd != '0 || io_chain;
 
-
-  always_comb begin
-    ack_unknown = 1'b0;
-    for (int unsigned port = 0; port < Ports; port++) begin
-      if (srsp_trk_ack_valid_i[port] && 32'(srsp_trk_ack_entry_i[port]) >= Trackers) begin
-        ack_unknown = 1'b1;
-      end
+  // Only the requester's acknowledgment of a grant, or its data after WriteBackGo, is awaited, from
+  // the cycle after the answer has left until the first one is taken. I/O writes also wait in
+  // WbData, but their source is no port.
+  for (genvar entry = 0; entry < Trackers; entry++) begin : g_srsp_wait
+    for (genvar port = 0; port < NumPorts; port++) begin : g_port
+      assign trk_srsp_ack_wait_o[entry][port] = phase_q[entry] == PhaseAck && sent[entry]
+          && !acked[entry] && src_q[entry] == SrcW'(port);
+      assign trk_srsp_wb_wait_o[entry][port] = phase_q[entry] == PhaseWbData && sent[entry]
+          && !wb_taken_q[entry] && src_q[entry] == SrcW'(port);
     end
   end
-
-  assign trk_err_valid_o = ack_error != '0 || ack_unknown;
 
   // maintenance entries
   logic [Trackers-1:0] maint_entry;

@@ -22,12 +22,15 @@ class BypassBench:
         self.random = random.Random(seed)
         self.commands = [{} for _ in range(PIPES)]
         self.ack = None
+        self.sent = None
         self.cycle = 0
 
     async def step(self):
-        """Drive this cycle's commands and acknowledgment, and return once they have settled."""
+        """Drive this cycle's commands, grant sent and acknowledgment, and return once they have settled."""
         dut = self.dut
         dut.pipe_trk_cmd_i.value = pack_layout_array(TRK_CMD, self.commands)
+        dut.egr_trk_sent_valid_i.value = int(self.sent is not None)
+        dut.egr_trk_sent_entry_i.value = self.sent or 0
         dut.srsp_trk_ack_valid_i.value = int(self.ack is not None)
         dut.srsp_trk_ack_entry_i.value = self.ack or 0
         dut.pipe_trk_take_i.value = (1 << PIPES) - 1
@@ -37,6 +40,7 @@ class BypassBench:
         await FallingEdge(self.dut.clk_i)
         self.commands = [{} for _ in range(PIPES)]
         self.ack = None
+        self.sent = None
         self.cycle += 1
 
     async def allocate(self, pipe, line, **fields):
@@ -83,6 +87,10 @@ class BypassBench:
                                        prev=write)
         assert self.tails()[last], f"entry {last} is not the tail of line {line:#x}"
 
+        # the head's grant leaves the bank before its acknowledgment
+        self.sent = head
+        await self.step()
+        await self.next_cycle()
         self.ack = head
         await self.step()
         await self.next_cycle()

@@ -1,8 +1,7 @@
+import random
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
-
 from part_bench import (
     BANK_REQ,
     CycleBench,
@@ -22,12 +21,15 @@ PIPES = 2
 PORTS = 8
 LANES = 3
 PIPE_STAGES = 3
+SENT_LANES = 4
 STALL_LIMIT = 60
 
-PHASE_CHAINED, PHASE_FILL, PHASE_SNOOP, PHASE_ACK = 1, 2, 3, 4
-KIND_WAKE, KIND_RESUME, KIND_FILL = 1, 2, 3
+PHASE_CHAINED, PHASE_FILL, PHASE_SNOOP, PHASE_ACK, PHASE_WB_DATA, PHASE_DRAIN = 1, 2, 3, 4, 5, 6
+KIND_WAKE, KIND_RESUME, KIND_FILL, KIND_WB_INSTALL = 1, 2, 3, 4
 SLOT_MEM_FILL, SLOT_SRSP_DATA = 0, 1
-OP_READ_SHARED, OP_READ_UNIQUE = 0, 1
+OP_READ_SHARED, OP_READ_UNIQUE, OP_WRITE_BACK = 0, 1, 3
+# an install that releases its line with no sub-bank command counted frees the entry this much later
+DRAIN_FREE = 9
 
 TRK_CMD = Layout("trk_cmd_t", [
     ("valid", 1), ("entry", 6), ("alloc", 1), ("line", 42), ("opcode", 4), ("src", 4), ("txn", 5),
@@ -44,6 +46,7 @@ READ_REQUEST = Layout("mem_rd_req_t", [("line", 42), ("entry", 6)])
 
 IDLE = {
     "pipe_trk_cmd_i": 0, "pipe_trk_take_i": 0, "srsp_trk_ack_valid_i": 0, "srsp_trk_ack_entry_i": 0,
+    "srsp_trk_wb_valid_i": 0, "srsp_trk_wb_entry_i": 0, "egr_trk_sent_valid_i": 0, "egr_trk_sent_entry_i": 0,
     "snp_trk_done_valid_i": 0, "snp_trk_done_entry_i": 0, "snp_trk_done_back_invalidate_i": 0,
     "snp_trk_result_i": 0, "snp_trk_targets_i": 0, "data_trk_event_valid_i": 0, "data_trk_event_i": 0,
     "data_pipe_credit_i": 0, "wait_events_i": 0, "wait_recent_i": 0, "mem_bank_rd_ready_i": 0,
@@ -75,6 +78,10 @@ class Transaction:
     reenter_from: int = 0
     acked: int | None = None
     released: int | None = None
+    wb_taken: int | None = None
+    sent: int | None = None
+    answer_delay: int = 1
+    drained: int | None = None
 
 
 class TrackerBench(CycleBench):
@@ -82,7 +89,8 @@ class TrackerBench(CycleBench):
         super().__init__(dut, seed, [
             "alloc", "both_pipes", "single_turns", "chained", "wakes", "takeovers", "wakes_after_error",
             "fills", "fill_errors", "reads", "resumes", "resume_data_late", "reposts", "unlock_after_ack",
-            "unlock_before_ack", "unlock_with_release", "acks", "frees"])
+            "unlock_before_ack", "unlock_with_release", "acks", "frees", "writebacks", "writeback_data",
+            "installs", "ack_waits"])
         self.trackers = trackers
         self.live = {}
         self.freed_at = dict.fromkeys(range(trackers), -10)
@@ -90,9 +98,15 @@ class TrackerBench(CycleBench):
         self.chains = {}
         self.lines = [[self.random.getrandbits(39) << 3 | pipe << 2 | self.random.getrandbits(2) for _ in range(4)]
                       for pipe in range(PIPES)]
+        # WriteBacks, and the cycles in which grants and WriteBackGo leave, come from a stream of their
+        # own, and WriteBacks use lines that no request uses
+        self.writeback_random = random.Random(seed * 7 + 1)
+        self.wb_due = []
+        self.sent_due = []
         self.in_pipe = [[] for _ in range(PIPES)]
         self.ack_due = []
         self.done_due = []
+        self.unlocks_at_release = set()
         self.fill_due = []
         self.data_due = []
         self.first_transactions = []
@@ -121,7 +135,22 @@ class TrackerBench(CycleBench):
 
     # the lookup pipes: new requests and the P3 outcome of re-entries
 
+    def new_writeback(self, pipe, entry):
+        chooser = self.writeback_random
+        line = 1 << 41 | chooser.getrandbits(38) << 3 | pipe << 2 | chooser.getrandbits(2)
+        transaction = Transaction(entry, line, chooser.randrange(PORTS), chooser.getrandbits(5), OP_WRITE_BACK,
+                                  self.cycle, phase=PHASE_WB_DATA, way_valid=1, way=chooser.randrange(16))
+        command = {"valid": 1, "entry": entry, "alloc": 1, "line": line, "opcode": OP_WRITE_BACK,
+                   "src": transaction.src, "txn": transaction.txn, "phase": PHASE_WB_DATA, "way_valid": 1,
+                   "way": transaction.way}
+        transaction.answer_delay = chooser.randint(1, 12)
+        self.sent_due.append((self.cycle + chooser.randint(1, 6), entry))
+        self.counts["writebacks"] += 1
+        return transaction, command
+
     def new_request(self, pipe, entry):
+        if self.writeback_random.random() < 0.12:
+            return self.new_writeback(pipe, entry)
         line = self.random.choice(self.lines[pipe])
         chain = self.chains.get(line, [])
         # a tail that releases its line now cannot be chained onto, and the line is busy until then
@@ -166,6 +195,8 @@ class TrackerBench(CycleBench):
 
     def p3_outcome(self, transaction, kind):
         command = {"valid": 1, "entry": transaction.entry, "line": transaction.line, "opcode": transaction.opcode}
+        if kind == KIND_WB_INSTALL:
+            return self.install(transaction, command)
         if self.random.random() < 0.15:
             command.update(repost=1, repost_kind=kind, repost_wait=0, phase=transaction.phase)
             transaction.reenter_kind = kind
@@ -178,7 +209,23 @@ class TrackerBench(CycleBench):
             return command
         transaction.phase = PHASE_ACK
         command.update(phase=PHASE_ACK, way_valid=transaction.way_valid, way=transaction.way)
-        self.ack_due.append((self.cycle + self.random.randint(1, 12), transaction.entry))
+        transaction.answer_delay = self.random.randint(1, 12)
+        self.sent_due.append((self.cycle + self.writeback_random.randint(1, 6), transaction.entry))
+        return command
+
+    def install(self, transaction, command):
+        if self.writeback_random.random() < 0.2:
+            command.update(repost=1, repost_kind=KIND_WB_INSTALL, repost_wait=0, phase=PHASE_WB_DATA)
+            transaction.reenter_kind = KIND_WB_INSTALL
+            transaction.reenter_from = self.cycle + 1
+            self.counts["reposts"] += 1
+            return command
+        transaction.phase = PHASE_DRAIN
+        transaction.drained = self.cycle + DRAIN_FREE
+        del self.chains[transaction.line]
+        command.update(phase=PHASE_DRAIN, way_valid=1, way=transaction.way, release_line=1,
+                       subbank=(transaction.line >> 2) & 7)
+        self.counts["installs"] += 1
         return command
 
     def drive(self):
@@ -217,9 +264,25 @@ class TrackerBench(CycleBench):
         dut.srsp_trk_ack_entry_i.value = sum(entry << (6 * port) for port, entry in acks.items())
         self.acks = acks
 
-        # snoop completions and unlocks, one a cycle
+        # grants and WriteBackGo leaving, up to one a lane
+        self.sent = [item for item in sorted(self.sent_due) if item[0] <= self.cycle][:SENT_LANES]
+        lanes = self.writeback_random.sample(range(SENT_LANES), len(self.sent))
+        for item in self.sent:
+            self.sent_due.remove(item)
+        dut.egr_trk_sent_valid_i.value = sum(1 << lane for lane in lanes)
+        dut.egr_trk_sent_entry_i.value = sum(item[1] << (6 * lane) for item, lane in zip(self.sent, lanes))
+
+        # writeback data taken by the bank, one a cycle, and written into the slot a few cycles later
+        self.wb_taken = next((item for item in sorted(self.wb_due) if item[0] <= self.cycle), None)
+        if self.wb_taken:
+            self.wb_due.remove(self.wb_taken)
+            self.data_due.append((self.cycle + self.writeback_random.randint(2, 8), self.wb_taken[1]))
+        dut.srsp_trk_wb_valid_i.value = int(self.wb_taken is not None)
+        dut.srsp_trk_wb_entry_i.value = self.wb_taken[1] if self.wb_taken else 0
+
+        # snoop completions and unlocks, one a cycle, an unlock moved to its entry's release first
         self.done = None
-        for item in sorted(self.done_due):
+        for item in sorted(self.done_due, key=lambda item: (item not in self.unlocks_at_release, item)):
             due, entry, back_invalidate = item
             if due <= self.cycle:
                 self.done = item
@@ -266,7 +329,26 @@ class TrackerBench(CycleBench):
             if transaction is not None and transaction.allocated < self.cycle:
                 assert vlock[entry] == (not transaction.unlocked), (
                     f"cycle {self.cycle}: entry {entry} victim lock {vlock[entry]}")
-        assert not value(dut.trk_err_valid_o), f"cycle {self.cycle}: protocol error raised"
+        self.check_srsp_wait()
+
+    def check_srsp_wait(self):
+        """The requester's acknowledgment is awaited until one arrives, and its writeback data likewise."""
+        ack_wait = fields_of(value(self.dut.trk_srsp_ack_wait_o), PORTS, self.trackers)
+        wb_wait = fields_of(value(self.dut.trk_srsp_wb_wait_o), PORTS, self.trackers)
+        for entry in range(self.trackers):
+            transaction = self.live.get(entry)
+            ack_expected = wb_expected = 0
+            if transaction is not None and transaction.allocated < self.cycle:
+                answered = transaction.sent is not None
+                if transaction.phase == PHASE_ACK and answered and transaction.acked is None:
+                    ack_expected = 1 << transaction.src
+                if transaction.phase == PHASE_WB_DATA and answered and transaction.wb_taken is None:
+                    wb_expected = 1 << transaction.src
+            assert (ack_wait[entry], wb_wait[entry]) == (ack_expected, wb_expected), (
+                f"cycle {self.cycle}: entry {entry} awaits acknowledgment from {ack_wait[entry]:#04x} and data "
+                f"from {wb_wait[entry]:#04x}, model {ack_expected:#04x} and {wb_expected:#04x}")
+            if ack_expected:
+                self.counts["ack_waits"] += 1
 
     # what the tracker did this cycle
 
@@ -279,9 +361,10 @@ class TrackerBench(CycleBench):
             transaction.released = self.cycle + 1
             self.counts["acks"] += 1
             pending = [item for item in self.done_due if item[1] == entry and item[2]]
-            if pending and self.random.random() < 0.35:
+            if pending and self.random.random() < 0.7:
                 self.done_due.remove(pending[0])
                 self.done_due.append((transaction.released, entry, True))
+                self.unlocks_at_release.add((transaction.released, entry, True))
         release_next = bits(value(dut.trk_release_next_o), self.trackers)
         assert release_next == [int(entry in self.acks.values()) for entry in range(self.trackers)], (
             f"cycle {self.cycle}: release ahead {release_next} for acknowledgments to {sorted(self.acks.values())}")
@@ -300,10 +383,22 @@ class TrackerBench(CycleBench):
             else:
                 transaction.snoop["done"] = self.cycle
                 self.resume_ready(transaction)
+        for _, entry in self.sent:
+            transaction = self.live[entry]
+            transaction.sent = self.cycle
+            due = (self.cycle + transaction.answer_delay, entry)
+            (self.wb_due if transaction.opcode == OP_WRITE_BACK else self.ack_due).append(due)
+        if self.wb_taken is not None:
+            self.live[self.wb_taken[1]].wb_taken = self.cycle
+            self.counts["writeback_data"] += 1
         if self.data is not None:
             transaction = self.live[self.data[1]]
-            transaction.snoop["data_in"] = self.cycle
-            self.resume_ready(transaction)
+            if transaction.opcode == OP_WRITE_BACK:
+                transaction.reenter_kind = KIND_WB_INSTALL
+                transaction.reenter_from = self.cycle + 1
+            else:
+                transaction.snoop["data_in"] = self.cycle
+                self.resume_ready(transaction)
         if self.fill is not None:
             transaction = self.live[self.fill[1]]
             transaction.fill_error = self.fill[2]
@@ -354,7 +449,8 @@ class TrackerBench(CycleBench):
             # in the next cycle, its first in Unlock.
             if transaction.unlocked_at == transaction.released == self.cycle:
                 continue
-            if transaction.released is not None and transaction.released <= self.cycle and transaction.unlocked:
+            if transaction.drained == self.cycle or (
+                    transaction.released is not None and transaction.released <= self.cycle and transaction.unlocked):
                 del self.live[entry]
                 self.freed_at[entry] = self.cycle
                 self.counts["frees"] += 1
@@ -441,15 +537,6 @@ class TrackerBench(CycleBench):
     def busy(self):
         return f"entries {sorted(self.live)} still busy"
 
-    async def unknown_acknowledgment(self):
-        dut = self.dut
-        dut.srsp_trk_ack_valid_i.value = 1
-        dut.srsp_trk_ack_entry_i.value = self.trackers
-        await ReadOnly()
-        assert value(dut.trk_err_valid_o), f"acknowledgment to entry {self.trackers} not reported"
-        await FallingEdge(dut.clk_i)
-        dut.srsp_trk_ack_valid_i.value = 0
-
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def random_transactions(dut):
@@ -458,12 +545,12 @@ async def random_transactions(dut):
     await start(dut, IDLE)
     bench = TrackerBench(dut, trackers, cocotb.RANDOM_SEED)
     await bench.run(cycles=800, limit=4000)
-    await bench.unknown_acknowledgment()
 
     bench.check_counts("tracker", {
         "alloc": 100, "both_pipes": 5, "single_turns": 5, "chained": 20, "wakes": 20, "takeovers": 10,
         "wakes_after_error": 1, "fills": 40, "fill_errors": 3, "reads": 40, "resumes": 20, "resume_data_late": 3,
-        "reposts": 10, "unlock_after_ack": 1, "unlock_before_ack": 3, "unlock_with_release": 1})
+        "reposts": 10, "unlock_after_ack": 1, "unlock_before_ack": 3, "unlock_with_release": 1, "writebacks": 10,
+        "writeback_data": 10, "installs": 10, "ack_waits": 100})
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
@@ -474,7 +561,8 @@ async def reset_in_traffic_transactions(dut):
         "trk_alloc_valid_o": 0, "trk_free_count_o": 0, "trk_pipe_valid_o": 0, "trk_tail_o": 0, "trk_vlock_o": 0,
         "trk_hold_o": 0, "trk_release_o": 0, "trk_release_next_o": 0, "trk_prefetch_o": 0,
         "bank_mem_rd_valid_o": 0, "bank_io_ready_valid_o": 0, "trk_data_io_wr_valid_o": 0,
-        "trk_pipe_bypass_tail_valid_o": 0, "trk_free_event_o": 0, "trk_err_valid_o": 0, "trk_maint_busy_o": 0}
+        "trk_pipe_bypass_tail_valid_o": 0, "trk_free_event_o": 0, "trk_srsp_ack_wait_o": 0,
+        "trk_srsp_wb_wait_o": 0, "trk_maint_busy_o": 0}
     await start(dut, IDLE)
     bench = await reset_in_traffic(
         dut, IDLE, reset_state, lambda seed: TrackerBench(dut, trackers, seed), cocotb.RANDOM_SEED,

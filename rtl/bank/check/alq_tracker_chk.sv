@@ -2,6 +2,7 @@ module alq_tracker_chk
   import alq_pkg::*;
   import alq_bank_pkg::*;
 #(
+    parameter int unsigned Ports = NumPorts,
     parameter int unsigned Trackers = NumTrackers
 ) (
     input logic clk_i,
@@ -24,7 +25,19 @@ module alq_tracker_chk
     input bank_op_e [Trackers-1:0] opcode_q,
     input logic data_trk_commit_valid_i,
     input logic [EntryW-1:0] data_trk_commit_entry_i,
-    input logic [NumPipes-1:0][Trackers-1:0] bypass_hit
+    input logic [NumPipes-1:0][Trackers-1:0] bypass_hit,
+
+    // srsp events, each for an entry that waits for it
+    input logic [Ports-1:0] srsp_trk_ack_valid_i,
+    input logic [Ports-1:0][EntryW-1:0] srsp_trk_ack_entry_i,
+    input logic srsp_trk_wb_valid_i,
+    input logic [EntryW-1:0] srsp_trk_wb_entry_i,
+    input logic srsp_slot_valid,
+    input logic [EntryW-1:0] srsp_slot_entry,
+    input logic [Trackers-1:0] acked,
+    input logic [Trackers-1:0] wb_taken_q,
+    input logic [Trackers-1:0] sent,
+    input logic [Trackers-1:0][SrcW-1:0] src_q
 );
 
   logic armed;
@@ -132,6 +145,41 @@ module alq_tracker_chk
       Trackers
   )-1:0]] == OpIoWrite);
 
+  // the bank passes only the acknowledgment and writeback data that an entry waits for, once, and
+  // only after its grant or WriteBackGo has left
+  localparam int unsigned IndexW = $clog2(Trackers);
+
+  logic [Ports-1:0] ack_unawaited;
+  logic wb_unawaited;
+  logic srsp_data_unawaited;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      ack_unawaited[port] = srsp_trk_ack_valid_i[port]
+          && (32'(srsp_trk_ack_entry_i[port]) >= Trackers
+              || phase_q[srsp_trk_ack_entry_i[port][IndexW-1:0]] != PhaseAck
+              || acked[srsp_trk_ack_entry_i[port][IndexW-1:0]]
+              || !sent[srsp_trk_ack_entry_i[port][IndexW-1:0]]
+              || src_q[srsp_trk_ack_entry_i[port][IndexW-1:0]] != SrcW'(port));
+    end
+    wb_unawaited = srsp_trk_wb_valid_i && (32'(srsp_trk_wb_entry_i) >= Trackers
+        || phase_q[srsp_trk_wb_entry_i[IndexW-1:0]] != PhaseWbData
+        || opcode_q[srsp_trk_wb_entry_i[IndexW-1:0]] != OpWriteBack
+        || wb_taken_q[srsp_trk_wb_entry_i[IndexW-1:0]]
+        || !sent[srsp_trk_wb_entry_i[IndexW-1:0]]);
+    srsp_data_unawaited = srsp_slot_valid && (32'(srsp_slot_entry) >= Trackers
+        || !(phase_q[srsp_slot_entry[IndexW-1:0]] inside {PhaseSnoop, PhaseWbData}));
+  end
+
+  ack_of_awaited_grant :
+  assert property (@(posedge clk_i) disable iff (idle) ack_unawaited == '0);
+
+  writeback_data_of_awaited_writeback :
+  assert property (@(posedge clk_i) disable iff (idle) !wb_unawaited);
+
+  srsp_data_for_waiting_entry :
+  assert property (@(posedge clk_i) disable iff (idle) !srsp_data_unawaited);
+
   io_bypass_finds_one_write :
   assert property (@(posedge clk_i) disable iff (idle) $onehot0(
       bypass_hit[0]
@@ -142,6 +190,7 @@ module alq_tracker_chk
 endmodule
 
 bind alq_tracker alq_tracker_chk #(
+    .Ports   (Ports),
     .Trackers(Trackers)
 ) u_alq_tracker_chk (
     .clk_i                  (clk_i),
@@ -162,5 +211,15 @@ bind alq_tracker alq_tracker_chk #(
     .opcode_q               (opcode_q),
     .data_trk_commit_valid_i(data_trk_commit_valid_i),
     .data_trk_commit_entry_i(data_trk_commit_entry_i),
-    .bypass_hit             (bypass_hit)
+    .bypass_hit             (bypass_hit),
+    .srsp_trk_ack_valid_i   (srsp_trk_ack_valid_i),
+    .srsp_trk_ack_entry_i   (srsp_trk_ack_entry_i),
+    .srsp_trk_wb_valid_i    (srsp_trk_wb_valid_i),
+    .srsp_trk_wb_entry_i    (srsp_trk_wb_entry_i),
+    .srsp_slot_valid        (data_trk_event_valid_i[1]),
+    .srsp_slot_entry        (data_trk_event_i[1].entry),
+    .acked                  (acked),
+    .wb_taken_q             (wb_taken_q),
+    .sent                   (sent),
+    .src_q                  (src_q)
 );
