@@ -36,8 +36,12 @@ module alq_snoop_engine
     output logic trk_data_vb_release_valid_o,
     output logic [3:0] trk_data_vb_release_o,
 
-    output logic snp_sent_o,
-    output logic snp_err_valid_o
+    // ports that took a snoop and owe its answer, by record and by victim id
+    output port_vec_t [Trackers-1:0] snp_srsp_wait_o,
+    output logic [Trackers-1:0] snp_srsp_takes_data_o,
+    output port_vec_t [Victims-1:0] snp_srsp_victim_wait_o,
+
+    output logic snp_sent_o
 );
 
   localparam int unsigned IndexW = (Trackers > 1) ? $clog2(Trackers) : 1;
@@ -52,6 +56,7 @@ module alq_snoop_engine
   logic [Trackers-1:0][3:0] victim_q;
   snp_result_t [Trackers-1:0] result_q;
   logic [Victims-1:0][EntryW-1:0] victim_entry_q;
+  port_vec_t [Victims-1:0] victim_wait_q;
 
   // message in flight
   logic cur_valid_q;
@@ -76,7 +81,6 @@ module alq_snoop_engine
   logic [3:0] done_victim;
   port_vec_t sent;
   port_vec_t unsent_ports;
-  logic [Ports-1:0] record_known;
   logic [Ports-1:0][IndexW-1:0] record;
 
   // completion registers
@@ -86,15 +90,14 @@ module alq_snoop_engine
   logic vb_release_valid_q;
   logic [3:0] vb_release_q;
 
-  // response id to record
+  // Response id to record. The bank passes only answers that a record waits for, so a victim id
+  // always finds its map entry loaded.
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
       record[port] = srsp_snp_i[port].entry[IndexW-1:0];
-      record_known[port] = srsp_snp_i[port].entry < EntryW'(Trackers);
       if (32'(srsp_snp_i[port].entry) >= VictimIdBase
           && 32'(srsp_snp_i[port].entry) < VictimIdBase + Victims) begin
         record[port] = victim_entry_q[4'(srsp_snp_i[port].entry-EntryW'(VictimIdBase))][IndexW-1:0];
-        record_known[port] = 1'b1;
       end
     end
   end
@@ -131,7 +134,7 @@ module alq_snoop_engine
       dirty = 1'b0;
       keep = '0;
       for (int unsigned port = 0; port < Ports; port++) begin
-        if (srsp_snp_valid_i[port] && record_known[port] && record[port] == IndexW'(entry)) begin
+        if (srsp_snp_valid_i[port] && record[port] == IndexW'(entry)) begin
           answered[port] = 1'b1;
           data = data || srsp_snp_i[port].data;
           dirty = dirty || srsp_snp_i[port].dirty;
@@ -185,6 +188,14 @@ module alq_snoop_engine
     end
 
     assign send_request[entry] = busy_q[entry] && unsent_q[entry];
+
+    // A port owes an answer once its egress has taken the message, and a back-invalidation sent with
+    // a victim id is answered by that id only. One sent with the entry id goes to S holders alone,
+    // which answer without data.
+    assign snp_srsp_wait_o[entry] = (busy_q[entry] && !unsent_q[entry]
+        && !(back_invalidate_q[entry] && victim_valid_q[entry])) ?
+        (wait_q[entry] & (in_flight ? ~cur_send_q : '1)) : '0;
+    assign snp_srsp_takes_data_o[entry] = !back_invalidate_q[entry];
     assign snp_trk_result_o[entry] = result_q[entry];
     assign snp_trk_targets_o[entry] = targets_q[entry];
   end
@@ -197,6 +208,38 @@ module alq_snoop_engine
         victim_entry_q[pipe_snp_i[pipe].victim] <= pipe_snp_i[pipe].entry;
       end
     end
+  end
+
+  // ports that took a back-invalidation and owe its answer, by victim id
+  for (genvar victim = 0; victim < Victims; victim++) begin : g_victim
+    logic [NumPipes-1:0] load;
+    port_vec_t taken;
+    port_vec_t answered;
+
+    always_comb begin
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        load[pipe] = pipe_snp_valid_i[pipe] && pipe_snp_i[pipe].back_invalidate
+            && pipe_snp_i[pipe].victim_valid && pipe_snp_i[pipe].victim == 4'(victim);
+      end
+      taken = (cur_id_q == EntryW'(VictimIdBase + victim)) ? sent : '0;
+      answered = '0;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        answered[port] = srsp_snp_valid_i[port]
+            && srsp_snp_i[port].entry == EntryW'(VictimIdBase + victim);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        victim_wait_q[victim] <= '0;
+      end else if (load != '0) begin
+        victim_wait_q[victim] <= '0;
+      end else begin
+        victim_wait_q[victim] <= (victim_wait_q[victim] & ~answered) | taken;
+      end
+    end
+
+    assign snp_srsp_victim_wait_o[victim] = victim_wait_q[victim];
   end
 
   // next message
@@ -323,16 +366,5 @@ module alq_snoop_engine
   assign snp_trk_done_back_invalidate_o = done_valid_q && done_back_invalidate_q;
   assign trk_data_vb_release_valid_o = vb_release_valid_q;
   assign trk_data_vb_release_o = vb_release_q;
-
-  // a response for a record that does not wait on that port is dropped
-  always_comb begin
-    snp_err_valid_o = 1'b0;
-    for (int unsigned port = 0; port < Ports; port++) begin
-      if (srsp_snp_valid_i[port] && (!record_known[port]
-          || !busy_q[record[port]] || !wait_q[record[port]][port])) begin
-        snp_err_valid_o = 1'b1;
-      end
-    end
-  end
 
 endmodule

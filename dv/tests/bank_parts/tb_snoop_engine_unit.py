@@ -1,10 +1,9 @@
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
 
 from part_bench import VICTIM_ID_BASE, CycleBench, check_width, fields_of, known_fields, pack_layout_array
-from part_bench import parameter, reset_in_traffic, start, value
+from part_bench import bits, parameter, reset_in_traffic, start, value
 from tb.bank_pkg import Layout
 
 PIPES = 2
@@ -58,7 +57,8 @@ class SnoopBench(CycleBench):
     def __init__(self, dut, trackers, victims, bank, seed):
         super().__init__(dut, seed, [
             "loads", "both_pipes", "back_invalidations", "victim_ids", "messages", "partial_takes",
-            "back_to_back", "early_answers", "data_answers", "completions", "releases"])
+            "back_to_back", "early_answers", "data_answers", "completions", "releases", "victim_waits",
+            "owed_before_all_took"])
         self.trackers = trackers
         self.victims = victims
         self.bank = bank
@@ -127,8 +127,9 @@ class SnoopBench(CycleBench):
             if due <= self.cycle and port not in self.answering:
                 self.responses_due.remove(item)
                 record = self.records[entry]
-                answer = {"entry": record.snoop_id, "data": int(self.random.random() < 0.3),
-                          "keep_shared": self.random.getrandbits(1)}
+                # a back-invalidation sent with the entry id reaches S holders, which answer without data
+                data = int(self.random.random() < 0.3) and not (record.back_invalidate and record.victim is None)
+                answer = {"entry": record.snoop_id, "data": int(data), "keep_shared": self.random.getrandbits(1)}
                 answer["dirty"] = answer["data"] & self.random.getrandbits(1)
                 answers[port] = answer
                 self.answering[port] = (record, answer)
@@ -137,7 +138,7 @@ class SnoopBench(CycleBench):
 
     def observe(self):
         dut = self.dut
-        assert not value(dut.snp_err_valid_o), f"cycle {self.cycle}: protocol error raised"
+        self.check_waits()
         sent = self.last_message_end is not None and self.last_message_end == self.cycle - 1
         assert value(dut.snp_sent_o) == sent, f"cycle {self.cycle}: sent event {value(dut.snp_sent_o)}, model {sent}"
         self.check_completion()
@@ -168,6 +169,30 @@ class SnoopBench(CycleBench):
                 record.complete_since = min(record.complete_since, self.cycle)
                 assert self.cycle - record.complete_since <= self.trackers + 2, (
                     f"cycle {self.cycle}: entry {entry} answered since {record.complete_since} and not completed")
+
+    def check_waits(self):
+        """Ports that took a snoop and owe its answer, by record, or by victim id for a back-invalidation
+        with a victim entry, and the records that may be answered with data."""
+        by_record = fields_of(value(self.dut.snp_srsp_wait_o), PORTS, self.trackers)
+        by_victim = fields_of(value(self.dut.snp_srsp_victim_wait_o), PORTS, self.victims)
+        takes_data = bits(value(self.dut.snp_srsp_takes_data_o), self.trackers)
+        record_expected = [0] * self.trackers
+        victim_expected = [0] * self.victims
+        for entry, record in self.records.items():
+            owed = record.taken & ~record.answered
+            if record.victim is None:
+                record_expected[entry] = owed
+            else:
+                victim_expected[record.victim] = owed
+                self.counts["victim_waits"] += owed != 0
+            assert takes_data[entry] == (not record.back_invalidate), (
+                f"cycle {self.cycle}: entry {entry} takes data {takes_data[entry]}, back-invalidation "
+                f"{record.back_invalidate}")
+            self.counts["owed_before_all_took"] += owed != 0 and record.taken != record.targets
+        assert by_record == record_expected, (
+            f"cycle {self.cycle}: ports owing by record {by_record}, model {record_expected}")
+        assert by_victim == victim_expected, (
+            f"cycle {self.cycle}: ports owing by victim id {by_victim}, model {victim_expected}")
 
     def check_message(self):
         dut = self.dut
@@ -263,15 +288,6 @@ class SnoopBench(CycleBench):
     def busy(self):
         return f"entries {sorted(self.records)} not completed"
 
-    async def stray_response(self):
-        dut = self.dut
-        dut.srsp_snp_valid_i.value = 1
-        dut.srsp_snp_i.value = RESPONSE.pack({"entry": 0})
-        await ReadOnly()
-        assert value(dut.snp_err_valid_o), "a response to an idle record was not reported"
-        await FallingEdge(dut.clk_i)
-        dut.srsp_snp_valid_i.value = 0
-
 
 def build_parameters(dut):
     trackers = parameter("Trackers", 48)
@@ -285,10 +301,10 @@ async def random_snoops(dut):
     await start(dut, IDLE)
     bench = SnoopBench(dut, trackers, victims, bank, cocotb.RANDOM_SEED)
     await bench.run(cycles=800, limit=4000)
-    await bench.stray_response()
     bench.check_counts("snoop engine", {
         "loads": 150, "both_pipes": 5, "back_invalidations": 40, "victim_ids": 20, "messages": 150,
-        "partial_takes": 50, "back_to_back": 20, "early_answers": 30, "data_answers": 30, "releases": 20})
+        "partial_takes": 50, "back_to_back": 20, "early_answers": 30, "data_answers": 30, "releases": 20,
+        "victim_waits": 100, "owed_before_all_took": 20})
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
@@ -296,7 +312,8 @@ async def reset_in_traffic_snoops(dut):
     trackers, victims, bank = build_parameters(dut)
     reset_state = {
         "bank_egr_snp_valid_o": 0, "snp_trk_done_valid_o": 0, "snp_trk_done_back_invalidate_o": 0,
-        "snp_trk_result_o": 0, "trk_data_vb_release_valid_o": 0, "snp_sent_o": 0, "snp_err_valid_o": 0}
+        "snp_trk_result_o": 0, "trk_data_vb_release_valid_o": 0, "snp_sent_o": 0, "snp_srsp_wait_o": 0,
+        "snp_srsp_victim_wait_o": 0}
     await start(dut, IDLE)
     bench = await reset_in_traffic(
         dut, IDLE, reset_state, lambda seed: SnoopBench(dut, trackers, victims, bank, seed), cocotb.RANDOM_SEED,

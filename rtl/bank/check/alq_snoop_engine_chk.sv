@@ -3,7 +3,8 @@ module alq_snoop_engine_chk
   import alq_bank_pkg::*;
 #(
     parameter int unsigned Ports = NumPorts,
-    parameter int unsigned Trackers = NumTrackers
+    parameter int unsigned Trackers = NumTrackers,
+    parameter int unsigned Victims = NumVictims
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,7 +19,16 @@ module alq_snoop_engine_chk
     input logic cur_valid_q,
     input logic [$clog2(Trackers)-1:0] cur_q,
     input logic snp_trk_done_valid_o,
-    input logic [EntryW-1:0] snp_trk_done_entry_o
+    input logic [EntryW-1:0] snp_trk_done_entry_o,
+
+    // answers and the victim id map
+    input logic [Ports-1:0] srsp_snp_valid_i,
+    input srsp_event_t [Ports-1:0] srsp_snp_i,
+    input logic [Trackers-1:0] back_invalidate_q,
+    input logic [Trackers-1:0] victim_valid_q,
+    input logic [Trackers-1:0][3:0] victim_q,
+    input logic [Victims-1:0][EntryW-1:0] victim_entry_q,
+    input port_vec_t [Victims-1:0] victim_wait_q
 );
 
   logic armed;
@@ -135,11 +145,62 @@ module alq_snoop_engine_chk
         busy_past[entry] && !busy_q[entry] |-> taken_q[entry] == targets_q[entry]);
   end
 
+  // The bank passes only answers owed by a port that took the snoop, a back-invalidation with a
+  // victim entry being answered by its victim id and one without by SnpAck alone, and the ports
+  // owing by victim id are those of its record.
+  localparam int unsigned IndexW = $clog2(Trackers);
+  localparam int unsigned VictimW = (Victims > 1) ? $clog2(Victims) : 1;
+
+  logic [Trackers-1:0] by_victim;
+  logic [Ports-1:0] answer_unowed;
+  logic [Victims-1:0] victim_wait_apart;
+
+  assign by_victim = busy_q & back_invalidate_q & victim_valid_q;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      logic [EntryW-1:0] id;
+      id = srsp_snp_i[port].entry;
+      answer_unowed[port] = 1'b0;
+      if (srsp_snp_valid_i[port]) begin
+        if (32'(id) < Trackers) begin
+          answer_unowed[port] = !busy_q[id[IndexW-1:0]] || by_victim[id[IndexW-1:0]]
+              || !wait_q[id[IndexW-1:0]][port] || !taken_q[id[IndexW-1:0]][port]
+              || (srsp_snp_i[port].data && back_invalidate_q[id[IndexW-1:0]]);
+        end else if (32'(id) >= VictimIdBase && 32'(id) < VictimIdBase + Victims) begin
+          answer_unowed[port] = !victim_wait_q[VictimW'(32'(id)-VictimIdBase)][port];
+        end else begin
+          answer_unowed[port] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned victim = 0; victim < Victims; victim++) begin
+      logic [IndexW-1:0] owner;
+      owner = victim_entry_q[victim][IndexW-1:0];
+      victim_wait_apart[victim] = victim_wait_q[victim] != '0 && (32'(victim_entry_q[victim]) >= Trackers
+          || !by_victim[owner] || 32'(victim_q[owner]) != victim
+          || victim_wait_q[victim] != (wait_q[owner] & taken_q[owner]));
+    end
+    for (int unsigned entry = 0; entry < Trackers; entry++) begin
+      if (by_victim[entry] && (32'(victim_q[entry]) >= Victims
+          || victim_wait_q[victim_q[entry][VictimW-1:0]] != (wait_q[entry] & taken_q[entry]))) begin
+        victim_wait_apart[0] = 1'b1;
+      end
+    end
+  end
+
+  answer_owed_by_port :
+  assert property (@(posedge clk_i) disable iff (idle) answer_unowed == '0);
+
+  victim_wait_follows_record :
+  assert property (@(posedge clk_i) disable iff (idle) victim_wait_apart == '0);
+
 endmodule
 
 bind alq_snoop_engine alq_snoop_engine_chk #(
     .Ports   (Ports),
-    .Trackers(Trackers)
+    .Trackers(Trackers),
+    .Victims (Victims)
 ) u_alq_snoop_engine_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -154,5 +215,12 @@ bind alq_snoop_engine alq_snoop_engine_chk #(
     .cur_valid_q         (cur_valid_q),
     .cur_q               (cur_q),
     .snp_trk_done_valid_o(snp_trk_done_valid_o),
-    .snp_trk_done_entry_o(snp_trk_done_entry_o)
+    .snp_trk_done_entry_o(snp_trk_done_entry_o),
+    .srsp_snp_valid_i    (srsp_snp_valid_i),
+    .srsp_snp_i          (srsp_snp_i),
+    .back_invalidate_q   (back_invalidate_q),
+    .victim_valid_q      (victim_valid_q),
+    .victim_q            (victim_q),
+    .victim_entry_q      (victim_entry_q),
+    .victim_wait_q       (victim_wait_q)
 );
