@@ -143,7 +143,6 @@ module alq_bank
   logic [NumPipes-1:0][EntryW-1:0] trk_alloc_entry;
   logic [FreeCountW-1:0] trk_free_count;
   logic trk_free_event;
-  logic trk_err_valid;
 
   // snoops and srsp
   logic [NumPipes-1:0] pipe_snp_valid;
@@ -156,15 +155,25 @@ module alq_bank
   logic trk_data_vb_release_valid;
   logic [3:0] trk_data_vb_release;
   logic snp_sent;
-  logic snp_err_valid;
   logic srsp_data_valid;
   srsp_msg_t srsp_data;
   logic data_srsp_ready;
   logic [Ports-1:0] srsp_trk_ack_valid;
   logic [Ports-1:0][EntryW-1:0] srsp_trk_ack_entry;
+  logic srsp_trk_wb_valid;
+  logic [EntryW-1:0] srsp_trk_wb_entry;
   logic [Ports-1:0] srsp_snp_valid;
   srsp_event_t [Ports-1:0] srsp_snp;
+  port_vec_t [Trackers-1:0] trk_srsp_ack_wait;
+  port_vec_t [Trackers-1:0] trk_srsp_wb_wait;
+  port_vec_t [Trackers-1:0] snp_srsp_wait;
+  logic [Trackers-1:0] snp_srsp_takes_data;
+  port_vec_t [Victims-1:0] snp_srsp_victim_wait;
+  logic [2*NumPipes-1:0] egr_trk_sent_valid_q;
+  logic [2*NumPipes-1:0][EntryW-1:0] egr_trk_sent_entry_q;
   logic srsp_err_valid;
+  logic [PortW-1:0] srsp_err_port;
+  logic err_srsp_take;
 
   // data path
   logic [NumPipes-1:0] pipe_data_cmd_valid;
@@ -501,6 +510,10 @@ module alq_bank
       .trk_free_count_o              (trk_free_count),
       .srsp_trk_ack_valid_i          (srsp_trk_ack_valid),
       .srsp_trk_ack_entry_i          (srsp_trk_ack_entry),
+      .srsp_trk_wb_valid_i           (srsp_trk_wb_valid),
+      .srsp_trk_wb_entry_i           (srsp_trk_wb_entry),
+      .egr_trk_sent_valid_i          (egr_trk_sent_valid_q),
+      .egr_trk_sent_entry_i          (egr_trk_sent_entry_q),
       .snp_trk_done_valid_i          (snp_trk_done_valid),
       .snp_trk_done_entry_i          (snp_trk_done_entry),
       .snp_trk_done_back_invalidate_i(snp_trk_done_back_invalidate),
@@ -525,8 +538,9 @@ module alq_bank
       .data_trk_io_accept_entry_i    (data_trk_io_accept_entry),
       .trk_pipe_bypass_tail_valid_o  (trk_pipe_bypass_tail_valid),
       .trk_pipe_bypass_tail_o        (trk_pipe_bypass_tail),
+      .trk_srsp_ack_wait_o           (trk_srsp_ack_wait),
+      .trk_srsp_wb_wait_o            (trk_srsp_wb_wait),
       .trk_free_event_o              (trk_free_event),
-      .trk_err_valid_o               (trk_err_valid),
       .trk_maint_busy_o              (trk_maint_busy)
   );
 
@@ -554,27 +568,67 @@ module alq_bank
       .snp_trk_targets_o             (snp_trk_targets),
       .trk_data_vb_release_valid_o   (trk_data_vb_release_valid),
       .trk_data_vb_release_o         (trk_data_vb_release),
-      .snp_sent_o                    (snp_sent),
-      .snp_err_valid_o               (snp_err_valid)
+      .snp_srsp_wait_o               (snp_srsp_wait),
+      .snp_srsp_takes_data_o         (snp_srsp_takes_data),
+      .snp_srsp_victim_wait_o        (snp_srsp_victim_wait),
+      .snp_sent_o                    (snp_sent)
   );
 
+  // grants and WriteBackGo as the egresses take them, the last beat of a grant on dat, so that an
+  // answer is awaited only once the L1 can have it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      egr_trk_sent_valid_q <= '0;
+    end else begin
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        egr_trk_sent_valid_q[pipe] <= bank_egr_rsp_valid_o[pipe] && egr_bank_rsp_ready_i[pipe]
+            && bank_egr_rsp_o[pipe].msg.opcode inside {RspGrantMNoData, RspWriteBackGo};
+        egr_trk_sent_valid_q[NumPipes+pipe] <= bank_egr_dat_valid_o[pipe]
+            && egr_bank_dat_ready_i[pipe] && !bank_egr_dat_o[pipe].to_io
+            && bank_egr_dat_o[pipe].msg.beat;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      if (bank_egr_rsp_valid_o[pipe] && egr_bank_rsp_ready_i[pipe]) begin
+        egr_trk_sent_entry_q[pipe] <= bank_egr_rsp_o[pipe].msg.id[EntryW-1:0];
+      end
+      if (bank_egr_dat_valid_o[pipe] && egr_bank_dat_ready_i[pipe]) begin
+        egr_trk_sent_entry_q[NumPipes+pipe] <= bank_egr_dat_o[pipe].msg.id[EntryW-1:0];
+      end
+    end
+  end
+
   alq_bank_srsp #(
-      .Ports (Ports),
-      .BankId(BankId)
+      .Ports   (Ports),
+      .Trackers(Trackers),
+      .Victims (Victims),
+      .BankId  (BankId)
   ) u_srsp (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .ing_bank_srsp_valid_i(ing_bank_srsp_valid_i),
-      .ing_bank_srsp_i      (ing_bank_srsp_i),
-      .bank_ing_srsp_ready_o(bank_ing_srsp_ready_o),
-      .srsp_data_valid_o    (srsp_data_valid),
-      .srsp_data_o          (srsp_data),
-      .data_srsp_ready_i    (data_srsp_ready),
-      .srsp_trk_ack_valid_o (srsp_trk_ack_valid),
-      .srsp_trk_ack_entry_o (srsp_trk_ack_entry),
-      .srsp_snp_valid_o     (srsp_snp_valid),
-      .srsp_snp_o           (srsp_snp),
-      .srsp_err_valid_o     (srsp_err_valid)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .ing_bank_srsp_valid_i (ing_bank_srsp_valid_i),
+      .ing_bank_srsp_i       (ing_bank_srsp_i),
+      .bank_ing_srsp_ready_o (bank_ing_srsp_ready_o),
+      .trk_srsp_ack_wait_i   (trk_srsp_ack_wait),
+      .trk_srsp_wb_wait_i    (trk_srsp_wb_wait),
+      .snp_srsp_wait_i       (snp_srsp_wait),
+      .snp_srsp_takes_data_i (snp_srsp_takes_data),
+      .snp_srsp_victim_wait_i(snp_srsp_victim_wait),
+      .srsp_data_valid_o     (srsp_data_valid),
+      .srsp_data_o           (srsp_data),
+      .data_srsp_ready_i     (data_srsp_ready),
+      .srsp_trk_ack_valid_o  (srsp_trk_ack_valid),
+      .srsp_trk_ack_entry_o  (srsp_trk_ack_entry),
+      .srsp_trk_wb_valid_o   (srsp_trk_wb_valid),
+      .srsp_trk_wb_entry_o   (srsp_trk_wb_entry),
+      .srsp_snp_valid_o      (srsp_snp_valid),
+      .srsp_snp_o            (srsp_snp),
+      .srsp_err_valid_o      (srsp_err_valid),
+      .srsp_err_port_o       (srsp_err_port),
+      .err_srsp_take_i       (err_srsp_take)
   );
 
   alq_bank_data #(
@@ -709,13 +763,15 @@ module alq_bank
     end
   end
 
-  // error report, the data path first and one control error held behind it
+  // error report: the data path first, then one lookup pipe error held behind it, then the
+  // dropped srsp messages, which queue by port
   logic control_error;
   logic control_pending_q;
   err_report_t control_report;
   err_report_t control_report_q;
+  err_report_t srsp_report;
 
-  assign control_error = pipe_err_valid != '0 || trk_err_valid || snp_err_valid || srsp_err_valid;
+  assign control_error = pipe_err_valid != '0;
 
   always_comb begin
     control_report = '0;
@@ -740,8 +796,17 @@ module alq_bank
     end
   end
 
-  assign bank_ctrl_err_valid_o = data_ctrl_err_valid || control_pending_q;
-  assign bank_ctrl_err_o = data_ctrl_err_valid ? data_ctrl_err : control_report_q;
+  // an srsp message has no line, so its report carries line zero and the port in the word field
+  always_comb begin
+    srsp_report = '0;
+    srsp_report.kind = ErrProtocol;
+    srsp_report.word = srsp_err_port;
+  end
+
+  assign err_srsp_take = srsp_err_valid && !data_ctrl_err_valid && !control_pending_q;
+  assign bank_ctrl_err_valid_o = data_ctrl_err_valid || control_pending_q || srsp_err_valid;
+  assign bank_ctrl_err_o = data_ctrl_err_valid ? data_ctrl_err
+      : control_pending_q ? control_report_q : srsp_report;
 
   logic unused;
   assign unused = ^{rsp_queue_ready};
