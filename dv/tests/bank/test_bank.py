@@ -212,6 +212,20 @@ def test_bank_tracker(case, size, monkeypatch):
     bank_sim("tb_bank_tracker", size, case, 8, monkeypatch)
 
 
+# srsp messages that nothing waits for, at the directed size, and the idle ids also at full size
+SRSP = ["srsp_idle_ids", "srsp_stray_data", "srsp_duplicates", "srsp_between_beats", "srsp_races"]
+
+
+@pytest.mark.parametrize("case", marked(SRSP))
+def test_bank_srsp(case, monkeypatch):
+    bank_sim("tb_bank_srsp", "small4", case, 5, monkeypatch)
+
+
+@pytest.mark.parametrize("case", marked(["srsp_idle_ids"]))
+def test_bank_srsp_full(case, monkeypatch):
+    bank_sim("tb_bank_srsp", "full", case, 6, monkeypatch)
+
+
 # refused atomics raced by a command on the line or by an atomic on another line of the pipe
 ATOMIC_RACES = [
     "atomic_refused_meets_read",
