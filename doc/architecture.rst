@@ -83,7 +83,9 @@ Units
      - one snoop record per tracker entry, multicast, response collection
    * - Snoop response unit (``alq_bank_srsp``)
      - 4
-     - splits srsp flits into acknowledgments, snoop responses and data
+     - takes the srsp flits that a transaction waits for and splits them
+       into acknowledgments, snoop responses and data, drops and reports
+       the others
    * - Data path (``alq_bank_data``)
      - 4
      - eight sub-banks with SECDED, ECC stage and response lane per pipe,
@@ -393,9 +395,9 @@ are modules of their own.
    * - Acknowledgment
      - ``SrspCompAck`` to an entry in Ack releases the line in the cycle
        after it reaches the tracker. The entry is
-       freed at once, or moves to Unlock while its victim lock is held. An
-       acknowledgment to an entry in another phase, or to an entry number
-       of 48 or more, is a protocol error.
+       freed at once, or moves to Unlock while its victim lock is held. Only
+       an acknowledgment that the entry waits for reaches the tracker (see
+       srsp messages).
    * - Victim lock
      - A miss whose victim has holders locks the victim line until the
        snoop engine completes the back-invalidation. An entry in Unlock is
@@ -510,8 +512,8 @@ egress has not yet taken it. It is free once the last of them takes the
 message, and the next message is loaded in that cycle, so a snoop leaves
 from the second cycle after its P3 and a bank can send one snoop a cycle. Each
 response clears its port's bit and merges data, dirty and keep-shared into
-the record. A response counts on its last flit, and a response to a record
-that does not wait for that port is a protocol error.
+the record. A response counts on its last flit. Only a response that the
+record waits for reaches the engine (see srsp messages).
 
 One completed record a cycle is handed to the tracker, from a register in the
 cycle after the record is freed. A record completes only once its message has
@@ -525,6 +527,73 @@ slot when the snoop returned dirty data, and read from the array otherwise.
 A back-invalidation uses the snoop id of its victim entry (48 plus the entry
 number) when it has one, so its data goes to that victim entry. Its
 completion releases the victim lock and the victim entry.
+
+srsp messages
+~~~~~~~~~~~~~
+
+``alq_bank_srsp`` takes an srsp message only when its id names a transaction
+that waits for that very message from the sending port. Every other message
+is dropped and reported as a protocol error. The decision is made in the
+cycle in which the flit is taken from the ingress head, from per-entry port
+vectors that the tracker and the snoop engine drive from their flops, so a
+message sees the state left by the previous cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Message
+     - Taken when
+   * - ``SrspCompAck``
+     - The entry is in Ack for a grant to this port, the grant has left the
+       bank, and no acknowledgment has yet been taken for it.
+   * - ``SrspWbData``
+     - The entry is in WbData for a WriteBack of this port,
+       ``RspWriteBackGo`` has left the bank, and no first beat has yet been
+       taken for it.
+   * - ``SrspSnpAck``
+     - This port's egress has taken the snoop of the record named by the
+       entry id, or of the back-invalidation named by the victim id, and the
+       port has not yet answered it.
+   * - ``SrspSnpData``
+     - As ``SrspSnpAck``, except that a back-invalidation sent with the
+       entry id takes no data, because it goes to S holders only.
+
+A grant has left in the cycle after the egress takes its rsp message or its
+last dat beat, and ``RspWriteBackGo`` in the cycle after its rsp message is
+taken. The bank registers these takes for the tracker, which keeps a sent
+flag per entry, cleared when the entry is allocated. A back-invalidation with
+a victim entry is answered by its victim id alone. The snoop engine keeps the
+ports that owe that answer by victim id beside the record, so the victim id
+map is read only for an answer that has been taken.
+
+The first beat of a data message is judged, and its second beat takes the
+same decision without a second report. While a taken first beat waits for
+its second beat, every other data flit of the port, and a ``SrspSnpAck`` for
+the same snoop, is dropped. Other flits in between are judged on their own.
+A dropped first beat gives way to the port's next first beat, so that one
+stray flit cannot block the port.
+
+A taken message reaches the tracker or the snoop engine from a register one
+cycle later, and their flops change at the end of that cycle. A port's flit
+is therefore also compared with the message of the same kind that the port
+gave in the previous cycle, and a repeat of it is dropped. From then on the
+owner's flops close the expectation. Once the answer that a message replies
+to could have reached the L1, a repeat with the same id cannot be told from
+the real message. A repeat that arrives before the real one is taken in its
+place.
+
+A dropped data flit still waits for the round-robin data pick and for room in
+the snoop data queue, so the ready toward the ingress and the credit return
+are those of a taken flit. It is not written into the queue, and so reaches
+no tracker slot and no victim entry.
+
+Each dropped message adds one to a four-bit count of its port. The counts
+are sent round robin, one report a cycle, as protocol errors (kind 4) with
+line zero and the port in the word field. The bank's report output gives
+the data path's reports first, then a held lookup pipe report, then these.
+A count at 15 loses further reports of its port, so the protocol-error count
+can then read low.
 
 Data path
 ---------
@@ -1502,8 +1571,8 @@ smaller, because synthesis also removes bits that never change.
      - 432
    * - Entry flags
      - entry state
-     - 48 by 18 bits, and 2
-     - 866
+     - 48 by 20 bits, and 2
+     - 962
    * - Drain count, drain timer and sub-bank
      - entry state
      - 48 by 10 bits
@@ -1519,7 +1588,7 @@ smaller, because synthesis also removes bits that never change.
    * - Total, counted
      -
      -
-     - 7,369
+     - 7,465
    * - **Port ingress, one port**
      -
      -

@@ -14,7 +14,9 @@ the review of the bank intake FIFOs and the ingress head registers, and
 finding D11 from the review of the registered memory read, snoop and
 maintenance response outputs of the bank. Finding D12 comes from the review
 of the fix of S4, and D13 from the review of the queue at the bank's
-maintenance port, which found no fault. The model runs named here are those of
+maintenance port, which found no fault. Findings D14 to D19 come from the
+review of the check that takes an srsp message only when its transaction
+waits for it. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -439,3 +441,67 @@ and must fail with the counterexample whose length is given there.
        ``walk_fills_every_lane``, ``dv/tests/top`` ``flush_under_traffic``,
        ``line_operation_meets_load``, ``clean_operations_random_traffic`` and
        ``flush_time_full_cache`` (clean flush one operation a cycle per lane)
+   * - D14
+     - Port 2 sends the first beat of its WbData, the same first beat again,
+       and then the second beat. The repeat replaced the kept decision of the
+       first beat, so the second beat was dropped, the slot held one beat and
+       the entry waited in WbData for good. A repeated first beat of SnpData
+       was taken twice, and a flit between the two beats ended the message.
+     - high
+     - A taken first beat stays open until its own second beat, which takes
+       its decision. Meanwhile every other data flit of the port, and a
+       SnpAck for the same snoop, is dropped, and other flits are judged on
+       their own. A dropped first beat gives way to the port's next first
+       beat.
+     - ``dv/tests/bank`` ``srsp_between_beats`` and ``srsp_duplicates``
+   * - D15
+     - The clean victim of a miss is shared by ports 1 and 4 and takes no
+       victim entry, so its SnpInv carries the miss entry's id. A SnpData
+       from port 4 with that id was taken into the fill slot, whose first
+       data written stays, and the requester was granted line B as line A.
+     - medium
+     - A back-invalidation sent with the entry id goes to S holders only and
+       takes SnpAck alone. The snoop engine shows which records take data.
+     - ``dv/tests/bank`` ``srsp_stray_data``, snoop engine unit test and
+       checker assertion ``answer_owed_by_port``
+   * - D16
+     - Entry 7 is freed after port 0's CompAck and taken again by port 0's
+       next hit, whose grant is still in the lane. A repeat of the old
+       CompAck was taken as the new one, the line was released, and a SnpFwd
+       could reach port 0 ahead of the grant, leaving two ports with a
+       writable copy.
+     - medium
+     - A grant or WriteBackGo is awaited only from the cycle after the
+       egress takes its rsp message or last dat beat, and a snoop answer only
+       after that port's egress has taken the snoop. Once the answer could
+       have reached the L1, a repeat cannot be told from the real message,
+       and the architecture states this limit.
+     - ``dv/tests/bank`` ``srsp_races`` (CompAck every cycle across the grant,
+       entry held in Ack until its last beat has left), tracker and snoop
+       engine unit tests, tracker checker assertions
+       ``ack_of_awaited_grant`` and ``writeback_data_of_awaited_writeback``
+   * - D17
+     - A CompAck sent with beat 1 would be dropped by a beat check meant for
+       two-flit messages, leaving its entry in Ack.
+     - low
+     - The beat is checked on SnpData and WbData only.
+     - ``dv/tests/bank`` ``srsp_races``
+   * - D18
+     - The interface specification's limit of 15 waiting protocol-error
+       reports per port and its Errors row no longer describe where srsp
+       reports wait, and the architecture still placed these errors in the
+       tracker and the snoop engine.
+     - low
+     - The architecture describes the count of 15 per port in each bank,
+       and the srsp check that replaces the errors of the tracker and the
+       snoop engine.
+     - none, a document change
+   * - D19
+     - The new port vectors between the tracker, the snoop engine and the
+       srsp unit have no rows in the budget table, which would stop the
+       tracker and snoop engine runs.
+     - low
+     - None needed. Ports inside the bank have no rows, a bank part
+       synthesized alone keeps a quarter of the cycle outside each port, and
+       the whole-bank run times the paths between the parts.
+     - ``make synth`` of the tracker, the snoop engine and the whole bank
