@@ -195,7 +195,7 @@ module alq_snoop_engine
     assign snp_srsp_wait_o[entry] = (busy_q[entry] && !unsent_q[entry]
         && !(back_invalidate_q[entry] && victim_valid_q[entry])) ?
         (wait_q[entry] & (in_flight ? ~cur_send_q : '1)) : '0;
-    assign snp_srsp_takes_data_o[entry] = !back_invalidate_q[entry];
+    assign snp_srsp_takes_data_o[entry] = busy_q[entry] && !back_invalidate_q[entry];
     assign snp_trk_result_o[entry] = result_q[entry];
     assign snp_trk_targets_o[entry] = targets_q[entry];
   end

@@ -185,10 +185,13 @@ class SnoopBench(CycleBench):
             else:
                 victim_expected[record.victim] = owed
                 self.counts["victim_waits"] += owed != 0
-            assert takes_data[entry] == (not record.back_invalidate), (
-                f"cycle {self.cycle}: entry {entry} takes data {takes_data[entry]}, back-invalidation "
-                f"{record.back_invalidate}")
+            if not record.complete():
+                assert takes_data[entry] == (not record.back_invalidate), (
+                    f"cycle {self.cycle}: entry {entry} takes data {takes_data[entry]}, back-invalidation "
+                    f"{record.back_invalidate}")
             self.counts["owed_before_all_took"] += owed != 0 and record.taken != record.targets
+        idle = [entry for entry in range(self.trackers) if entry not in self.records and takes_data[entry]]
+        assert not idle, f"cycle {self.cycle}: idle records {idle} take data"
         assert by_record == record_expected, (
             f"cycle {self.cycle}: ports owing by record {by_record}, model {record_expected}")
         assert by_victim == victim_expected, (
@@ -313,7 +316,7 @@ async def reset_in_traffic_snoops(dut):
     reset_state = {
         "bank_egr_snp_valid_o": 0, "snp_trk_done_valid_o": 0, "snp_trk_done_back_invalidate_o": 0,
         "snp_trk_result_o": 0, "trk_data_vb_release_valid_o": 0, "snp_sent_o": 0, "snp_srsp_wait_o": 0,
-        "snp_srsp_victim_wait_o": 0}
+        "snp_srsp_takes_data_o": 0, "snp_srsp_victim_wait_o": 0}
     await start(dut, IDLE)
     bench = await reset_in_traffic(
         dut, IDLE, reset_state, lambda seed: SnoopBench(dut, trackers, victims, bank, seed), cocotb.RANDOM_SEED,
