@@ -57,6 +57,8 @@ module alq_snoop_engine
   snp_result_t [Trackers-1:0] result_q;
   logic [Victims-1:0][EntryW-1:0] victim_entry_q;
   port_vec_t [Victims-1:0] victim_wait_q;
+  port_vec_t sent_q;
+  logic [EntryW-1:0] sent_id_q;
 
   // message in flight
   logic cur_valid_q;
@@ -210,10 +212,26 @@ module alq_snoop_engine
     end
   end
 
+  // The takes of each cycle are registered once, so that the late egress ready does not fan out
+  // to every victim id, and they count as owed from that register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= sent;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cur_valid_q) begin
+      sent_id_q <= cur_id_q;
+    end
+  end
+
   // ports that took a back-invalidation and owe its answer, by victim id
   for (genvar victim = 0; victim < Victims; victim++) begin : g_victim
     logic [NumPipes-1:0] load;
-    port_vec_t taken;
+    port_vec_t owed;
     port_vec_t answered;
 
     always_comb begin
@@ -221,7 +239,10 @@ module alq_snoop_engine
         load[pipe] = pipe_snp_valid_i[pipe] && pipe_snp_i[pipe].back_invalidate
             && pipe_snp_i[pipe].victim_valid && pipe_snp_i[pipe].victim == 4'(victim);
       end
-      taken = (cur_id_q == EntryW'(VictimIdBase + victim)) ? sent : '0;
+      owed = victim_wait_q[victim];
+      if (sent_id_q == EntryW'(VictimIdBase + victim)) begin
+        owed = owed | sent_q;
+      end
       answered = '0;
       for (int unsigned port = 0; port < Ports; port++) begin
         answered[port] = srsp_snp_valid_i[port]
@@ -235,11 +256,11 @@ module alq_snoop_engine
       end else if (load != '0) begin
         victim_wait_q[victim] <= '0;
       end else begin
-        victim_wait_q[victim] <= (victim_wait_q[victim] & ~answered) | taken;
+        victim_wait_q[victim] <= owed & ~answered;
       end
     end
 
-    assign snp_srsp_victim_wait_o[victim] = victim_wait_q[victim];
+    assign snp_srsp_victim_wait_o[victim] = owed;
   end
 
   // next message

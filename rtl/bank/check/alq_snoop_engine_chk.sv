@@ -28,7 +28,7 @@ module alq_snoop_engine_chk
     input logic [Trackers-1:0] victim_valid_q,
     input logic [Trackers-1:0][3:0] victim_q,
     input logic [Victims-1:0][EntryW-1:0] victim_entry_q,
-    input port_vec_t [Victims-1:0] victim_wait_q
+    input port_vec_t [Victims-1:0] snp_srsp_victim_wait_o
 );
 
   logic armed;
@@ -168,7 +168,7 @@ module alq_snoop_engine_chk
               || !wait_q[id[IndexW-1:0]][port] || !taken_q[id[IndexW-1:0]][port]
               || (srsp_snp_i[port].data && back_invalidate_q[id[IndexW-1:0]]);
         end else if (32'(id) >= VictimIdBase && 32'(id) < VictimIdBase + Victims) begin
-          answer_unowed[port] = !victim_wait_q[VictimW'(32'(id)-VictimIdBase)][port];
+          answer_unowed[port] = !snp_srsp_victim_wait_o[VictimW'(32'(id)-VictimIdBase)][port];
         end else begin
           answer_unowed[port] = 1'b1;
         end
@@ -177,13 +177,13 @@ module alq_snoop_engine_chk
     for (int unsigned victim = 0; victim < Victims; victim++) begin
       logic [IndexW-1:0] owner;
       owner = victim_entry_q[victim][IndexW-1:0];
-      victim_wait_apart[victim] = victim_wait_q[victim] != '0 && (32'(victim_entry_q[victim]) >= Trackers
+      victim_wait_apart[victim] = snp_srsp_victim_wait_o[victim] != '0 && (32'(victim_entry_q[victim]) >= Trackers
           || !by_victim[owner] || 32'(victim_q[owner]) != victim
-          || victim_wait_q[victim] != (wait_q[owner] & taken_q[owner]));
+          || snp_srsp_victim_wait_o[victim] != (wait_q[owner] & taken_q[owner]));
     end
     for (int unsigned entry = 0; entry < Trackers; entry++) begin
       if (by_victim[entry] && (32'(victim_q[entry]) >= Victims
-          || victim_wait_q[victim_q[entry][VictimW-1:0]] != (wait_q[entry] & taken_q[entry]))) begin
+          || snp_srsp_victim_wait_o[victim_q[entry][VictimW-1:0]] != (wait_q[entry] & taken_q[entry]))) begin
         victim_wait_apart[0] = 1'b1;
       end
     end
@@ -202,25 +202,25 @@ bind alq_snoop_engine alq_snoop_engine_chk #(
     .Trackers(Trackers),
     .Victims (Victims)
 ) u_alq_snoop_engine_chk (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .pipe_snp_valid_i    (pipe_snp_valid_i),
-    .pipe_snp_i          (pipe_snp_i),
-    .busy_q              (busy_q),
-    .wait_q              (wait_q),
-    .targets_q           (targets_q),
-    .bank_egr_snp_valid_o(bank_egr_snp_valid_o),
-    .bank_egr_snp_o      (bank_egr_snp_o),
-    .egr_bank_snp_ready_i(egr_bank_snp_ready_i),
-    .cur_valid_q         (cur_valid_q),
-    .cur_q               (cur_q),
-    .snp_trk_done_valid_o(snp_trk_done_valid_o),
-    .snp_trk_done_entry_o(snp_trk_done_entry_o),
-    .srsp_snp_valid_i    (srsp_snp_valid_i),
-    .srsp_snp_i          (srsp_snp_i),
-    .back_invalidate_q   (back_invalidate_q),
-    .victim_valid_q      (victim_valid_q),
-    .victim_q            (victim_q),
-    .victim_entry_q      (victim_entry_q),
-    .victim_wait_q       (victim_wait_q)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .pipe_snp_valid_i      (pipe_snp_valid_i),
+    .pipe_snp_i            (pipe_snp_i),
+    .busy_q                (busy_q),
+    .wait_q                (wait_q),
+    .targets_q             (targets_q),
+    .bank_egr_snp_valid_o  (bank_egr_snp_valid_o),
+    .bank_egr_snp_o        (bank_egr_snp_o),
+    .egr_bank_snp_ready_i  (egr_bank_snp_ready_i),
+    .cur_valid_q           (cur_valid_q),
+    .cur_q                 (cur_q),
+    .snp_trk_done_valid_o  (snp_trk_done_valid_o),
+    .snp_trk_done_entry_o  (snp_trk_done_entry_o),
+    .srsp_snp_valid_i      (srsp_snp_valid_i),
+    .srsp_snp_i            (srsp_snp_i),
+    .back_invalidate_q     (back_invalidate_q),
+    .victim_valid_q        (victim_valid_q),
+    .victim_q              (victim_q),
+    .victim_entry_q        (victim_entry_q),
+    .snp_srsp_victim_wait_o(snp_srsp_victim_wait_o)
 );
