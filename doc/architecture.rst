@@ -1623,7 +1623,7 @@ smaller, because synthesis also removes bits that never change.
      - 7,334
 
 ``make synth`` gives 28,589 flip-flops for the data path
-(``alq_bank_data:alq_bank_data:``), 7,036 for a port ingress and 7,368 for
+(``alq_bank_data:alq_bank_data:``), 7,036 for a port ingress and 7,464 for
 the tracker. Queue and buffer rows include their
 pointers, counts and valid bits. The
 response lane, fill and snoop data queues and the victim queues are
