@@ -1698,6 +1698,69 @@ where the other three took 360, 195 and 499 seconds. All four pass. In
 memory again. ``stress_slow_writes`` runs last, because a failed RTL assertion
 ends the simulation.
 
+Unexpected srsp messages
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``srsp`` group sends srsp messages that no transaction waits for, from
+ports other than 0, by placing them straight in a port's srsp queue. Each must
+be dropped with its credit returned and reported once as a protocol error
+(interface specification, Errors), which the tests read as
+``CNT_PROTOCOL_ERR`` one higher, bit 4 of ``IRQ_STATUS`` set, kind 4 and the
+sending port in ``ERR_INFO`` and zero in ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``.
+A port sends at most one such message every 32 cycles, so that no report is
+lost in its queue of 15. The capture is freed, bit 4 cleared and the counter
+written to zero between messages where a test checks them one at a time.
+
+.. list-table:: Unexpected srsp message tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``srsp_idle_ids_reported``
+     - After initialisation and with no traffic, 100 messages one at a time
+       from ports 1 to 7: ``SrspCompAck``, ``SrspSnpAck``, and
+       ``SrspSnpData`` and ``SrspWbData`` as two flits with dirty set, with
+       ids of every bank at tracker entries 0 and 47 and one between, and at
+       victim entries 48 and 63 and one between, besides 0xEB
+       (``SrspWbData``) from port 5, 0x6F (``SrspCompAck``) from port 4, and
+       0xF5 and 0xB0 (``SrspSnpAck``) from ports 7 and 6. After each message
+       the count must read exactly 1, ``IRQ_STATUS`` exactly bit 4 and
+       ``irq_o`` high, the credit must be back, and no rsp, dat or snp
+       message and no memory access may follow. A load in each bank must
+       then be answered with memory's data.
+   * - ``srsp_ack_from_other_port``
+     - Port 2 loads a line and holds its ``SrspCompAck``, and port 5 sends
+       one with the grant id seen on dat. It must be reported with port 5. A
+       load of the line from port 3 must stay unanswered for 200 cycles with
+       no snoop to port 2, and must be answered once port 2 sends its own
+       acknowledgment, which is not reported. The same follows with a store
+       of port 6 acknowledged by port 1.
+   * - ``srsp_stray_data_under_traffic``
+     - Ports 0 to 6, confined to four ways and with L1 models of eight lines
+       that evict at random, load and store 40 lines of four sets of bank 1,
+       with their srsp senders paused in spells of about ten cycles. Port 7,
+       which has no traffic, sends ``SrspWbData`` and ``SrspSnpData`` with
+       dirty data for each of the 64 ids of bank 1. Each message waits up to
+       160 cycles for a traffic port to hold an answer with its id. Every
+       port then reads every line, and after a flush memory must equal the
+       model's image. ``CNT_PROTOCOL_ERR`` must equal the 128 messages and the
+       capture must name port 7. Every message must be sent while a request
+       of bank 1 is open, and at least 24 must meet a held answer with their
+       id, among them ``SrspSnpData``, ``SrspWbData`` and victim ids.
+
+All three cases fail on the design as it stands. Stray ``SrspWbData`` is not
+reported, and every report from srsp names port 0. A victim id without a
+waiting back-invalidation may also go unreported, depending on the state left
+by reset. An acknowledgment from another port completes the grant, so the
+later reader's snoop reaches the owner before the owner's own acknowledgment.
+Under traffic, the data of stray messages reaches lines that later grants
+return, and the slot store's checker stops the simulation
+(``no_event_without_both_beats``). The group runs in about 30 seconds, with
+the traffic case last. In one run with its stray messages recorded but not
+sent, the traffic case passed its data checks, and 67 of the 128 messages met
+a held answer of each of the four kinds, 21 of them with victim ids.
+
 Cover points
 ------------
 

@@ -303,6 +303,17 @@ CASES["dma_seeds"] = [
     "dma_random_hot_lines_seed_522",
     "dma_random_hot_lines_seed_532",
 ]
+
+# srsp messages that no transaction waits for
+GROUPS["srsp"] = {
+    "modules": ["tb_top_srsp"],
+    "seed": 37,
+}
+CASES["srsp"] = [
+    "srsp_idle_ids_reported",
+    "srsp_ack_from_other_port",
+    "srsp_stray_data_under_traffic",
+]
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"], "use_case2_profile": ["use_case2_streaming"]}
 
