@@ -2592,17 +2592,9 @@ Results
 ^^^^^^^
 
 Each row below is one build of ``make pnr`` with every check of the list
-above, except that its reset check counted an output wider than one bit as
-payload unless its name marked it as control. The reset check as described
-above passes on the synthesized netlists of all eleven builds from the
-sources of 6432b65 (``make netlist``), and has not been run on the routed
-netlists of these rows. The control unit and the atomic unit were routed in
-an earlier round and not again. The memory interface, victim buffer, snoop
-engine and tracker were routed on the sources of c2775e1, which are the same
-as those of f1e8d7e for these units. The bank parts' testbench cases on the
-routed netlists were run again with ``make netlist NETLIST_FROM=final``,
-because the Python environment was missing when their layouts began, so the
-case could not start in the layout run.
+above. The control unit was routed on the sources of 62b0f62, the tracker
+and the snoop engine on those of ad853f1, and the other builds on those of
+da1140a, which are the same as those of ad853f1 for these units.
 
 .. list-table:: Routed builds (``make pnr``), slow (WC) and fast (BC) corner
    :header-rows: 1
@@ -2614,10 +2606,10 @@ case could not start in the layout run.
      - Hold slack WC, BC (ps)
      - Netlist from X, case
    * - ``alq_ctrl``
-     - 24,904
+     - 24,981
      - 0, 0
-     - +77.7, +159.6
-     - +33.1, +19.3
+     - +53.6, +148.6
+     - +39.4, +17.3
      - pass, ``way_masks`` pass
    * - ``alq_atomic``
      - 10,941
@@ -2638,16 +2630,16 @@ case could not start in the layout run.
      - +37.8, +13.9
      - pass, ``random_victims`` pass
    * - ``alq_snoop_engine_t8_v4``
-     - 4,762
+     - 5,006
      - 0, 0
-     - +87.2, +347.0
-     - +44.9, +16.9
+     - +56.2, +331.8
+     - +40.8, +16.4
      - pass, ``random_snoops`` pass
    * - ``alq_tracker_t8``
-     - 12,473
+     - 13,519
      - 0, 0
-     - +266.9, +400.0
-     - +27.3, +18.2
+     - +245.9, +399.3
+     - +29.0, +18.5
      - pass, ``random_transactions`` pass
    * - ``alq_bank_arb``
      - 25,998
@@ -2673,17 +2665,6 @@ case could not start in the layout run.
      - +336.5, +842.1
      - +51.2, +16.2
      - pass, ``random_slots`` pass
-
-The arbiter was routed on the sources of 4d476bf, the lookup pipe on those of
-37db2ad, the snoop engine again on those of a54965d with its testbench's
-added checks, and the sub-bank and slot store on those of 3dc004c, all the
-same as those of e4c8f09 for these units. The arbiter's first layout missed
-setup at WC by 15.0 ps on its pop output, through the atomic test of a port's
-queue head, and a port's atomic is now marked by two opcode bits (Budgets
-between units). The lookup pipe's first layout left reset with its
-maintenance retry flag unknown until the first result, and the flag is now
-held low without a result. The lookup pipe, sub-bank and slot store cases
-ran on the routed netlists with ``make netlist NETLIST_FROM=final``.
 
 The data path at the reduced size (``alq_bank_data_s64_w4_t8``, 146,856
 cells) was placed on the sources of 37db2ad and did not route. After clock

@@ -1322,8 +1322,10 @@ Errors
      - not performed, ``StatusBusError``, line not allocated, logged
    * - undefined request opcode
      - dropped, its req credit returned, logged as a protocol error
-   * - srsp message for an idle transaction
-     - logged as a protocol error and dropped
+   * - srsp message that no transaction waits for from its port (an idle
+       or unknown id, a wrong opcode or beat, or a repeat)
+     - dropped with its data, its credit returned, logged as a protocol error
+       with the port
    * - all-zero way-mask write
      - refused, mask unchanged, logged, interrupt
    * - maintenance command while an operation is busy
@@ -1331,9 +1333,19 @@ Errors
    * - memory write error during a maintenance operation
      - logged, write-error bit set, the operation completes
 
-Each port queues up to 15 protocol-error reports toward the error log. A
-report that arrives while 15 are waiting is lost, so the protocol-error count
-can then read low. Reports queued behind the first carry its line address.
+Each port queues up to 15 protocol-error reports of its req channel toward
+the error log. A report that arrives while 15 are waiting is lost, so the
+protocol-error count can then read low. Reports queued behind the first carry
+its line address. Dropped srsp messages are counted in the bank that their
+id names, up to 15 waiting reports per port and bank, with the same loss
+beyond that, and each of their reports carries address zero.
+
+An srsp message is taken only while its transaction waits for that message
+from that port, which starts when the grant, ``RspWriteBackGo`` or snoop that
+it answers has left the bank. A repeat of a message that the bank has taken
+is dropped. Once the answer could have reached the L1, a message with the
+same id from the same port cannot be told from the real one, so an L1 must
+never send a message before it has received what the message answers.
 
 Registers
 ---------
