@@ -328,9 +328,9 @@ ports of the memory masters and of the I/O slave and the ``l2_l1_*``
 outputs a quarter of the cycle instead, because no row matches their names,
 so a chip SDC must set the delays of the table above itself. The unit runs
 do not cover clock skew between units, so the chip's clock tree must be
-timed over the whole block. Every unit meets 480 MHz after synthesis
-(``make synth``), and ``make pnr`` has not passed for every build (README,
-Known issues).
+timed over the whole block. Every unit but the whole bank meets 480 MHz
+after synthesis (``make synth``), and ``make pnr`` has not passed for every
+build (README, Known issues).
 
 Interrupt and errors
 --------------------

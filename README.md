@@ -11,15 +11,16 @@ face memory, and an APB4 port controls the block, all on one 480 MHz clock.
 The RTL is SystemVerilog and the testbench is cocotb on Verilator.
 
 This commit is the candidate for release 1.0 of the block, and `VERSION`
-reads 0x00000100. Release 1.0 waits on one layout: the bank's data path as a
-whole misses setup after placement and did not route, which a release may not
-leave open (see Layout and the known issues). The block has every unit of the
+reads 0x00000100. Release 1.0 waits on the whole bank, which misses 480 MHz
+after synthesis since a bank takes an srsp message only when its transaction
+waits for it, and on one layout, the bank's data path as a whole, which
+misses setup after placement and did not route (see the known issues). The block has every unit of the
 requirements: eight coherent ports, four banks with the
 in-tag directory, snoop engine, 48 trackers, data array and victim buffer
 each, far atomics, the I/O-coherent AXI slave, two AXI memory masters, the
 prefetcher and the APB control unit with maintenance. The figures of this
-README were measured on commit e4c8f09 unless a row names another commit, and
-`.ci/run` on a fresh clone of e4c8f09 with an empty HOME passed in 24 min 53 s.
+README were measured on commit ad853f1 unless a row names another commit, and
+`.ci/run` on a fresh clone of ad853f1 with an empty HOME passed in 29 min.
 
 | Target | Figure | Met |
 |---|---|---|
@@ -29,17 +30,18 @@ README were measured on commit e4c8f09 unless a row names another commit, and
 | Use case 4: a flag never seen before its data, DMA reads of lines modified in an L1 | passed | yes |
 | Use case 5: memory equals the model's image after a flush, a port confined to four ways evicts no other partition's line | passed | yes |
 | Use case 6: single-bit errors corrected and counted, double-bit errors poisoned and logged, AXI errors propagated, reset under traffic | passed | yes |
-| 480 MHz on ASAP7, every unit synthesized and timed at full size | worst setup slack +21.8 ps (whole bank) | yes |
+| 480 MHz on ASAP7, every unit synthesized and timed at full size | every unit but the whole bank; the whole bank misses setup by 253.9 ps, from the egress snoop ready into the snoop engine's message register | no |
 | `make pnr`: every net routed, no DRC error, no negative slack, gate-level tests | ten builds pass every check; the bank's data path as a whole misses setup by 103.0 ps after clock tree synthesis and did not route | no |
 | Coverage: 90% of lines and branches, every cover point | 100.0% of lines, 99.9% of branch arms, every bin but two listed gaps | yes |
 | Mutants: at least 30 one-line faults, survivors killed, proved equivalent or waived (two at most) | 98 rows: 93 killed, 3 equivalent, 1 waived, 1 retired | yes |
 | Proofs of the bank and tracker at two ports, four sets, two ways and four trackers | tracker and bank decisions unbounded; whole bank bounded at 14, 40 and 36 cycles in CI | bounded |
 | Protocol model with rumur at three caches and two lines | stopped after 8.02 million states with no error | no |
-| CI within half an hour | 24 min 53 s | yes |
+| CI within half an hour | 29 min | yes |
 
 A user of the block will meet these known issues first, all listed with their
 reasons at the end: a prefetcher that drops every prefetch near the tracker
-limit at its reset threshold, streaming bounded by the trackers, unfair
+limit at its reset threshold, streaming bounded by the trackers, a whole
+bank that misses 480 MHz after synthesis, unfair
 test-and-test&set and LR/SC locks, wait states on a control transfer in the
 first two cycles after reset, and a write of the I/O slave behind an older
 write of its line that holds back later writes.
@@ -169,7 +171,7 @@ requirements.
 
 ## Measured results
 
-Every figure of the first table was measured by `make test` on commit e4c8f09, in the `.ci/run` of a fresh clone with an empty HOME, and read from the simulation logs (`build/top/<group>/sim.log`, and the run folders of the unit tests). The proofs and models were run on the commits named.
+Every figure of the first table was measured by `make test` on commit ad853f1, in the `.ci/run` of a fresh clone with an empty HOME, and read from the simulation logs (`build/top/<group>/sim.log`, and the run folders of the unit tests). The proofs and models were run on the commits named.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -186,43 +188,43 @@ Every figure of the first table was measured by `make test` on commit e4c8f09, i
 | I/O slave, full-line reads that miss, R beats per cycle, one ID and eight IDs | 1.0 | 1.000, one ID and eight IDs | `make test` (`io_throughput_read_miss`) |
 | I/O slave alone, full-line reads that miss with the banks answering after 165 cycles, R beats per cycle, one ID and four IDs | 1.0 | 1.000, one ID and four IDs | `make test` (`dv/tests/io_port`, `read_miss_throughput`) |
 | I/O slave alone, reads that miss with the banks answering after 150 to 190 cycles, R beats per cycle over the middle 80% of the beats, one ID and four IDs | 1.0 | 1.000, one ID and four IDs | `make test` (`dv/tests/io_port`, `read_miss_jitter_throughput`) |
-| Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | none stated (the ideal is 4,096 cycles at one operation per pipe and cycle) | 4,244 cycles | `make test` (`flush_after_traffic`) |
+| Flush after random traffic (a full walk of the 32,768 ways with few lines valid) | none stated (the ideal is 4,096 cycles at one operation per pipe and cycle) | 4,200 cycles | `make test` (`flush_after_traffic`) |
 | Flush of a full cache, every line dirty, command to completion interrupt | at most 40,960 cycles (32,768 lines at one line a cycle, plus a quarter) | 32,827 cycles, 32,768 lines written, equal to the lines dirty in the model, none written during the fill | `make test` (`flush_time_full_cache`) |
 | Flush of a full cache, every line clean, command to completion interrupt | at most 5,120 cycles (32,768 ways at one operation per pipe and cycle, plus a quarter) | 4,470 cycles, each of the eight lanes issuing its 4,096 operations with none returned | `make test` (`flush_time_full_cache`) |
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.171, 0.974 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.856 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 100.0% of lines (3,820 of 3,820) and 99.9% of branch arms (3,805 of 3,810), every bin hit but the two listed gaps | `make coverage` |
-| CI, `.ci/run` on a fresh clone with an empty HOME: lint, elaboration, proofs, CI mutants, suite with coverage | half an hour | passed in 24 min 53 s on 8 cores: lint 100 s, elaboration 220 s, proofs 1,000 s, mutants 634 s (77 of 77 killed), suite with coverage 1,482 s (362 passed, 4 expected failures) | `.ci/run` |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 100.0% of lines (3,930 of 3,930) and 99.9% of branch arms (3,942 of 3,946), every bin hit but the two listed gaps | `make coverage` |
+| CI, `.ci/run` on a fresh clone with an empty HOME: lint, elaboration, proofs, CI mutants, suite with coverage | half an hour | passed in 29 min on 8 cores, beside three layout runs: lint 152 s, elaboration 339 s, proofs 1,243 s, mutants 834 s (77 of 77 killed), suite with coverage 1,763 s (387 passed, 2 expected failures) | `.ci/run` |
 
 ### Layout
 
-`make pnr` places and routes each build of `PNR_BUILDS` at 480 MHz on ASAP7 from the one config and SDC of `syn/`, at the slow (WC) and fast (BC) corners. The target of every row is every net routed, no router DRC error and no negative setup or hold slack at either corner, a routed netlist that leaves reset with every control output known when started from X in Icarus, and one case of the part's own testbench passing on the routed netlist. Every row below meets all of these. The synthesized files of each build are the same at e4c8f09 as on the commit it was routed on, but for comments.
+`make pnr` places and routes each build of `PNR_BUILDS` at 480 MHz on ASAP7 from the one config and SDC of `syn/`, at the slow (WC) and fast (BC) corners. The target of every row is every net routed, no router DRC error and no negative setup or hold slack at either corner, a routed netlist that leaves reset with every control output known when started from X in Icarus, and one case of the part's own testbench passing on the routed netlist. Every row below meets all of these, with the reset check as the architecture chapter (Layout) describes it, which lists the payload outputs of each top by name and checks every other output in every bit. The synthesized files of each build are the same at ad853f1 as on the commit it was routed on. Two or three layouts ran side by side, beside the tests, and the memory interface's detailed routing was resumed after the kernel stopped it for want of memory.
 
 | Build | Cells | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Case on the routed netlist | Layout time | Sources |
 |---|---|---|---|---|---|---|
-| `alq_ctrl` | 24,904 | +77.7 / +159.6 | +33.1 / +19.3 | `way_masks` | 2 h 35 min beside the tests | 3131a20 |
-| `alq_mem_if_t16` (16 trackers, 32 reads and writes outstanding) | 23,759 | +69.0 / +275.7 | +50.4 / +17.0 | `random_traffic` | 37 min from detailed routing | c2775e1 |
-| `alq_atomic` | 10,941 | +832.9 / +1,178.8 | +44.9 / +16.5 | `back_to_back_forwarding` | 1 h 46 min | 3719791 |
-| `alq_bank_arb` (full size, with its intake) | 25,998 | +2.6 / +121.2 | +49.3 / +20.2 | `random_issue` | 42 min from global routing | 4d476bf |
-| `alq_bank_pipe_s64_w4_t8` | 16,560 | +171.2 / +610.2 | +29.9 / +13.6 | `random_lookups` | 1 h 4 min | 37db2ad |
-| `alq_tracker_t8` | 12,473 | +266.9 / +400.0 | +27.3 / +18.2 | `random_transactions` | 42 min | c2775e1 |
-| `alq_snoop_engine_t8_v4` | 4,762 | +87.2 / +347.0 | +44.9 / +16.9 | `random_snoops` | 15 min | a54965d |
-| `alq_victim_buffer_v4` | 16,763 | +330.2 / +701.7 | +37.8 / +13.9 | `random_victims` | 55 min | c2775e1 |
-| `alq_subbank_s64_w4` | 7,372 | +757.1 / +1,143.5 | +54.4 / +8.8 | `random_rows` | 41 min | 3dc004c |
-| `alq_slot_store_t8` | 8,223 | +336.5 / +842.1 | +51.2 / +16.2 | `random_slots` | 29 min | 3dc004c |
+| `alq_ctrl` | 24,981 | +53.6 / +148.6 | +39.4 / +17.3 | `way_masks` | 47 min | 62b0f62 |
+| `alq_mem_if_t16` (16 trackers, 32 reads and writes outstanding) | 23,759 | +69.0 / +275.7 | +50.4 / +17.0 | `random_traffic` | 35 min from detailed routing | da1140a |
+| `alq_atomic` | 10,941 | +832.9 / +1,178.8 | +44.9 / +16.5 | `back_to_back_forwarding` | 34 min | da1140a |
+| `alq_bank_arb` (full size, with its intake) | 25,998 | +2.6 / +121.2 | +49.3 / +20.2 | `random_issue` | 56 min | da1140a |
+| `alq_bank_pipe_s64_w4_t8` | 16,560 | +171.2 / +610.2 | +29.9 / +13.6 | `random_lookups` | 45 min | da1140a |
+| `alq_tracker_t8` | 13,519 | +245.9 / +399.3 | +29.0 / +18.5 | `random_transactions` | 51 min | ad853f1 |
+| `alq_snoop_engine_t8_v4` | 5,006 | +56.2 / +331.8 | +40.8 / +16.4 | `random_snoops` | 11 min | ad853f1 |
+| `alq_victim_buffer_v4` | 16,763 | +330.2 / +701.7 | +37.8 / +13.9 | `random_victims` | 23 min | da1140a |
+| `alq_subbank_s64_w4` | 7,372 | +757.1 / +1,143.5 | +54.4 / +8.8 | `random_rows` | 21 min | da1140a |
+| `alq_slot_store_t8` | 8,223 | +336.5 / +842.1 | +51.2 / +16.2 | `random_slots` | 16 min | da1140a |
 
-The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 trackers and 4 victims, and `alq_mem_if` at reduced size, because a reduced bank of about 60,000 cells needs about 18 GB to route and the machines here have 23 GB. The data path as a whole at this size (`alq_bank_data_s64_w4_t8`, 146,856 cells) was placed but did not route and misses setup (see the known issues), so its sub-bank and slot store are laid out on their own, besides its victim buffer and atomic unit. Each case ran on its routed netlist as it stood on the commit named. The testbenches of the arbiter, tracker, victim buffer and atomic unit have since gained reset-in-traffic cases, and the checks of the cases named are unchanged. Unit runs do not cover clock skew between units.
+The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 trackers and 4 victims, and `alq_mem_if` at reduced size, because a reduced bank of about 60,000 cells needs about 18 GB to route and the machines here have 23 GB. The data path as a whole at this size (`alq_bank_data_s64_w4_t8`, 146,856 cells) was placed but did not route and misses setup (see the known issues), so its sub-bank and slot store are laid out on their own, besides its victim buffer and atomic unit. Each case ran on its routed netlist as it stood on the commit named. Unit runs do not cover clock skew between units.
 
 ### Proofs and protocol models
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`), in `.ci/run` on e4c8f09 |
-| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2, and again with an I/O write allocated with its memory write pending; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`), in `.ci/run` on e4c8f09 |
-| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing (`alq_bank:bmc`), in 40 cycles with both ports requesting only line 0 (`alq_bank:one_line`), past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), and in 36 cycles with both ports requesting three lines of one set (`alq_bank:evict`), past the first back-invalidation of a line held in an L1 (33) | `make formal`, in `.ci/run` on e4c8f09 |
+| Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`), in `.ci/run` on ad853f1 |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2, and again with an I/O write allocated with its memory write pending; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`), in `.ci/run` on ad853f1 |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing (`alq_bank:bmc`), in 40 cycles with both ports requesting only line 0 (`alq_bank:one_line`), past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), and in 36 cycles with both ports requesting three lines of one set (`alq_bank:evict`), past the first back-invalidation of a line held in an L1 (33) | `make formal`, in `.ci/run` on ad853f1 |
 | Formal, whole bank as above, three lines of one set, by hand | proved | no failure in 60 cycles, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal FORMAL_TASKS=alq_bank:evict_deep` and `alq_bank:evict_cover`, outside CI, on f507b25 (the bank's intake and lookup pipe have changed in two commits since, 4d476bf and 95c2483); on e4c8f09 `alq_bank:evict_deep` checked 57 of its 60 cycles with no failure in 45 minutes and was stopped there for time |
-| Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` on a54965d (the models are the same at e4c8f09) |
+| Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` on a54965d (the models are the same at ad853f1) |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` on a54965d |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` on a54965d |
 | Message model, one line | completes | 14,270 states, no error | `make model` on a54965d |
@@ -236,13 +238,13 @@ The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 t
 
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
-Every row was measured on the synthesized sources of main at f1e8d7e (the
-files of `rtl/alq_syn.f` are the same there as in each run, and the same at
-e4c8f09). Cells exclude
+The control unit was measured on 6432b65, the tracker, the snoop engine and
+the whole bank on 10e57b3, and the other rows on f1e8d7e, each with the same
+synthesized files as ad853f1 for that unit. Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
-No row has negative slack, so every total negative slack is 0.
+The whole bank misses setup (total negative slack -16,429.5 ps), and no other row has negative slack.
 
 | Unit | Build entry | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|---|
@@ -250,17 +252,17 @@ No row has negative slack, so every total negative slack is 0.
 | Port egress | `alq_port_egress:alq_port_egress:` | 25,861 | 3,548 | 0 | +78.1 ps |
 | I/O port | `alq_io_port:alq_io_port:` | 84,033 | 14,829 | 10 | +60.1 ps |
 | Memory interface | `alq_mem_if:alq_mem_if:` | 49,217 | 7,002 | 1 | +108.4 ps |
-| Control | `alq_ctrl:alq_ctrl:` | 20,910 | 3,479 | 0 | +157.2 ps |
+| Control | `alq_ctrl:alq_ctrl:` | 21,156 | 3,479 | 0 | +145.7 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +305.1 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 20,124 | 3,589 | 0 | +23.6 ps |
-| Whole bank | `alq_bank:alq_bank:` | 391,003 | 56,885 | 101 | +21.8 ps |
+| Whole bank | `alq_bank:alq_bank:` | 401,139 | 57,341 | 101 | -253.9 ps |
 | Bank arbiter with its intake | `alq_bank_arb:alq_bank_arb:` | 23,935 | 3,610 | 0 | +45.9 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,743 | 4,701 | 13 | +249.7 ps |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 159,798 | 28,589 | 75 | +78.8 ps |
 | Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,983 | 3,564 | 6 | +414.3 ps |
 | Atomic unit | `alq_atomic:alq_atomic:` | 10,470 | 1,871 | 0 | +1,108.7 ps |
-| Tracker with its I/O logic | `alq_tracker:alq_tracker:` | 86,690 | 7,368 | 0 | +179.9 ps |
-| Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 20,782 | 1,999 | 0 | +89.6 ps |
+| Tracker with its I/O logic | `alq_tracker:alq_tracker:` | 89,484 | 7,464 | 0 | +223.2 ps |
+| Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 21,990 | 2,141 | 0 | +63.1 ps |
 
 The maintenance take (`bank_maint_take_o`), which missed by 32.1 ps in the
 whole bank while it was decided by the pipe's issue choice, now leaves a
@@ -275,6 +277,8 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). The bank tests of `tb_bank_atomic_races` (`dv/tests/bank`) create these races at both sizes. Values, L1 states and memory stay correct, and the extra write is seen when the other request is accepted within 11 cycles of the atomic. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
+| The whole bank misses 480 MHz after synthesis | `make synth` of `alq_bank` on 10e57b3 gives a worst setup slack of -253.9 ps at WC (total -16,429.5 ps), on paths from the egress snoop ready (`egr_bank_snp_ready_i`, 583 ps after its budget) through the snoop engine's free flag into its message register (`cur_id_q`, `cur_line_q`). In the netlist the free flag enters the 48-way select of the next record, so the late ready passes through that whole select (13 cell levels after the ready's first three). The snoop engine meets its own budgets when synthesized and laid out alone, which keep a quarter of the cycle at each port. The whole bank met 480 MHz (+21.8 ps) on f1e8d7e, before the srsp check. |
+| An srsp message sent before the L1 has what it answers is taken | The bank takes an srsp message once the grant, `RspWriteBackGo` or snoop that it answers has left the bank (interface specification, Errors). A message sent with the right id from the right port before it has reached the L1 cannot be told from the real one, so it is taken, and the real message is then dropped and reported. An L1 that follows the interface never sends one. |
 | `make pnr` has not passed for the bank's data path | The data path at the reduced bank's size (`alq_bank_data_s64_w4_t8`, 146,856 cells: eight sub-banks, the slot store, the victim buffer and two atomic units) was placed in one layout run of 2 h 19 min on 37db2ad. After clock tree synthesis its worst setup slack at WC was -103.0 ps (total -139.9 ns), and its worst path runs from the tracker's I/O write port (`trk_data_io_wr_i`) through a line compare of 35 cell levels into the first stage of an atomic unit (`s1_info_q`), which met its budget after synthesis (+78.8 ps at full size). Global routing then stopped with 141 overflowing routing cells at 21% use of the routing resources. Its sub-bank, slot store, victim buffer and atomic unit pass every check when laid out on their own, but the data pipe's own logic around them (lanes, scrub, operand queues) and the data path's top level have no layout. The compare must be registered or split in the RTL before a second attempt. The whole reduced bank (about 18 GB to route) was not attempted, and unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to about 2.44 million cells, counting each instance once (four whole banks of 391,003 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
