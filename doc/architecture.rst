@@ -2281,8 +2281,9 @@ and the intake's checker asserts.
 Unit figures
 ~~~~~~~~~~~~
 
-Every row below was measured on the synthesized sources of ``main`` at
-commit f1e8d7e, by the make target in its row, at full size under the
+Every row below was measured by the make target in its row, the control unit
+on the sources of 6432b65, the tracker, the snoop engine and the bank on those
+of 10e57b3, and the other rows on those of f1e8d7e, at full size under the
 budgets between units above. Instances count the unit in the whole block.
 The bank parts are contained in the bank's row, and the victim buffer and the
 two atomic units of a bank in its data path's row.
@@ -2328,10 +2329,10 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_mem_if:alq_mem_if:"``
    * - control
      - 1
-     - 20,910
+     - 21,156
      - 3,479
      - 0
-     - +157.2
+     - +145.7
      - ``make synth SYNTH_BUILDS="alq_ctrl:alq_ctrl:"``
    * - prefetcher
      - 1
@@ -2384,30 +2385,31 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_atomic:alq_atomic:"``
    * - tracker
      - 4
-     - 86,690
-     - 7,368
+     - 89,484
+     - 7,464
      - 0
-     - +179.9
+     - +223.2
      - ``make synth SYNTH_BUILDS="alq_tracker:alq_tracker:"``
    * - snoop engine
      - 4
-     - 20,782
-     - 1,999
+     - 21,990
+     - 2,141
      - 0
-     - +89.6
+     - +63.1
      - ``make synth SYNTH_BUILDS="alq_snoop_engine:alq_snoop_engine:"``
    * - bank
      - 4
-     - 391,003
-     - 56,885
+     - 401,139
+     - 57,341
      - 101
-     - +21.8
+     - -253.9
      - ``make synth SYNTH_BUILDS="alq_bank:alq_bank:"``
 
 
-Every unit, every part and the whole bank meet 480 MHz. The worst path of
-the whole bank runs from pipe 1's rsp ready input (``egr_bank_rsp_ready_i``)
-to a slot of that pipe's rsp queue. The maintenance take,
+Every unit and every part meets 480 MHz, and the whole bank misses it. Its
+worst path runs from the egress snoop ready (``egr_bank_snp_ready_i``)
+through the snoop engine's free flag and the select of the next record into
+the message register (``cur_id_q``). The maintenance take,
 which missed in an earlier run of the whole bank, now passes, because the
 room of the bank's maintenance queue comes from a count register.
 
