@@ -2413,11 +2413,11 @@ the message register (``cur_id_q``). The maintenance take,
 which missed in an earlier run of the whole bank, now passes, because the
 room of the bank's maintenance queue comes from a count register.
 
-The units add up to about 2.44 million cells for the whole block by instance
+The units add up to about 2.48 million cells for the whole block by instance
 count (four banks, eight port ingresses, nine port egresses including the I/O
 port's, two memory interfaces, and one each of the I/O port, the prefetcher,
 the control unit and the maintenance engine), which is why ``make synth``
-runs them one by one. The banks account for 64% of that, the port ingresses
+runs them one by one. The banks account for 65% of that, the port ingresses
 for 16%, the port egresses for 10%, the memory interfaces for 4%, and the
 other four units for the rest. Within a bank the data path is the largest
 part. Every array above 4,096 bits is in macros. The flip-flops of the data

@@ -147,7 +147,7 @@ CI.
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
 prefetcher, maintenance engine and bank, each at full size, and the bank's
 arbiter, lookup pipe, data path, victim buffer, atomic unit, tracker and snoop
-engine at the bank's parameters), because the whole top, about 2.44 million
+engine at the bank's parameters), because the whole top, about 2.48 million
 cells by the sum of its unit instances, is too large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
 bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
@@ -280,7 +280,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | The whole bank misses 480 MHz after synthesis | `make synth` of `alq_bank` on 10e57b3 gives a worst setup slack of -253.9 ps at WC (total -16,429.5 ps), on paths from the egress snoop ready (`egr_bank_snp_ready_i`, 583 ps after its budget) through the snoop engine's free flag into its message register (`cur_id_q`, `cur_line_q`). In the netlist the free flag enters the 48-way select of the next record, so the late ready passes through that whole select (13 cell levels after the ready's first three). The snoop engine meets its own budgets when synthesized and laid out alone, which keep a quarter of the cycle at each port. The whole bank met 480 MHz (+21.8 ps) on f1e8d7e, before the srsp check. |
 | An srsp message sent before the L1 has what it answers is taken | The bank takes an srsp message once the grant, `RspWriteBackGo` or snoop that it answers has left the bank (interface specification, Errors). A message sent with the right id from the right port before it has reached the L1 cannot be told from the real one, so it is taken, and the real message is then dropped and reported. An L1 that follows the interface never sends one. |
 | `make pnr` has not passed for the bank's data path | The data path at the reduced bank's size (`alq_bank_data_s64_w4_t8`, 146,856 cells: eight sub-banks, the slot store, the victim buffer and two atomic units) was placed in one layout run of 2 h 19 min on 37db2ad. After clock tree synthesis its worst setup slack at WC was -103.0 ps (total -139.9 ns), and its worst path runs from the tracker's I/O write port (`trk_data_io_wr_i`) through a line compare of 35 cell levels into the first stage of an atomic unit (`s1_info_q`), which met its budget after synthesis (+78.8 ps at full size). Global routing then stopped with 141 overflowing routing cells at 21% use of the routing resources. Its sub-bank, slot store, victim buffer and atomic unit pass every check when laid out on their own, but the data pipe's own logic around them (lanes, scrub, operand queues) and the data path's top level have no layout. The compare must be registered or split in the RTL before a second attempt. The whole reduced bank (about 18 GB to route) was not attempted, and unit runs do not cover clock skew between units. |
-| The block is large for its job | The units add up to about 2.44 million cells, counting each instance once (four whole banks of 391,003 cells and the top-level units of the table above), and the banks hold about 64% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
+| The block is large for its job | The units add up to about 2.48 million cells, counting each instance once (four whole banks of 401,139 cells and the top-level units of the table above), and the banks hold about 65% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
 | Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 8,302 cycles under test-and-test&set and 3,696 under LR/SC, against 1,248 and 983 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
