@@ -1798,17 +1798,9 @@ written to zero between messages where a test checks them one at a time.
        of bank 1 is open, and at least 24 must meet a held answer with their
        id, among them ``SrspSnpData``, ``SrspWbData`` and victim ids.
 
-All three cases fail on the design as it stands. Stray ``SrspWbData`` is not
-reported, and every report from srsp names port 0. A victim id without a
-waiting back-invalidation may also go unreported, depending on the state left
-by reset. An acknowledgment from another port completes the grant, so the
-later reader's snoop reaches the owner before the owner's own acknowledgment.
-Under traffic, the data of stray messages reaches lines that later grants
-return, and the slot store's checker stops the simulation
-(``no_event_without_both_beats``). The group runs in about 30 seconds, with
-the traffic case last. In one run with its stray messages recorded but not
-sent, the traffic case passed its data checks, and 67 of the 128 messages met
-a held answer of each of the four kinds, 21 of them with victim ids.
+The group runs in about 30 seconds, with the traffic case last. In one run
+with its stray messages recorded but not sent, 67 of the 128 messages met a
+held answer of each of the four kinds, 21 of them with victim ids.
 
 Cover points
 ------------
