@@ -288,7 +288,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | The whole message model did not finish | Every agent with two L1 requests and two lines was stopped after 12.35 million states (two L1s) and 8.02 million (three L1s), with no error in the states explored. The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
 | A `WRAP` read over several lines can return two versions of its first line | A burst that leaves its first line and comes back to it makes a second request for that line, and the two requests are separate reads (interface chapter, I/O slave). When a core writes the line between them, the first beats return the older value and the wrap-around beats the newer one, so a DMA engine that needs one value of a line must not wrap a burst over a line boundary. `dma_random_hot_lines_seed_503` and the two cases after it (`dma_seeds`) meet this case and check each request on its own. |
 | A control transfer in the first two cycles after reset waits | The register chapter (Transfers) gives the timing at the pins of `alq_top`. The block's reset ends two cycles after `rst_ni` rises, so a transfer set up in the first or second cycle takes two or one wait states and completes with correct data, as `registers_first_cycle_after_block_reset` checks. `registers_first_cycle_after_reset` keeps the chapter's earlier sentence, that a transfer in the first cycle after `rst_ni` rises has no wait states, and stays an expected failure. |
-| The protocol-error log of a port holds 15 reports | A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst, and a report queued behind the first carries the first one's line address into `ERR_ADDR_LO` and `ERR_ADDR_HI`, as the interface specification states (`protocol_log_overflow`, `dv/tests/top_unit`). |
+| The protocol-error log of a port holds 15 reports | A port's req channel queues 15 reports, and each bank counts 15 dropped srsp messages per port. A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst, and a report queued behind the first carries the first one's line address into `ERR_ADDR_LO` and `ERR_ADDR_HI`, as the interface specification states (`protocol_log_overflow`, `dv/tests/top_unit`). |
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The SymbiYosys proof of row 31 on the I/O send queue passes by k-induction in about a minute. |
 | The whole-bank proofs in CI are bounded | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads but no fill. `alq_bank:one_line` (40 cycles, both ports on line 0) passes the first snoop answer but chooses no victim. `alq_bank:evict` (36 cycles, three lines of one set) passes the first back-invalidation, and its victim's memory write and the refills are checked only by `alq_bank:evict_deep` (60 cycles, about 45 minutes) outside CI. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) showed no failure in its first 29 cycles and was stopped there. |
 | The tuned Verilator builds rely on a private method of cocotb's runner | `dv/sim_util.py` overrides `_build_command` of cocotb's Verilator runner to build the top with only its ports visible and to set the build's jobs and optimisation. A cocotb upgrade can break it. The ports-only build makes the top-level model several times faster. |
