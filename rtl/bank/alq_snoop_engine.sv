@@ -71,10 +71,14 @@ module alq_snoop_engine
 
   logic [Trackers-1:0] send_request;
   logic [Trackers-1:0] send_pick;
-  logic [IndexW-1:0] send_index;
-  snp_op_e send_opcode;
-  logic [EntryW-1:0] send_id;
-  line_addr_t send_line;
+
+  // The next message is kept as nets of its own, so that synthesis cannot fold the load enable,
+  // which follows the late egress ready, into the select among the records.
+  (* keep *) logic [IndexW-1:0] send_index;
+  (* keep *) snp_op_e send_opcode;
+  (* keep *) logic [EntryW-1:0] send_id;
+  (* keep *) line_addr_t send_line;
+
   logic [Trackers-1:0] complete;
   logic [Trackers-1:0] done_pick;
   logic [IndexW-1:0] done_index;
@@ -193,10 +197,11 @@ module alq_snoop_engine
 
     // A port owes an answer once its egress has taken the message, and a back-invalidation sent with
     // a victim id is answered by that id only. One sent with the entry id goes to S holders alone,
-    // which answer without data.
+    // which answer without data. The ports yet to take the message are zero while the message
+    // register is idle, so its valid, which drives the egresses, is left out.
     assign snp_srsp_wait_o[entry] = (busy_q[entry] && !unsent_q[entry]
         && !(back_invalidate_q[entry] && victim_valid_q[entry])) ?
-        (wait_q[entry] & (in_flight ? ~cur_send_q : '1)) : '0;
+        (wait_q[entry] & ~(cur_q == IndexW'(entry) ? cur_send_q : '0)) : '0;
     assign snp_srsp_takes_data_o[entry] = busy_q[entry] && !back_invalidate_q[entry];
     assign snp_trk_result_o[entry] = result_q[entry];
     assign snp_trk_targets_o[entry] = targets_q[entry];
@@ -223,9 +228,7 @@ module alq_snoop_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (cur_valid_q) begin
-      sent_id_q <= cur_id_q;
-    end
+    sent_id_q <= cur_id_q;
   end
 
   // ports that took a back-invalidation and owe its answer, by victim id

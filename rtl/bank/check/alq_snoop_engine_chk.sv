@@ -17,6 +17,7 @@ module alq_snoop_engine_chk
     input snp_msg_t bank_egr_snp_o,
     input logic [Ports-1:0] egr_bank_snp_ready_i,
     input logic cur_valid_q,
+    input port_vec_t cur_send_q,
     input logic [$clog2(Trackers)-1:0] cur_q,
     input logic snp_trk_done_valid_o,
     input logic [EntryW-1:0] snp_trk_done_entry_o,
@@ -189,6 +190,10 @@ module alq_snoop_engine_chk
     end
   end
 
+  // the owing ports of a record read the ports yet to take its message without the valid
+  no_takers_while_idle :
+  assert property (@(posedge clk_i) disable iff (idle) !cur_valid_q |-> cur_send_q == '0);
+
   answer_owed_by_port :
   assert property (@(posedge clk_i) disable iff (idle) answer_unowed == '0);
 
@@ -213,6 +218,7 @@ bind alq_snoop_engine alq_snoop_engine_chk #(
     .bank_egr_snp_o        (bank_egr_snp_o),
     .egr_bank_snp_ready_i  (egr_bank_snp_ready_i),
     .cur_valid_q           (cur_valid_q),
+    .cur_send_q            (cur_send_q),
     .cur_q                 (cur_q),
     .snp_trk_done_valid_o  (snp_trk_done_valid_o),
     .snp_trk_done_entry_o  (snp_trk_done_entry_o),
