@@ -590,12 +590,13 @@ module alq_bank
     end
   end
 
+  // the ids load on the valid alone, to keep the late readies off their enables
   always_ff @(posedge clk_i) begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      if (bank_egr_rsp_valid_o[pipe] && egr_bank_rsp_ready_i[pipe]) begin
+      if (bank_egr_rsp_valid_o[pipe]) begin
         egr_trk_sent_entry_q[pipe] <= bank_egr_rsp_o[pipe].msg.id[EntryW-1:0];
       end
-      if (bank_egr_dat_valid_o[pipe] && egr_bank_dat_ready_i[pipe]) begin
+      if (bank_egr_dat_valid_o[pipe]) begin
         egr_trk_sent_entry_q[NumPipes+pipe] <= bank_egr_dat_o[pipe].msg.id[EntryW-1:0];
       end
     end
