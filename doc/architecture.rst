@@ -2282,8 +2282,8 @@ Unit figures
 ~~~~~~~~~~~~
 
 Every row below was measured by the make target in its row, the control unit
-on the sources of 6432b65, the tracker, the snoop engine and the bank on those
-of 10e57b3, and the other rows on those of f1e8d7e, at full size under the
+on the sources of 6432b65, the tracker on those of 10e57b3, the snoop engine
+and the bank on those of 463d150, and the other rows on those of f1e8d7e, at full size under the
 budgets between units above. Instances count the unit in the whole block.
 The bank parts are contained in the bank's row, and the victim buffer and the
 two atomic units of a bank in its data path's row.
@@ -2392,28 +2392,27 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_tracker:alq_tracker:"``
    * - snoop engine
      - 4
-     - 21,990
+     - 22,103
      - 2,141
      - 0
-     - +63.1
+     - +100.7
      - ``make synth SYNTH_BUILDS="alq_snoop_engine:alq_snoop_engine:"``
    * - bank
      - 4
-     - 401,139
+     - 397,960
      - 57,341
      - 101
-     - -253.9
+     - +50.4
      - ``make synth SYNTH_BUILDS="alq_bank:alq_bank:"``
 
 
-Every unit and every part meets 480 MHz, and the whole bank misses it. Its
-worst path runs from the egress snoop ready (``egr_bank_snp_ready_i``)
-through the snoop engine's free flag and the select of the next record into
-the message register (``cur_id_q``). The maintenance take,
+Every unit, every part and the whole bank meet 480 MHz. The worst path of
+the whole bank runs from pipe 0's rsp ready input (``egr_bank_rsp_ready_i``)
+to the tail of that pipe's rsp queue. The maintenance take,
 which missed in an earlier run of the whole bank, now passes, because the
 room of the bank's maintenance queue comes from a count register.
 
-The units add up to about 2.48 million cells for the whole block by instance
+The units add up to about 2.47 million cells for the whole block by instance
 count (four banks, eight port ingresses, nine port egresses including the I/O
 port's, two memory interfaces, and one each of the I/O port, the prefetcher,
 the control unit and the maintenance engine), which is why ``make synth``

@@ -203,7 +203,7 @@ and ``make pnr``: the slang front end, the macro LEF and Liberty files of the
 platform as additional files, the slow (WC) and fast (BC) corners, and empty
 GDS allowed for the fake macros. The whole top has never been synthesized or
 placed. ``make synth`` runs the units one by one, because they add up to
-about 2.48 million cells by instance count (architecture chapter, Synthesis,
+about 2.47 million cells by instance count (architecture chapter, Synthesis,
 Unit figures).
 ``make elab`` reads the whole top from ``rtl/alq_syn.f`` into Yosys and
 checks it for latches, logic loops and undriven or multiply driven nets.
@@ -328,9 +328,9 @@ ports of the memory masters and of the I/O slave and the ``l2_l1_*``
 outputs a quarter of the cycle instead, because no row matches their names,
 so a chip SDC must set the delays of the table above itself. The unit runs
 do not cover clock skew between units, so the chip's clock tree must be
-timed over the whole block. Every unit but the whole bank meets 480 MHz
-after synthesis (``make synth``), and ``make pnr`` has not passed for every
-build (README, Known issues).
+timed over the whole block. Every unit meets 480 MHz after synthesis
+(``make synth``), and ``make pnr`` has not passed for every build (README,
+Known issues).
 
 Interrupt and errors
 --------------------

@@ -11,10 +11,9 @@ face memory, and an APB4 port controls the block, all on one 480 MHz clock.
 The RTL is SystemVerilog and the testbench is cocotb on Verilator.
 
 This commit is the candidate for release 1.0 of the block, and `VERSION`
-reads 0x00000100. Release 1.0 waits on the whole bank, which misses 480 MHz
-after synthesis since a bank takes an srsp message only when its transaction
-waits for it, and on one layout, the bank's data path as a whole, which
-misses setup after placement and did not route (see the known issues). The block has every unit of the
+reads 0x00000100. Release 1.0 waits on one layout: the bank's data path as a
+whole misses setup after placement and did not route, which a release may not
+leave open (see Layout and the known issues). The block has every unit of the
 requirements: eight coherent ports, four banks with the
 in-tag directory, snoop engine, 48 trackers, data array and victim buffer
 each, far atomics, the I/O-coherent AXI slave, two AXI memory masters, the
@@ -30,7 +29,7 @@ README were measured on commit ad853f1 unless a row names another commit, and
 | Use case 4: a flag never seen before its data, DMA reads of lines modified in an L1 | passed | yes |
 | Use case 5: memory equals the model's image after a flush, a port confined to four ways evicts no other partition's line | passed | yes |
 | Use case 6: single-bit errors corrected and counted, double-bit errors poisoned and logged, AXI errors propagated, reset under traffic | passed | yes |
-| 480 MHz on ASAP7, every unit synthesized and timed at full size | every unit but the whole bank; the whole bank misses setup by 253.9 ps, from the egress snoop ready into the snoop engine's message register | no |
+| 480 MHz on ASAP7, every unit synthesized and timed at full size | worst setup slack +50.4 ps (whole bank) | yes |
 | `make pnr`: every net routed, no DRC error, no negative slack, gate-level tests | ten builds pass every check; the bank's data path as a whole misses setup by 103.0 ps after clock tree synthesis and did not route | no |
 | Coverage: 90% of lines and branches, every cover point | 100.0% of lines, 99.9% of branch arms, every bin but two listed gaps | yes |
 | Mutants: at least 30 one-line faults, survivors killed, proved equivalent or waived (two at most) | 98 rows: 93 killed, 3 equivalent, 1 waived, 1 retired | yes |
@@ -40,8 +39,7 @@ README were measured on commit ad853f1 unless a row names another commit, and
 
 A user of the block will meet these known issues first, all listed with their
 reasons at the end: a prefetcher that drops every prefetch near the tracker
-limit at its reset threshold, streaming bounded by the trackers, a whole
-bank that misses 480 MHz after synthesis, unfair
+limit at its reset threshold, streaming bounded by the trackers, unfair
 test-and-test&set and LR/SC locks, wait states on a control transfer in the
 first two cycles after reset, and a write of the I/O slave behind an older
 write of its line that holds back later writes.
@@ -147,7 +145,7 @@ CI.
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
 prefetcher, maintenance engine and bank, each at full size, and the bank's
 arbiter, lookup pipe, data path, victim buffer, atomic unit, tracker and snoop
-engine at the bank's parameters), because the whole top, about 2.48 million
+engine at the bank's parameters), because the whole top, about 2.47 million
 cells by the sum of its unit instances, is too large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
 bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
@@ -238,13 +236,13 @@ The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 t
 
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
-The control unit was measured on 6432b65, the tracker, the snoop engine and
-the whole bank on 10e57b3, and the other rows on f1e8d7e, each with the same
-synthesized files as ad853f1 for that unit. Cells exclude
+The control unit was measured on 6432b65, the tracker on 10e57b3, the snoop
+engine and the whole bank on 463d150, and the other rows on f1e8d7e, each with the same
+synthesized files as 32336c6 for that unit. Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
-The whole bank misses setup (total negative slack -16,429.5 ps), and no other row has negative slack.
+No row has negative slack, so every total negative slack is 0.
 
 | Unit | Build entry | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|---|
@@ -255,14 +253,14 @@ The whole bank misses setup (total negative slack -16,429.5 ps), and no other ro
 | Control | `alq_ctrl:alq_ctrl:` | 21,156 | 3,479 | 0 | +145.7 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +305.1 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 20,124 | 3,589 | 0 | +23.6 ps |
-| Whole bank | `alq_bank:alq_bank:` | 401,139 | 57,341 | 101 | -253.9 ps |
+| Whole bank | `alq_bank:alq_bank:` | 397,960 | 57,341 | 101 | +50.4 ps |
 | Bank arbiter with its intake | `alq_bank_arb:alq_bank_arb:` | 23,935 | 3,610 | 0 | +45.9 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,743 | 4,701 | 13 | +249.7 ps |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 159,798 | 28,589 | 75 | +78.8 ps |
 | Victim buffer | `alq_victim_buffer:alq_victim_buffer:` | 21,983 | 3,564 | 6 | +414.3 ps |
 | Atomic unit | `alq_atomic:alq_atomic:` | 10,470 | 1,871 | 0 | +1,108.7 ps |
 | Tracker with its I/O logic | `alq_tracker:alq_tracker:` | 89,484 | 7,464 | 0 | +223.2 ps |
-| Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 21,990 | 2,141 | 0 | +63.1 ps |
+| Snoop engine | `alq_snoop_engine:alq_snoop_engine:` | 22,103 | 2,141 | 0 | +100.7 ps |
 
 The maintenance take (`bank_maint_take_o`), which missed by 32.1 ps in the
 whole bank while it was decided by the pipe's issue choice, now leaves a
@@ -277,10 +275,10 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A refused atomic can still leave a clean line dirty under traffic | When another command on the line, or a second atomic to a clean line of the same lookup pipe, comes before the poison is found, the line stays dirty and is written to memory once more than needed (architecture chapter, Refused atomic). The bank tests of `tb_bank_atomic_races` (`dv/tests/bank`) create these races at both sizes. Values, L1 states and memory stay correct, and the extra write is seen when the other request is accepted within 11 cycles of the atomic. ECC injection applies to slot writes only, never to an atomic's row write. |
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
-| The whole bank misses 480 MHz after synthesis | `make synth` of `alq_bank` on 10e57b3 gives a worst setup slack of -253.9 ps at WC (total -16,429.5 ps), on paths from the egress snoop ready (`egr_bank_snp_ready_i`, 583 ps after its budget) through the snoop engine's free flag into its message register (`cur_id_q`, `cur_line_q`). In the netlist the free flag enters the 48-way select of the next record, so the late ready passes through that whole select (13 cell levels after the ready's first three). The snoop engine meets its own budgets when synthesized and laid out alone, which keep a quarter of the cycle at each port. The whole bank met 480 MHz (+21.8 ps) on f1e8d7e, before the srsp check. |
 | An srsp message sent before the L1 has what it answers is taken | The bank takes an srsp message once the grant, `RspWriteBackGo` or snoop that it answers has left the bank (interface specification, Errors). A message sent with the right id from the right port before it has reached the L1 cannot be told from the real one, so it is taken, and the real message is then dropped and reported. An L1 that follows the interface never sends one. |
+| A lookup pipe's protocol-error report can be lost behind another | A bank holds one report of its lookup pipes while the data path's report goes first. Two misaligned atomics refused by both pipes in one cycle, or pipe errors in two cycles while a data path report waits, leave one report, so `CNT_PROTOCOL_ERR` can read low. This was found by reading the bank's report logic and has no test. |
 | `make pnr` has not passed for the bank's data path | The data path at the reduced bank's size (`alq_bank_data_s64_w4_t8`, 146,856 cells: eight sub-banks, the slot store, the victim buffer and two atomic units) was placed in one layout run of 2 h 19 min on 37db2ad. After clock tree synthesis its worst setup slack at WC was -103.0 ps (total -139.9 ns), and its worst path runs from the tracker's I/O write port (`trk_data_io_wr_i`) through a line compare of 35 cell levels into the first stage of an atomic unit (`s1_info_q`), which met its budget after synthesis (+78.8 ps at full size). Global routing then stopped with 141 overflowing routing cells at 21% use of the routing resources. Its sub-bank, slot store, victim buffer and atomic unit pass every check when laid out on their own, but the data pipe's own logic around them (lanes, scrub, operand queues) and the data path's top level have no layout. The compare must be registered or split in the RTL before a second attempt. The whole reduced bank (about 18 GB to route) was not attempted, and unit runs do not cover clock skew between units. |
-| The block is large for its job | The units add up to about 2.48 million cells, counting each instance once (four whole banks of 401,139 cells and the top-level units of the table above), and the banks hold about 65% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
+| The block is large for its job | The units add up to about 2.47 million cells, counting each instance once (four whole banks of 397,960 cells and the top-level units of the table above), and the banks hold about 65% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
 | Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 8,302 cycles under test-and-test&set and 3,696 under LR/SC, against 1,248 and 983 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
