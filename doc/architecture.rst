@@ -2594,8 +2594,9 @@ Results
 
 Each row below is one build of ``make pnr`` with every check of the list
 above. The control unit was routed on the sources of 62b0f62, the tracker
-and the snoop engine on those of ad853f1, and the other builds on those of
-da1140a, which are the same as those of ad853f1 for these units.
+on those of ad853f1, the snoop engine on those of 32336c6, and the other
+builds on those of da1140a, which are the same as those of 32336c6 for these
+units.
 
 .. list-table:: Routed builds (``make pnr``), slow (WC) and fast (BC) corner
    :header-rows: 1
@@ -2631,10 +2632,10 @@ da1140a, which are the same as those of ad853f1 for these units.
      - +37.8, +13.9
      - pass, ``random_victims`` pass
    * - ``alq_snoop_engine_t8_v4``
-     - 5,006
+     - 5,057
      - 0, 0
-     - +56.2, +331.8
-     - +40.8, +16.4
+     - +41.1, +325.3
+     - +46.1, +16.7
      - pass, ``random_snoops`` pass
    * - ``alq_tracker_t8``
      - 13,519

@@ -197,7 +197,7 @@ Every figure of the first table was measured by `make test` on commit ad853f1, i
 
 ### Layout
 
-`make pnr` places and routes each build of `PNR_BUILDS` at 480 MHz on ASAP7 from the one config and SDC of `syn/`, at the slow (WC) and fast (BC) corners. The target of every row is every net routed, no router DRC error and no negative setup or hold slack at either corner, a routed netlist that leaves reset with every control output known when started from X in Icarus, and one case of the part's own testbench passing on the routed netlist. Every row below meets all of these, with the reset check as the architecture chapter (Layout) describes it, which lists the payload outputs of each top by name and checks every other output in every bit. The synthesized files of each build are the same at ad853f1 as on the commit it was routed on. Two or three layouts ran side by side, beside the tests, and the memory interface's detailed routing was resumed after the kernel stopped it for want of memory.
+`make pnr` places and routes each build of `PNR_BUILDS` at 480 MHz on ASAP7 from the one config and SDC of `syn/`, at the slow (WC) and fast (BC) corners. The target of every row is every net routed, no router DRC error and no negative setup or hold slack at either corner, a routed netlist that leaves reset with every control output known when started from X in Icarus, and one case of the part's own testbench passing on the routed netlist. Every row below meets all of these, with the reset check as the architecture chapter (Layout) describes it, which lists the payload outputs of each top by name and checks every other output in every bit. The synthesized files of each build are the same at 32336c6 as on the commit it was routed on. Two or three layouts ran side by side, beside the tests, and the memory interface's detailed routing was resumed after the kernel stopped it for want of memory.
 
 | Build | Cells | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Case on the routed netlist | Layout time | Sources |
 |---|---|---|---|---|---|---|
@@ -207,7 +207,7 @@ Every figure of the first table was measured by `make test` on commit ad853f1, i
 | `alq_bank_arb` (full size, with its intake) | 25,998 | +2.6 / +121.2 | +49.3 / +20.2 | `random_issue` | 56 min | da1140a |
 | `alq_bank_pipe_s64_w4_t8` | 16,560 | +171.2 / +610.2 | +29.9 / +13.6 | `random_lookups` | 45 min | da1140a |
 | `alq_tracker_t8` | 13,519 | +245.9 / +399.3 | +29.0 / +18.5 | `random_transactions` | 51 min | ad853f1 |
-| `alq_snoop_engine_t8_v4` | 5,006 | +56.2 / +331.8 | +40.8 / +16.4 | `random_snoops` | 11 min | ad853f1 |
+| `alq_snoop_engine_t8_v4` | 5,057 | +41.1 / +325.3 | +46.1 / +16.7 | `random_snoops` | 16 min | 32336c6 |
 | `alq_victim_buffer_v4` | 16,763 | +330.2 / +701.7 | +37.8 / +13.9 | `random_victims` | 23 min | da1140a |
 | `alq_subbank_s64_w4` | 7,372 | +757.1 / +1,143.5 | +54.4 / +8.8 | `random_rows` | 21 min | da1140a |
 | `alq_slot_store_t8` | 8,223 | +336.5 / +842.1 | +51.2 / +16.2 | `random_slots` | 16 min | da1140a |
