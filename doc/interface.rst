@@ -635,6 +635,9 @@ models implement exactly these rules.
   line may be sent before the ``SrspCompAck`` of the line's last grant.
 * It sends ReadShared, ReadUnique and Upgrade only for a line that it holds
   in I or S (Upgrade in S only).
+* It sends an srsp message only after it has received the grant,
+  ``RspWriteBackGo`` or snoop that the message answers, and sends each such
+  message once.
 * It never drops a line silently. S and E lines leave with Evict and M lines
   with WriteBack.
 * It answers every snoop from its current state, without waiting for any of
@@ -1344,8 +1347,8 @@ An srsp message is taken only while its transaction waits for that message
 from that port, which starts when the grant, ``RspWriteBackGo`` or snoop that
 it answers has left the bank. A repeat of a message that the bank has taken
 is dropped. Once the answer could have reached the L1, a message with the
-same id from the same port cannot be told from the real one, so an L1 must
-never send a message before it has received what the message answers.
+same id from the same port cannot be told from the real one (see L1
+obligations).
 
 Registers
 ---------
