@@ -47,6 +47,8 @@ formal:
 	    echo "formal $$name: $$result$${expect:+ (expected $$expect)}, $$reach, $$engine, $${seconds} s"; \
 	  else \
 	    echo "formal $$name: $$result, $$reach, $$engine, $${seconds} s, see $(FORMAL_WORK)/$$name/logfile.txt" >&2; \
+	    grep -E "asserted in frame|failed assertion|failed cover|ERROR|Error" $(FORMAL_WORK)/$$name/logfile.txt 2> /dev/null \
+	      | head -n 10 | sed 's/^/  /' >&2 || true; \
 	    status=1; \
 	  fi; \
 	done; \
