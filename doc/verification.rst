@@ -187,8 +187,10 @@ Sizes
      - 2
 
 The directed tests run at size small4, which gives the three ports and a helper
-port that several cases need, except ``subbank_full``, which needs the sets
-that share a sub-bank at full size. The random test runs at all three sizes.
+port that several cases need. A test that also runs at another size, or only
+there, names its sizes in its row. ``subbank_full`` runs at full size alone,
+because it needs the sets that share a sub-bank. The random test runs at sizes
+small, small4 and full.
 
 Bank tests
 ~~~~~~~~~~
@@ -206,27 +208,29 @@ Bank tests
        holders are compared with the table, and a later read checks the
        directory and the data.
    * - ``atomic_unsupported``
-     - An Atomic is answered ``RspAtomicResult`` with ``StatusUnsupported``
-       and sends no snoop. This checks the interim answer and is removed when
-       the atomic unit is built.
+     - A misaligned Atomic to a line that another port holds in M is answered
+       ``RspAtomicResult`` with ``StatusUnsupported``, sends no snoop and
+       leaves the holder in M with its data.
    * - ``atomic_slots_full``
      - Atomics from every port to lines of one pipe fill its eight operand
        slots, and the next atomics must wait at their ingress heads and then
-       complete with the line checker's values. The test counts the cycles
-       with every slot held and an atomic waiting, and the intake checker's
-       ``atomic_wait_bounded`` allows a waiting atomic at most seven atomics
-       of other ports taken before its own.
+       complete with the line checker's values. At least 10 cycles must have
+       every slot held while atomics of at least two ports wait, and the
+       intake checker's ``atomic_wait_bounded`` allows a waiting atomic at
+       most seven atomics of other ports taken before its own. It runs at
+       sizes small4 and full.
    * - ``snoop_held_at_one_sharer``
      - A ReadUnique of a line shared by two other ports, with one sharer's
        snoop ready held low for 60 cycles. The other sharer must take exactly
        one SnpInv, the test asserts that it did so while the first was held,
-       and the ReadUnique is granted M only after both answers.
+       and the ReadUnique is granted M only after both answers. It runs at
+       sizes small4 and full.
    * - ``writeback_ahead_keeps_free_way``
      - A WriteBack that hits at P3 while a miss to its set, which has one
        free way, is at P2, at leads of -1 to 3 cycles (full size only,
        because it needs three ways). The pair is sent 20 cycles after the
        bank is quiet, so that the install pass of the last filler's WriteBack
-       has left the pipe. Memory must see no write and no snoop, and every
+       has left the pipe. No memory write and no snoop may follow, and every
        line of the set must still hit. The test asserts that one lead placed
        the miss one cycle behind the WriteBack.
    * - ``same_line_pairs``
@@ -245,9 +249,9 @@ Bank tests
        ReadUnique to the victim line waits. The back-invalidation answer is
        held for 60 cycles, and the waiting request must get the L1's data.
    * - ``back_invalidation_sharers``
-     - The same with a victim that is dirty in the L2 and shared by two
-       ports, one of which sends an Upgrade that must become GrantM with
-       data.
+     - A victim that is dirty in the L2 and shared by two ports, whose snoop
+       answers are held for 40 cycles while one of them sends an Upgrade of
+       the line. The Upgrade must become GrantM with data.
    * - ``upgrade_race``
      - An Upgrade against another port's ReadUnique or Upgrade at distances of
        -2 to 3 cycles. At least one Upgrade must lose and get GrantM with
@@ -258,8 +262,10 @@ Bank tests
        at distances of -3 to 3 cycles.
    * - ``writeback_ack_after_snoop``
      - A WriteBack sent while its holder's snoop is stalled in the egress, for
-       SnpFwd, SnpDown and back-invalidation. The WriteBack must stay
-       unanswered until the snoop has been answered, and must then be stale.
+       SnpFwd and SnpDown. The WriteBack must stay unanswered while the snoop
+       is held and must then be stale. With a back-invalidation stalled the
+       same way, the holder writes back every line of the set, and the
+       scripted port checks each answer against its snoops.
    * - ``forward_meets_evict``
      - A SnpFwd crossing the holder's Evict of an E line. The grant carries
        the L2 copy.
@@ -290,14 +296,36 @@ Bank tests
        correct data and counts one correction, and a second read counts none
        because the line was rewritten corrected.
    * - ``memory_read_error``
-     - A read error gives a grant with ``StatusBusError``, the line is not
-       allocated and the error is logged with its line.
+     - A read error gives a grant with ``StatusBusError``, and the line is not
+       allocated, so the next read goes to memory. The bank must log nothing,
+       because the memory interface reports the error.
    * - ``memory_write_error``
-     - A write error on a dirty victim is logged with its line.
+     - A write error on the memory write of a dirty victim. The write must be
+       made, and the bank must log nothing, because the memory interface
+       reports the error.
    * - ``resource_limits``
      - More misses than trackers, and more misses to one set than it has
        ways. Every request must complete, and the tracker-full and
        ways-busy replay events must be seen.
+   * - ``memory_reads_held``
+     - Misses from every port to more lines than the tracker holds (48 at
+       small4, 192 at full size), with memory taking a read only every 24th
+       cycle. Every miss must read memory once, at least half of the reads
+       must have been held off while other entries waited, and no pending
+       read may see as many reads of other entries taken as the tracker has
+       entries. It runs at sizes small4 and full.
+   * - ``io_write_accept_meets_chain``
+     - A partial I/O write that finds no way, because a port's open
+       transaction holds the only way of its class, has its memory write
+       accepted in the cycle in which a ReadShared of its line chains onto
+       it. The read must be answered without error, and memory must get the
+       merged line exactly once. It runs at sizes small4 and full.
+   * - ``prefetch_without_tracker``
+     - A prefetch sent while demand misses, held 400 cycles by memory, occupy
+       every tracker but the demand reserve. It must be dropped, with no
+       tracker-full replay and no memory read of its line later, and the same
+       prefetch must read memory once every tracker is free. It runs at sizes
+       small4 and full.
    * - ``subbank_full``
      - Hits from eight ports to sixteen lines of one data sub-bank with both
        dat lanes stalled for 300 cycles, at full size. The sub-bank-full
@@ -312,6 +340,47 @@ Bank tests
    * - ``protocol_error_dropped``
      - A completion acknowledgment for an idle transaction is logged as a
        protocol error and dropped, and the bank keeps working.
+   * - ``srsp_idle_ids``
+     - Every srsp opcode from every port but port 0, the data messages as two
+       flits of data that no line holds, with ids of idle tracker entries, of
+       both ends of the victim range, of unused entry numbers and of two other
+       banks. Every flit must be taken and each message reported once as a
+       protocol error with its port and line zero, and misses that then reuse
+       the entries and evict dirty lines must show none of the stray data in
+       a grant or memory write. It runs at sizes small4 and full.
+   * - ``srsp_stray_data``
+     - SnpAck, SnpData, CompAck and WbData from ports that nothing waits on,
+       with the ids of a fill held at memory, of a WriteBack answered
+       WriteBackGo whose data is held, of victim entries whose write is held
+       and of the back-invalidation of a dirty line, before and after its
+       answer, and SnpData from the snooped port for the back-invalidation of
+       a clean line. Each must be reported once with its port, the fill must
+       stay open until memory answers, and no grant or memory write may carry
+       the stray data.
+   * - ``srsp_duplicates``
+     - A CompAck and a SnpAck each followed back to back by two copies of
+       itself, and a SnpData and a WbData by one copy. Every copy must be
+       taken right behind the awaited message and reported once with its
+       port, a two-flit copy once, and later reads must get the awaited data.
+   * - ``srsp_between_beats``
+     - Flits that a port places between the two beats of its own data
+       message. A repeated first beat of WbData and a SnpAck for the snoop
+       that the SnpData answers must each be reported once while the message
+       completes, and a CompAck that the port owes another grant must be
+       taken without a report.
+   * - ``srsp_races``
+     - Strays in the cycles in which the bank's expectations change. A SnpAck
+       from a port that was not snooped must be taken in the cycle of the two
+       awaited ones, and a WbData from another port must be offered in a
+       cycle with the awaited one. Of 30 CompAcks for entry 0 queued ahead of
+       the ReadShared that it serves, one must be taken in the cycle of the
+       grant's decision and one in the next, and the entry must stay in Ack
+       until two cycles after the grant's last beat. A CompAck with beat 1
+       set must count as the acknowledgment, and WbData sent to an entry in
+       the cycle in which it is freed, while misses reuse the entries, must
+       be taken in that cycle at least once. Every stray must be reported
+       once with its port (29 of the 30 CompAcks), and every line is read
+       back with its data.
    * - ``reset_under_traffic``
      - Reset in the middle of traffic, with the ports and memory reset
        alongside, and new requests presented from the first cycle after
@@ -354,8 +423,9 @@ allocate.
        only way of its class held by a port's open transaction, it writes
        the merged line to memory with its tracker tag and does not allocate.
    * - ``io_write_poisoned_word``
-     - A partial write over a line with three poisoned words clears the
-       poison of the fully written word only, as a later I/O read shows.
+     - A partial write over a line with three poisoned words, two of them
+       fully written and one in part, clears the poison of the two fully
+       written words only, as a later I/O read shows.
    * - ``io_memory_read_error``
      - A memory read error on a partial write gives a ready with
        ``StatusBusError`` and leaves the line unallocated, and an I/O read of
@@ -404,6 +474,115 @@ allocate.
        together, apart from their data checks. Every seed must issue more
        than 20 reads and 20 writes, and the seeds must issue more than five
        full-line writes on average and in more than half of them.
+
+Bank maintenance tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The maintenance tests stand in for the maintenance engine at the bank's
+maintenance lanes. One operation is offered per pipe, a returned operation is
+offered again, and each step ends with the drain of the victim writes once the
+bank's busy flag has stayed low for a few cycles. The scripted ports and the
+line checker check every grant and memory write, as in the directed tests. The
+tests of ``tb_bank_maint`` run at size small4 and those of ``tb_bank_race`` at
+sizes small4 and full, except ``writeback_ahead_keeps_free_way``, which is
+listed with the bank tests and runs at full size alone. The two flush tests
+run at sizes of their own, given in their rows. ``line_operation_meets_load``
+and ``set_fill_evicts_nothing`` share their names with top-level tests of the
+``use_case5_lines`` group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``maint_by_address``
+     - Clean, invalidate and clean-and-invalidate by address of a line held
+       in M or E by one port, in S by two, and clean or dirty in the L2 with
+       no holder. The snoops, the memory write, the final L1 states and memory
+       must follow the specification's operation table, and a later read must
+       hit after a clean and miss after the others.
+   * - ``maint_by_set_way``
+     - The same cases by set and way, naming every way of a set that was
+       first emptied, so that only the line is valid.
+   * - ``maint_invalid_way_and_miss``
+     - Each operation by set and way on every way of an emptied set, and by
+       address on an absent line, in every set. No snoop and no memory write
+       may follow, and the last operations must complete without a return.
+   * - ``maint_active_transaction``
+     - Each operation sent 30 cycles into a ReadUnique miss whose memory read
+       takes 150 cycles. By address it must wait for the grant and then send
+       the new owner SnpDown for a clean or SnpInv otherwise. By set and way
+       it must complete before the miss, whose way is not yet valid, and
+       leave the line in M.
+   * - ``maint_victim_buffer``
+     - Each operation by address of a line whose dirty copy is held only in
+       the victim buffer, with memory answering writes after 200 cycles. The
+       operation must not complete before the victim write is answered,
+       memory must then hold the latest data, and at least one operation must
+       be busy while a write is answered.
+   * - ``maint_meets_traffic``
+     - Twelve rounds of cleans and clean-and-invalidates by address of six
+       lines, offered while four ports read, store, write back and evict four
+       of them. Every request and operation must complete.
+   * - ``maint_write_error``
+     - A clean of a line dirty in the L2 whose memory write gets an error
+       response. The clean must write the line and complete, memory must keep
+       its old data, and a later read must hit, because the line stays in the
+       L2.
+   * - ``maint_alternates_with_requests``
+     - Sixteen rounds in which every port reads, stores and drops two lines of
+       pipe 0 while cleans and clean-and-invalidates of those lines and four
+       more are offered to the same pipe. At least 16 requests must be issued
+       while an operation waits, and at least 16 operations while a request
+       waits.
+   * - ``way_masks_rewritten_under_traffic``
+     - Port 0 confined to way 0 and port 1 to way 1 of one set, with the
+       masks swapped while at least two of six misses of port 0 are open.
+       Port 1's line must survive four misses of port 0 before the swap and
+       be evicted by the misses decided after it, and port 1's next line must
+       survive four more misses of port 0.
+   * - ``invalidate_meets_confined_misses``
+     - ReadShareds from every port chained behind an invalidate by address of
+       a line in the only way open to port 0, with the trials and checks given
+       under Bank intake and line races.
+   * - ``back_invalidate_meets_confined_miss``
+     - A ReadShared from port 0 of a line that a miss of port 2 is
+       back-invalidating from the way to which both are confined, with the
+       trials and checks given under Bank intake and line races.
+   * - ``line_operation_meets_load``
+     - A clean-and-invalidate by address of a line dirty in the L2 with no
+       holder, and a ReadShared of the line sent from 8 cycles before to 2
+       cycles after the operation. The line must be written to memory, the
+       read must return the latest data, and at least one read must reach P3
+       in the cycle after the operation.
+   * - ``way_operation_meets_load``
+     - The same with the operation by set and way, in a set first emptied so
+       that the line takes way 0.
+   * - ``set_fill_evicts_nothing``
+     - ReadUniques from every port to as many new lines of an empty set as
+       the way mask allows, under a mask of every way and masks without the
+       lowest or the highest quarter of the ways (one way at small4), sent in
+       rounds of one per port with 0 to 3 cycles between rounds. No snoop and
+       no memory write may follow, every line must be read from memory, and
+       as many fills as there are ports or ways, whichever is fewer, must be
+       open together.
+   * - ``flush_dirty_bank``
+     - A clean-and-invalidate walk over every way of every set, offered as
+       the engine offers a whole-cache walk (at most eight operations per
+       pipe, and returned ones again after eight cycles without a return), of a
+       bank whose every line is dirty and every sixteenth line modified in an
+       L1, with write data taken in half of the cycles. Every line must be
+       written exactly once and none before the walk, no L1 may hold a line
+       afterwards, and at least as many operations as held lines must be
+       woken and decided at P3. It runs at full size with 16 sets.
+   * - ``woken_operation_meets_credit``
+     - A clean-and-invalidate by address of a line modified in port 1,
+       followed 10 to 23 cycles later by reads of six lines of other sets on
+       the same sub-bank. The line must leave the L1 and be written to
+       memory, and at least one woken operation must be decided at P3 in a
+       cycle in which its sub-bank returns a credit. It runs with four ports,
+       32 sets, two ways, eight trackers and two victim entries.
 
 Atomic tests
 ~~~~~~~~~~~~
@@ -471,8 +650,9 @@ and every later grant of the line is compared with them by the line checker.
        refused for a poisoned word on a clean line. Values and L1 states must
        follow the interface chapter, memory must equal the model's image
        after the line is flushed or evicted, and each line is written at most
-       once. Each case asserts that at least one second request was accepted
-       before the refused atomic's answer.
+       once. In the WriteBack case the sender holds the line in M, and its
+       data must be written exactly once. Each case asserts that at least one
+       second request was accepted before the refused atomic's answer.
    * - ``atomic_refused_second_line``
      - As above with an atomic on another clean line of the same lookup
        pipe, in the same and in another set, refused or performed.
@@ -493,17 +673,31 @@ and every later grant of the line is compared with them by the line checker.
        the pipe, with no other data command on the line since), four of
        ten, and the bank's forwarded-atomic event must count exactly those.
    * - ``atomic_chains``
-     - Three rounds of atomics of mixed operations from every port to one
-       word, presented in the same cycle or one cycle apart, some rounds with
-       a read and a store of the line between chains. A serial order must
-       explain every old value, and at least ten same-line atomics must be
-       popped within two cycles of the one before.
+     - Twelve rounds on one word each, of three chains of atomics of mixed
+       operations from every port, presented in the same cycle or one cycle
+       apart. Every second round then reads and stores the line and sends one
+       more chain of fetch-and-adds. A serial order must explain every old
+       value, and at least ten same-line atomics must be popped within two
+       cycles of the one before.
+   * - ``atomic_spaced_chains``
+     - Sixteen rounds in which every port in turn sends an atomic of mixed
+       operations to one word, 2, 3, 4 or 5 cycles after the one before, on
+       seed 5. A serial order must explain every old value, a later
+       ReadShared must get GrantE with no snoop, and at least two pairs must
+       be popped exactly 3 and exactly 4 cycles apart.
    * - ``atomic_release_by_store``
      - Design review finding R5. A test&set lock released by a store, with
        the next swap at 0 to 5 cycles after the store, with and without a
        WriteBack of the line between. Fetch-and-add before and after another
        port's store and WriteBack of the same word. The swap must find the
        lock free and the fetch-and-add must find the stored value.
+   * - ``atomic_random``
+     - L1 models on every port run loads, stores and atomics of every
+       operation and both sizes over two sets with more lines than ways,
+       under the backpressure and stalls of ``random_traffic``, and then read
+       back every line. The reference model checks every value and places
+       every atomic, and more than 125 atomics at small4 and 37 at full size
+       must be sent.
 
 Atomic unit tests
 -----------------
@@ -1866,12 +2060,9 @@ The memory read and write errors of ``bank.error`` are the two gaps listed,
 because the memory interface logs them and the bank testbench replaces it.
 The top-level ``memory_error_counts`` checks their counts instead.
 
-The directed test ``atomic_spaced_chains`` (in
-``dv/tests/bank/tb_bank_coverage_gaps.py``, at sizes small4 and full) presents
-same-line atomics of mixed operations from every port 2, 3, 4 and 5 cycles
-apart. A serial order must explain every old value, and at least two pairs
-must be popped exactly 3 and exactly 4 cycles apart, the two distances of
-``bank.atomic.same_line_distance`` that no other test reached.
+The atomic test ``atomic_spaced_chains`` (in
+``dv/tests/bank/tb_bank_coverage_gaps.py``) covers the distances of 3 and 4
+cycles of ``bank.atomic.same_line_distance``, which no other test reached.
 
 Code coverage
 -------------
