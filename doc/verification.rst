@@ -2048,8 +2048,8 @@ database to ``coverage_bank_<test>.yml`` in its build folder.
    * - ``bank.atomic.same_line_distance``
      - Atomics to one line popped 1, 2, 3 and 4 cycles apart
 
-The atomic cover points are sampled only in the atomic tests, the only bank
-tests that send atomics.
+The atomic cover points are sampled only in the atomic tests, although other
+bank tests send atomics too.
 
 ``make coverage`` merges the databases of every bank test with
 cocotb-coverage's ``merge_coverage`` and fails unless every bin of every cover
@@ -2819,8 +2819,8 @@ test runs with, for example::
 
 The bank tests of one size share up to three build folders
 (``build/bank/small4_0`` and so on), because rebuilding an unchanged model
-costs only the Verilator step. A lock file beside each folder keeps two runs
-out of one folder. Each seed of ``io_random_traffic`` runs once per session
+costs only the Verilator step. The flush tests build in folders of their
+own. A lock file beside each folder keeps two runs out of one folder. Each seed of ``io_random_traffic`` runs once per session
 in a folder of its own (``build/bank/io_random_105`` and so on), from its own
 test or from the mix case, whichever comes first, and the other reads its
 outcome there. The C++ model is compiled without optimisation, because
