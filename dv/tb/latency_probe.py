@@ -1,6 +1,6 @@
 from collections import defaultdict
 
-from .protocol import L2_REQ_CREDITS, NUM_PORTS, SrspOp
+from .protocol import L2_REQ_CREDITS, NUM_PORTS, SrspOp, bank_of
 from .top_env import _reader
 
 NUM_BANKS = 4
@@ -91,13 +91,6 @@ def _slice(vector, index, width):
 def _scope(parent, name, index):
     # generate scopes are looked up by their full name, since Verilator does not index them
     return parent[f"{name}[{index}]"]
-
-
-def bank_of(line):
-    bank = 0
-    for shift in range(0, 12, 2):
-        bank ^= (line >> shift) & 3
-    return bank
 
 
 class Record:

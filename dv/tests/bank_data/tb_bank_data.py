@@ -1,4 +1,3 @@
-import os
 import random
 from collections import Counter, deque
 from functools import partial
@@ -6,6 +5,8 @@ from functools import partial
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+from tb.netlist import parameter, valid_elements
 
 from bank_data_model import (
     COLUMNS,
@@ -77,27 +78,8 @@ def pack_array(fields, elements):
     return value
 
 
-def unpack_array(fields, value, count):
-    element_bits = width(fields)
-    return [unpack(fields, value >> (index * element_bits)) for index in range(count)]
-
-
-def build_parameter(dut, name):
-    # a netlist holds no parameters, so its runner passes them as ALQ_PARAM_<name>
-    setting = os.environ.get(f"ALQ_PARAM_{name}")
-    return int(setting) if setting is not None else int(getattr(dut, name).value)
-
-
-def valid_elements(signal, fields, count, valid):
-    # on a netlist the elements not flagged valid can hold unknown bits, which read as zero here
-    text = str(signal.value).lower()
-    element_bits = width(fields)
-    unknown = int("".join("1" if char in "xz" else "0" for char in text), 2)
-    for index in range(count):
-        if bit(valid, index):
-            assert not (unknown >> (index * element_bits)) & ((1 << element_bits) - 1), \
-                f"{signal._name} element {index} is valid but not known: {text}"
-    return unpack_array(fields, int("".join("0" if char in "xz" else char for char in text), 2), count)
+def unpack_valid(signal, fields, count, valid):
+    return [unpack(fields, element) for element in valid_elements(signal, width(fields), count, valid)]
 
 
 def bit(value, index):
@@ -119,10 +101,10 @@ class Bench:
 
     def __init__(self, dut, lane_ready=0.8, mem_ready=0.7, mem_error_rate=0.05):
         self.dut = dut
-        self.sets = build_parameter(dut, "Sets")
-        self.ways = build_parameter(dut, "Ways")
-        self.trackers = build_parameter(dut, "Trackers")
-        self.victims = build_parameter(dut, "Victims")
+        self.sets = parameter("Sets", dut=dut)
+        self.ways = parameter("Ways", dut=dut)
+        self.trackers = parameter("Trackers", dut=dut)
+        self.victims = parameter("Victims", dut=dut)
         self.lane_ready_rate = lane_ready
         self.mem_ready_rate = mem_ready
         self.mem_error_rate = mem_error_rate
@@ -273,7 +255,7 @@ class Bench:
                     started()
 
         event_valid = int(dut.data_trk_event_valid_o.value)
-        events = valid_elements(dut.data_trk_event_o, EVENT, 3, event_valid)
+        events = unpack_valid(dut.data_trk_event_o, EVENT, 3, event_valid)
         for index in range(3):
             if bit(event_valid, index):
                 event = events[index]
@@ -297,7 +279,7 @@ class Bench:
         self.freed += int(dut.data_pipe_vb_freed_o.value)
 
         self.free_valid = int(dut.data_pipe_vb_free_valid_o.value)
-        free = valid_elements(dut.data_pipe_vb_free_idx_o, [("index", 4)], PIPES, self.free_valid)
+        free = unpack_valid(dut.data_pipe_vb_free_idx_o, [("index", 4)], PIPES, self.free_valid)
         self.free_index = sum(element["index"] << (4 * pipe) for pipe, element in enumerate(free))
         self.vb_valid = int(dut.data_pipe_vb_valid_o.value)
         self.vb_matchable = int(dut.data_pipe_vb_matchable_o.value)
@@ -305,7 +287,7 @@ class Bench:
     def drive_lanes(self):
         dut = self.dut
         valid = int(dut.bank_egr_dat_valid_o.value)
-        beats = valid_elements(dut.bank_egr_dat_o, DAT, PIPES, valid)
+        beats = unpack_valid(dut.bank_egr_dat_o, DAT, PIPES, valid)
         ready = 0
         for pipe in range(PIPES):
             if random.random() < self.lane_ready_rate:

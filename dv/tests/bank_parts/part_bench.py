@@ -1,4 +1,3 @@
-import os
 import random
 
 import cocotb
@@ -7,6 +6,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 
 from tb.bank_adapter import pack_array
 from tb.bank_pkg import Layout
+from tb.netlist import known_bits, parameter
 
 CLOCK_NS = 2
 TRACKERS = 48
@@ -16,11 +16,6 @@ AGE_BITS = 16
 BANK_REQ = Layout("bank_req_t", [
     ("opcode", 4), ("src", 4), ("line", 42), ("offset", 6), ("txn", 5), ("amo_op", 4), ("amo_size64", 1),
     ("amo_slot", 3), ("mask_index", 3), ("io_full", 1), ("age", AGE_BITS)])
-
-
-def parameter(name, default):
-    """A build parameter, which a netlist no longer holds, so its runner passes it as ALQ_PARAM_<name>."""
-    return int(os.environ.get(f"ALQ_PARAM_{name}", default))
 
 
 def pack_layout_array(layout, elements):
@@ -38,12 +33,6 @@ def bits(word, count):
 def fields_of(word, field_bits, count):
     mask = (1 << field_bits) - 1
     return [(word >> (index * field_bits)) & mask for index in range(count)]
-
-
-def known_bits(text, low, width):
-    """Bits low to low + width - 1 of a port's bit string, None where any of them is X."""
-    chunk = text[len(text) - low - width:len(text) - low]
-    return int(chunk, 2) if set(chunk) <= {"0", "1"} else None
 
 
 def known_fields(signal, field_bits, count):

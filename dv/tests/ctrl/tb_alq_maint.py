@@ -6,6 +6,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from tb.bank_pkg import PKG
+from tb.protocol import bank_of
 
 PIPES = PKG.NumPipes
 OP = PKG.maint_op_t
@@ -15,13 +16,6 @@ KIND_OPCODE = {1: CLEAN, 2: INVALIDATE, 3: CLEAN_INVAL}
 BY_ADDR, BY_SET_WAY, ALL = 0, 1, 2
 RESULT_DELAY = 6
 LANE_DEPTH = 8
-
-
-def bank_of(line):
-    fold = 0
-    for shift in range(0, 12, 2):
-        fold ^= (line >> shift) & 3
-    return fold
 
 
 class Banks:

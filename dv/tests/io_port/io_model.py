@@ -4,6 +4,7 @@ from types import SimpleNamespace
 
 from cocotb.triggers import FallingEdge
 from tb.bank_pkg import PKG
+from tb.protocol import bank_of
 
 NUM_BANKS = 4
 NUM_PIPES = 2
@@ -24,13 +25,6 @@ BANK_REQ = PKG.bank_req_t
 IO_READY = PKG.io_ready_t
 IO_COMMIT = PKG.io_commit_t
 DAT_MSG = PKG.dat_msg_t
-
-
-def bank_of(line):
-    bank = 0
-    for shift in range(0, 12, 2):
-        bank ^= (line >> shift) & 3
-    return bank
 
 
 def initial_line(line):

@@ -4,6 +4,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
+from tb.protocol import bank_of
+
 PORTS = 8
 BANKS = 4
 PIPES = 2
@@ -41,13 +43,6 @@ def unpack(fields, word):
         values[name] = word & ((1 << bits) - 1)
         word >>= bits
     return values
-
-
-def bank_of(line):
-    bank = 0
-    for shift in range(0, 12, 2):
-        bank ^= (line >> shift) & 3
-    return bank
 
 
 class Stream:
