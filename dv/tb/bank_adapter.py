@@ -21,7 +21,7 @@ from tb.protocol import (
     bank_of,
     beat_poison,
     initial_line,
-    line_with_bank,
+    line_in_bank,
     pack_beat,
     pipe_of,
     unpack_beat,
@@ -267,7 +267,7 @@ class BankAdapter:
 
     def line_at(self, set_index, tag):
         set_bits = (self.sets - 1).bit_length()
-        return line_with_bank((tag << set_bits) | set_index, self.bank)
+        return line_in_bank((tag << set_bits) | set_index, self.bank)
 
     def error(self, text):
         self.errors.append(ProtocolError(self.cycle, "bank", text))

@@ -107,13 +107,6 @@ def pipe_of(line: int) -> int:
     return (line >> 2) & 1
 
 
-def line_with_bank(upper: int, bank: int) -> int:
-    low = bank
-    for shift in range(0, 10, 2):
-        low ^= (upper >> shift) & 3
-    return (upper << 2) | low
-
-
 def pack_beat(words, beat: int) -> int:
     value = 0
     for index in range(WORDS_PER_BEAT):

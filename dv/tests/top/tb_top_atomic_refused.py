@@ -1,7 +1,7 @@
 import cocotb
 
 from tb.l1_model import Atomic, Load, Store
-from tb.protocol import AmoOp, Status, addr_of, bank_of, initial_word, line_with_bank
+from tb.protocol import AmoOp, Status, addr_of, bank_of, initial_word, line_in_bank
 from tb_top_errors import CNT_ECC_UNCORRECTED, ERR_ADDR_LO, ERR_INFO, IRQ_STATUS, KIND_ECC_UNCORRECTED, inject
 from tb_top_maint import run_flush
 from top_common import finish, start_env
@@ -84,8 +84,8 @@ async def refused_atomic(env, line):
 async def atomic_refused_state_top(dut):
     env = await start_env(dut, seed=137)
     env.watch_memory()
-    clean = line_with_bank(0x6_1000, BANK)
-    dirty = line_with_bank(0x6_1001, BANK)
+    clean = line_in_bank(0x6_1000, BANK)
+    dirty = line_in_bank(0x6_1001, BANK)
     await place_error(env, clean, dirty=False)
     await place_error(env, dirty, dirty=True)
     assert not env.line_writes[clean] and not env.line_writes[dirty], "a line was written before the flush"

@@ -1,7 +1,7 @@
 import cocotb
 
 from tb.l1_model import Atomic, Fence
-from tb.protocol import NUM_BANKS, NUM_PORTS, AmoOp, addr_of, bank_of, line_with_bank
+from tb.protocol import NUM_BANKS, NUM_PORTS, AmoOp, addr_of, bank_of, line_in_bank
 from top_common import finish, start_env
 
 BANK_ATOMIC_FORWARDS = 0x0438
@@ -42,17 +42,17 @@ async def atomic_forwards_counted(dut):
 
     # no atomic follows another on its row and beat: one port alternates the two halves of a line,
     # waiting for each result, and another sends atomics to sixteen different lines of one bank
-    halves = addr_of(line_with_bank(0x9_1000, target))
+    halves = addr_of(line_in_bank(0x9_1000, target))
     for index in range(ROUNDS):
         result = await env.execute(0, Atomic(halves + 32 * (index % 2), AmoOp.ADD, index + 1))
         assert result.status.name == "OK", result.status
-    lines = [line_with_bank(0x9_2000 + index, target) for index in range(16)]
+    lines = [line_in_bank(0x9_2000 + index, target) for index in range(16)]
     await run_programs(env, {1: spread(lines, 1)})
     quiet = await read_forwards(env)
 
     # every port sends eight fetch-and-adds to one word; each atomic after the first of the line
     # finds the row written by the one before it in the same atomic unit
-    line = line_with_bank(0x9_3000, target)
+    line = line_in_bank(0x9_3000, target)
     await run_programs(env, {port: hammer(addr_of(line) + 8, port, ROUNDS) for port in range(NUM_PORTS)})
     counted = await read_forwards(env)
     performed = NUM_PORTS * ROUNDS

@@ -19,8 +19,8 @@ from tb.protocol import (
     Status,
     addr_of,
     bank_of,
+    line_in_bank,
     line_of,
-    line_with_bank,
 )
 from tb.traffic import shared_traffic
 from top_common import PORT_MASK, SET_STRIDE, confine, evict_from_l2, finish, start_env
@@ -92,7 +92,7 @@ OFFSETS = counter_offsets()
 
 
 def bank_line(bank, index, base=0x4_0000):
-    return line_with_bank(base + index, bank)
+    return line_in_bank(base + index, bank)
 
 
 async def read_counters(env, names=None):

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from tb.axi_memory import RESP_SLVERR
 from tb.l1_model import Load
-from tb.protocol import Status, addr_of, bank_of, line_of, line_with_bank
+from tb.protocol import Status, addr_of, bank_of, line_in_bank, line_of
 from tb.top_env import TopEnv
 from tb.traffic import shared_traffic
 from top_common import finish
@@ -777,7 +777,7 @@ async def registers_write_clears_counters(dut):
     # a miss in every bank from every port, reaching both memory masters
     for port in range(INDEX_COUNTS["p"]):
         for bank in range(INDEX_COUNTS["b"]):
-            await env.execute(port, Load(addr_of(line_with_bank(0x2_0000 + 16 * port + bank, bank))))
+            await env.execute(port, Load(addr_of(line_in_bank(0x2_0000 + 16 * port + bank, bank))))
     await env.wait_idle()
 
     counters = [register for register in bench.registers if register.access == "WC"]
