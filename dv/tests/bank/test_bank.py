@@ -285,3 +285,14 @@ def test_bank_atomic_races(case, size, monkeypatch, request):
     if (case, size) in ATOMIC_FAILURES:
         request.applymarker(pytest.mark.xfail(strict=False, reason=ATOMIC_FAILURES[(case, size)]))
     bank_sim("tb_bank_atomic_races", size, case, 4, monkeypatch)
+
+
+# protocol-error reports of the lookup pipes: two refusals in one cycle, a burst on both pipes, and refusals
+# behind a data path ECC report; each must reach the report output once with its port and line
+REPORTS = ["both_pipes_one_cycle", "burst", "behind_data_report"]
+
+
+@pytest.mark.parametrize("size", ["small4", "full"])
+@pytest.mark.parametrize("case", REPORTS)
+def test_bank_reports(case, size, monkeypatch):
+    bank_sim("tb_bank_reports", size, case, 9, monkeypatch)
