@@ -1,16 +1,3 @@
-"""Protocol-error reports of the lookup pipes at the bank's report output.
-
-Every request that a pipe refuses at P3 (a misaligned Atomic, or an Atomic with an operation above 9) is
-answered RspAtomicResult with StatusUnsupported and zero data, has no effect, and must appear exactly once
-on bank_ctrl_err_valid_o / bank_ctrl_err_o as a protocol error (kind 4) with the request's line and port.
-The cases put two refusals in one cycle, a burst of refusals on both pipes, and refusals behind an ECC
-report of the data path.
-
-Requests with an undefined bank opcode are not sent: the interface specification drops them at the port
-ingress, and the bank's intake checker (port_opcode_known) asserts that a port never offers one, so the
-unknown-operation Atomic is the bank's own refusal of an unknown request.
-"""
-
 import inspect
 from collections import Counter
 
@@ -25,7 +12,8 @@ RS, RU, AT = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE, ReqOp.ATOMIC
 SETTLE = 200
 QUIET = 30
 
-# refusals: (offset, amo_op, size64) that the pipe answers with StatusUnsupported
+# refusals as (offset, amo_op, size64), answered StatusUnsupported; an undefined opcode is never sent,
+# because the port ingress drops it and the intake checker asserts that no port offers one
 MISALIGNED = [(3, 1, 1), (4, 1, 1), (12, 0, 1), (2, 1, 0), (7, 0, 0), (33, 3, 1), (62, 4, 0), (21, 8, 1)]
 UNKNOWN_OP = [(0, 10, 1), (8, 15, 0), (16, 11, 1), (40, 12, 0), (48, 13, 1), (56, 14, 1)]
 
@@ -40,8 +28,8 @@ async def started(dut, **options):
 class Refusals:
     """Refused requests, the pipes' P3 rsp pushes and the bank's reports, matched by port and line.
 
-    The P3 cycle of a refusal is the cycle in which its pipe pushes its rsp message, read from the bank's
-    pipe_rsp_valid and pipe_rsp (the nets that tb/latency_probe.py reads for the P3 time)."""
+    The P3 cycle of a refusal is the cycle in which its pipe pushes its rsp message on pipe_rsp_valid and
+    pipe_rsp, the nets that the latency probe reads for P3."""
 
     def __init__(self, env):
         self.env = env
