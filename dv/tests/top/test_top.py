@@ -328,6 +328,16 @@ CASES["srsp"] = [
     "srsp_ack_from_other_port",
     "srsp_stray_data_under_traffic",
 ]
+
+# refused Atomics meeting in the two pipes of a bank, each counted and captured
+GROUPS["refusals"] = {
+    "modules": ["tb_top_refusals"],
+    "seed": 39,
+}
+CASES["refusals"] = [
+    "refused_pairs_same_cycle",
+    "refused_burst_all_ports",
+]
 if PROFILE:
     CASES = {"use_case1_profile": ["use_case1_bandwidth"], "use_case2_profile": ["use_case2_streaming"]}
 
