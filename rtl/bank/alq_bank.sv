@@ -764,37 +764,75 @@ module alq_bank
     end
   end
 
-  // error report: the data path first, then one lookup pipe error held behind it, then the
-  // dropped srsp messages, which queue by port
-  logic control_error;
-  logic control_pending_q;
-  err_report_t control_report;
-  err_report_t control_report_q;
+  // error reports: the data path first, then the lookup pipe queues, then the dropped srsp
+  // messages, one report a cycle
+  localparam int unsigned PipeErrCountW = 4;
+  localparam logic [PipeErrCountW-1:0] PipeErrCountMax = '1;
+
+  typedef struct packed {
+    line_addr_t line;
+    logic [PortW-1:0] port;
+  } pipe_err_t;
+
+  logic [NumPipes-1:0][PipeErrCountW-1:0] pipe_err_count_q;
+  pipe_err_t [NumPipes-1:0] pipe_err_held_q;
+  logic [NumPipes-1:0] pipe_err_waiting;
+  logic [NumPipes-1:0] pipe_err_pick;
+  logic [NumPipes-1:0] pipe_err_sent;
+  logic [NumPipes-1:0] pipe_err_empty;
+  logic pipe_err_turn_q;
+  pipe_err_t pipe_err_picked;
+  err_report_t pipe_report;
   err_report_t srsp_report;
 
-  assign control_error = pipe_err_valid != '0;
+  // A queue keeps only the report that started it and a count, so the reports behind the first
+  // repeat its line and port. A queue whose last report leaves in this cycle counts as empty.
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe_err
+    assign pipe_err_waiting[pipe] = pipe_err_count_q[pipe] != '0;
+    assign pipe_err_sent[pipe] = pipe_err_pick[pipe] && !data_ctrl_err_valid;
+    assign pipe_err_empty[pipe] = !pipe_err_waiting[pipe]
+        || (pipe_err_count_q[pipe] == PipeErrCountW'(1) && pipe_err_sent[pipe]);
 
-  always_comb begin
-    control_report = '0;
-    control_report.kind = ErrProtocol;
-    for (int pipe = NumPipes - 1; pipe >= 0; pipe--) begin
-      if (pipe_err_valid[pipe]) begin
-        control_report.line = pipe_err_line[pipe];
-        control_report.word = pipe_err_port[pipe];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pipe_err_count_q[pipe] <= '0;
+      end else if (pipe_err_valid[pipe] && !pipe_err_sent[pipe]
+          && pipe_err_count_q[pipe] != PipeErrCountMax) begin
+        pipe_err_count_q[pipe] <= pipe_err_count_q[pipe] + 1'b1;
+      end else if (pipe_err_sent[pipe] && !pipe_err_valid[pipe]) begin
+        pipe_err_count_q[pipe] <= pipe_err_count_q[pipe] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pipe_err_held_q[pipe] <= '0;
+      end else if (pipe_err_valid[pipe] && pipe_err_empty[pipe]) begin
+        pipe_err_held_q[pipe].line <= pipe_err_line[pipe];
+        pipe_err_held_q[pipe].port <= pipe_err_port[pipe];
       end
     end
   end
 
+  // turn between the pipes, to the other one after each send
+  assign pipe_err_pick[0] = pipe_err_waiting[0] && !(pipe_err_waiting[1] && pipe_err_turn_q);
+  assign pipe_err_pick[1] = pipe_err_waiting[1] && !(pipe_err_waiting[0] && !pipe_err_turn_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      control_pending_q <= 1'b0;
-      control_report_q  <= '0;
-    end else if (control_error) begin
-      control_pending_q <= 1'b1;
-      control_report_q  <= control_report;
-    end else if (!data_ctrl_err_valid) begin
-      control_pending_q <= 1'b0;
+      pipe_err_turn_q <= 1'b0;
+    end else if (pipe_err_sent != '0) begin
+      pipe_err_turn_q <= pipe_err_sent[0];
     end
+  end
+
+  assign pipe_err_picked = pipe_err_pick[1] ? pipe_err_held_q[1] : pipe_err_held_q[0];
+
+  always_comb begin
+    pipe_report = '0;
+    pipe_report.kind = ErrProtocol;
+    pipe_report.line = pipe_err_picked.line;
+    pipe_report.word = pipe_err_picked.port;
   end
 
   // an srsp message has no line, so its report carries line zero and the port in the word field
@@ -804,10 +842,10 @@ module alq_bank
     srsp_report.word = srsp_err_port;
   end
 
-  assign err_srsp_take = srsp_err_valid && !data_ctrl_err_valid && !control_pending_q;
-  assign bank_ctrl_err_valid_o = data_ctrl_err_valid || control_pending_q || srsp_err_valid;
+  assign err_srsp_take = srsp_err_valid && !data_ctrl_err_valid && pipe_err_waiting == '0;
+  assign bank_ctrl_err_valid_o = data_ctrl_err_valid || pipe_err_waiting != '0 || srsp_err_valid;
   assign bank_ctrl_err_o = data_ctrl_err_valid ? data_ctrl_err
-      : control_pending_q ? control_report_q : srsp_report;
+      : pipe_err_waiting != '0 ? pipe_report : srsp_report;
 
   logic unused;
   assign unused = ^{rsp_queue_ready};
