@@ -590,10 +590,38 @@ no tracker slot and no victim entry.
 
 Each dropped message adds one to a four-bit count of its port. The counts
 are sent round robin, one report a cycle, as protocol errors (kind 4) with
-line zero and the port in the word field. The bank's report output gives
-the data path's reports first, then a held lookup pipe report, then these.
-A count at 15 loses further reports of its port, so the protocol-error count
-can then read low.
+line zero and the port in the word field. A count at 15 loses further
+reports of its port, so the protocol-error count can then read low.
+
+Error reports
+~~~~~~~~~~~~~
+
+A bank has one report output (``bank_ctrl_err_valid_o``, ``bank_ctrl_err_o``),
+and the control unit takes a report from it in every cycle in which it is
+valid. Three sources share the output, in this order:
+
+#. the data path, whose ECC report is sent in the cycle it is valid,
+#. the report queues of the two lookup pipes,
+#. the dropped srsp messages.
+
+A lookup pipe refuses at most one request a cycle at P3, so a bank can
+refuse two in one cycle. Each pipe has its own queue, which holds one report
+(line address and port) and a four-bit count of the reports still to be
+sent. A refusal that finds the queue empty loads the held report with its
+own line and port and sets the count to one. A queue whose last report is
+sent in the same cycle counts as empty. A refusal that finds the queue not
+empty adds one to the count and leaves the held report alone. The count
+saturates at 15, and a send and a refusal in one cycle leave it unchanged.
+
+A queue waits while its count is not zero. When one queue alone waits, its
+report is sent. When both wait, a turn bit picks the pipe. Reset sets the
+turn to pipe 0 and clears the counts and held reports, and every pipe report
+sent hands the turn to the other pipe.
+
+The error nets of the pipes come from P3, late in the cycle, so they drive
+only the count updates and the load enables of the held reports. The report
+output is decoded from the counts, the turn, the held reports and the report
+register of the data path, and the control unit registers it.
 
 Data path
 ---------

@@ -379,8 +379,9 @@ uncorrectable one first, and only counts the others of that cycle. A reported
 error is captured whether it was corrected or not. Writing one to bit 0 of
 ``ERR_INFO`` frees the capture, and a report in the same cycle is captured.
 
-An error is seen in ``IRQ_STATUS``, in a free capture and in its count within
-9 cycles of the transfer at the pins that shows it. That transfer is the req
+An error whose report waits behind no other report is seen in
+``IRQ_STATUS``, in a free capture and in its count within 9 cycles of the
+transfer at the pins that shows it. That transfer is the req
 or srsp transfer, the last R beat of a failed line read, the B beat of a failed
 write, or the access phase of a refused mask or command write, and the 9
 cycles end at the first edge after which a read returns the new value
@@ -419,6 +420,18 @@ The ECC counts are taken from the banks' event pulses and can grow by up to two
 per bank and cycle, one for each lookup pipe. The memory and protocol counts
 count error reports, one per failed line read, per failed write and per dropped
 message. All counts wrap at 2^32.
+
+A bank sends one report a cycle, and an ECC report of its data path goes
+first. The reports of the requests that a lookup pipe refuses wait in a
+queue of that pipe, up to 15 of them. A refusal is lost when 15 reports of its pipe wait and none
+of them is sent in that cycle, so ``CNT_PROTOCOL_ERR`` can then read low. The
+first report of a queue carries the line address and port of its own
+request, and every report queued behind it repeats them. A capture freed
+while a queue drains can therefore show a refusal that was captured before.
+When both pipes of a bank have reports waiting, they are sent in turn,
+starting with pipe 0 after reset. The n-th report of a queue is sent within
+2n cycles in which the data path sends no report. The dropped srsp messages
+of a bank wait as long as a report of either pipe waits.
 
 Maintenance
 ~~~~~~~~~~~
