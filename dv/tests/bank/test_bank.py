@@ -287,12 +287,20 @@ def test_bank_atomic_races(case, size, monkeypatch, request):
     bank_sim("tb_bank_atomic_races", size, case, 4, monkeypatch)
 
 
-# protocol-error reports of the lookup pipes: two refusals in one cycle, a burst on both pipes, and refusals
-# behind a data path ECC report; each must reach the report output once with its port and line
-REPORTS = ["both_pipes_one_cycle", "burst", "behind_data_report"]
+# protocol-error reports of the lookup pipes against the report slot model, and the burst once more with every
+# report naming its own refusal, which the specification does not require
+REPORTS = ["both_pipes_one_cycle", "burst", "behind_data_report", "queued_reports_name_their_refusal"]
+
+# report cases expected to fail, each with its reason
+REPORT_FAILURES = {
+    "queued_reports_name_their_refusal": "Reports queued behind the first report of a pipe repeat its line and "
+    "port, as the interface specification states under Error log.",
+}
 
 
 @pytest.mark.parametrize("size", ["small4", "full"])
 @pytest.mark.parametrize("case", REPORTS)
-def test_bank_reports(case, size, monkeypatch):
+def test_bank_reports(case, size, monkeypatch, request):
+    if case in REPORT_FAILURES:
+        request.applymarker(pytest.mark.xfail(strict=True, reason=REPORT_FAILURES[case]))
     bank_sim("tb_bank_reports", size, case, 9, monkeypatch)
