@@ -16,7 +16,8 @@ maintenance response outputs of the bank. Finding D12 comes from the review
 of the fix of S4, and D13 from the review of the queue at the bank's
 maintenance port, which found no fault. Findings D14 to D19 come from the
 review of the check that takes an srsp message only when its transaction
-waits for it. The model runs named here are those of
+waits for it, and D20 to D26 from the review of the report queues of the
+lookup pipes. The model runs named here are those of
 ``make model``, described in the architecture's protocol model section. A run
 with a fix removed is made by setting the model's ``FIX_`` constant to false,
 and must fail with the counterexample whose length is given there.
@@ -505,3 +506,73 @@ and must fail with the counterexample whose length is given there.
        synthesized alone keeps a quarter of the cycle outside each port, and
        the whole-bank run times the paths between the parts.
      - ``make synth`` of the tracker, the snoop engine and the whole bank
+   * - D20
+     - Two lookup pipes refuse a misaligned Atomic in one cycle, or a pipe
+       refuses in two cycles while the data path's ECC report goes first.
+       The bank held one pipe report, so one refusal was never reported and
+       ``CNT_PROTOCOL_ERR`` read low.
+     - medium
+     - Each pipe has its own report queue, a held report and a count of up
+       to 15, and one report leaves the bank a cycle.
+     - ``dv/tests/bank`` ``both_pipes_one_cycle``, ``burst`` and
+       ``behind_data_report`` at two sizes, top-level ``refusals`` group
+   * - D21
+     - Three refusals queue in pipe 0 while the capture is busy. Software
+       frees the capture after the first report, and the second report is
+       captured with the first refusal's line and port.
+     - medium
+     - None in the RTL. A queue holds one line and port, as a port's req
+       log does, and the registers chapter states that a report queued
+       behind the first of its pipe repeats them. A line per refusal would
+       cost 45 flip-flops per entry for a capture that is exact for the
+       first report.
+     - ``dv/tests/bank`` ``burst`` (first report names the first refusal)
+   * - D22
+     - Pipe 1 refuses at cycle 20, the data path reports at 21 and 22, and
+       pipe 0 refuses at 21. Pipe 0's report can leave first, so the capture
+       holds the later refusal.
+     - low
+     - The registers chapter states that waiting reports of the two pipes
+       leave in turn, not in the order of their refusals, and that the
+       capture holds the first report that leaves.
+     - none, a document change
+   * - D23
+     - A turn between the pipes that flips after every pipe report, or only
+       when both pipes hold reports, orders the reports of one stimulus
+       differently.
+     - low
+     - One turn bit, pipe 0 after reset. After a pipe report leaves, the
+       turn names the other pipe, and a pipe that alone holds reports is
+       sent whatever the turn.
+     - bank checker assertions on the report queues
+   * - D24
+     - The data path reports in every cycle for 1,000 cycles while a pipe
+       refuses 20 requests. The pipe's queue fills and five refusals are
+       lost. A variant in which a waiting report takes the slot from a data
+       path report of the kind sent the cycle before was rejected, because
+       with the kinds alternating it never yields, and a dropped double-bit
+       report can leave its status bit clear after a clearing write.
+     - medium
+     - The data path's report always goes first and is never dropped,
+       because double-bit errors must be logged. The loss behind a data path
+       report in every cycle is stated in the registers chapter.
+     - ``dv/tests/bank`` ``behind_data_report``
+   * - D25
+     - Sixteen srsp reports wait while pipe 0 refuses in every cycle. Served
+       in turn with srsp, pipe 0 gets every second slot and loses refusals
+       once its queue holds 15.
+     - medium
+     - The pipes keep their priority over srsp reports, as before the
+       queues, so a refusal rate of one a cycle loses nothing. srsp reports
+       wait while a pipe report waits, as the registers chapter states.
+     - bank checker assertion that srsp is taken only when no pipe report
+       waits
+   * - D26
+     - The sentence that a waiting report leaves within a fixed number of
+       cycles holds only for the first report of a queue, and the 9-cycle
+       error-log bound was stated for every report.
+     - low
+     - The registers chapter gives the 9-cycle bound for a report that
+       waits behind no other. The n-th report of a pipe queue leaves within
+       2n cycles in which the data path has no report.
+     - bank checker assertion on the wait of a pipe report

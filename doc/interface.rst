@@ -1339,7 +1339,11 @@ Errors
 Each port queues up to 15 protocol-error reports of its req channel toward
 the error log. A report that arrives while 15 are waiting is lost, so the
 protocol-error count can then read low. Reports queued behind the first carry
-its line address. Dropped srsp messages are counted in the bank that their
+its line address. Each lookup pipe of a bank queues up to 15 reports of the
+requests that it refuses, with the same loss beyond that, and every report
+queued behind the first of a pipe repeats its line address and port. A
+capture freed while such a queue drains can therefore show a refusal that was
+captured before. Dropped srsp messages are counted in the bank that their
 id names, up to 15 waiting reports per port and bank, with the same loss
 beyond that, and each of their reports carries address zero.
 

@@ -422,16 +422,11 @@ count error reports, one per failed line read, per failed write and per dropped
 message. All counts wrap at 2^32.
 
 A bank sends one report a cycle, and an ECC report of its data path goes
-first. The reports of the requests that a lookup pipe refuses wait in a
-queue of that pipe, up to 15 of them. A refusal is lost when 15 reports of its pipe wait and none
-of them is sent in that cycle, so ``CNT_PROTOCOL_ERR`` can then read low. The
-first report of a queue carries the line address and port of its own
-request, and every report queued behind it repeats them. A capture freed
-while a queue drains can therefore show a refusal that was captured before.
-When both pipes of a bank have reports waiting, they are sent in turn,
-starting with pipe 0 after reset. The n-th report of a queue is sent within
-2n cycles in which the data path sends no report. The dropped srsp messages
-of a bank wait as long as a report of either pipe waits.
+first. The report queues of its two lookup pipes come next (interface
+specification, Errors). When both queues hold reports, they are sent in turn,
+starting with pipe 0 after reset, so the n-th report of a queue is sent within
+2n cycles in which the data path sends no report. The dropped srsp messages of
+a bank wait as long as a report of either pipe waits.
 
 Maintenance
 ~~~~~~~~~~~

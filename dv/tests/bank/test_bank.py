@@ -294,7 +294,7 @@ REPORTS = ["both_pipes_one_cycle", "burst", "behind_data_report", "queued_report
 # report cases expected to fail, each with its reason
 REPORT_FAILURES = {
     "queued_reports_name_their_refusal": "Reports queued behind the first report of a pipe repeat its line and "
-    "port, as the interface specification states under Error log.",
+    "port, as the interface specification states under Errors.",
 }
 
 
