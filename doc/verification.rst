@@ -381,6 +381,26 @@ Bank tests
        be taken in that cycle at least once. Every stray must be reported
        once with its port (29 of the 30 CompAcks), and every line is read
        back with its data.
+   * - ``both_pipes_one_cycle``
+     - Two misaligned Atomics from two ports other than 0, one to each
+       lookup pipe, sent in one cycle and one cycle apart either way, for two
+       port pairs. Each must be answered ``StatusUnsupported`` with zero data,
+       read no memory and send no snoop, and at least one trial must refuse
+       both at P3 in one cycle. It runs at sizes small4 and full, like the
+       three tests below.
+   * - ``burst``
+     - 24 refusals, misaligned Atomics and Atomics with an ``amo_op`` above 9,
+       twelve per pipe from several ports, the first alone one cycle ahead.
+       Both pipes must refuse in one cycle at least once.
+   * - ``behind_data_report``
+     - Three refusals in consecutive cycles on one pipe, for each pipe and five
+       shifts against the ECC report of a grant read of a word with a
+       double-bit error. At least one trial must place a refusal's report in
+       the cycle of the ECC report, and the grant must carry the poison.
+   * - ``queued_reports_name_their_refusal``
+     - The stimulus of ``burst``, with every report required to carry its own
+       refusal's line and port. It is an expected failure, because a report
+       queued behind the first of its pipe repeats that one's line and port.
    * - ``reset_under_traffic``
      - Reset in the middle of traffic, with the ports and memory reset
        alongside, and new requests presented from the first cycle after
@@ -1995,6 +2015,34 @@ written to zero between messages where a test checks them one at a time.
 The group runs in about 30 seconds, with the traffic case last. In one run
 with its stray messages recorded but not sent, 67 of the 128 messages met a
 held answer of each of the four kinds, 21 of them with victim ids.
+
+Refused requests
+~~~~~~~~~~~~~~~~
+
+The ``refusals`` group sends Atomics that a bank refuses, misaligned ones and,
+in the burst, aligned ones with an ``amo_op`` above 9. Each must be answered
+``RspAtomicResult`` with ``StatusUnsupported`` and zero data and counted once
+in ``CNT_PROTOCOL_ERR``, with bit 4 of ``IRQ_STATUS`` set and the capture
+holding one of the refused requests with its port, bank and line address.
+
+.. list-table:: Refused request tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Covers
+   * - ``refused_pairs_same_cycle``
+     - For each bank, six pairs of ports from 1 to 7 send one misaligned
+       Atomic each, to a line of each lookup pipe, 0, 1 and 2 cycles apart at
+       the pins. The count must grow by exactly 2 after every pair. The two
+       answers of a pair sent in one cycle must come at most one cycle apart
+       at least once in every bank.
+   * - ``refused_burst_all_ports``
+     - All eight ports send 96 refusals each to random lines of every bank as
+       fast as their credits allow, with at most 15 requests open per port,
+       while a quarter of them go to a pool of 32 lines that also carries
+       loads and stores. The count must equal the 768 refusals, and every
+       load, store and read-back of the pool must match the scoreboard.
 
 Cover points
 ------------
