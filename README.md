@@ -276,7 +276,6 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A hit on a victim entry whose write is in flight is not certain when the buffer is nearly full | When fewer than two victim entries are free, an entry whose memory write has been sent is given up, so that streaming keeps entries to evict into. A later miss on that line then reads memory behind the write, as the interface specification allows, and takes a memory round trip instead of a hit in the buffer. |
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
 | An srsp message sent before the L1 has what it answers is taken | The bank takes an srsp message once the grant, `RspWriteBackGo` or snoop that it answers has left the bank (interface specification, Errors). A message sent with the right id from the right port before it has reached the L1 cannot be told from the real one, so it is taken, and the real message is then dropped and reported. An L1 that follows the interface never sends one. |
-| A lookup pipe's protocol-error report can be lost behind another | A bank holds one report of its lookup pipes while the data path's report goes first. Two misaligned atomics refused by both pipes in one cycle, or pipe errors in two cycles while a data path report waits, leave one report, so `CNT_PROTOCOL_ERR` can read low. This was found by reading the bank's report logic and has no test. |
 | `make pnr` has not passed for the bank's data path | The data path at the reduced bank's size (`alq_bank_data_s64_w4_t8`, 146,856 cells: eight sub-banks, the slot store, the victim buffer and two atomic units) was placed in one layout run of 2 h 19 min on 37db2ad. After clock tree synthesis its worst setup slack at WC was -103.0 ps (total -139.9 ns), and its worst path runs from the tracker's I/O write port (`trk_data_io_wr_i`) through a line compare of 35 cell levels into the first stage of an atomic unit (`s1_info_q`), which met its budget after synthesis (+78.8 ps at full size). Global routing then stopped with 141 overflowing routing cells at 21% use of the routing resources. Its sub-bank, slot store, victim buffer and atomic unit pass every check when laid out on their own, but the data pipe's own logic around them (lanes, scrub, operand queues) and the data path's top level have no layout. The compare must be registered or split in the RTL before a second attempt. The whole reduced bank (about 18 GB to route) was not attempted, and unit runs do not cover clock skew between units. |
 | The block is large for its job | The units add up to about 2.47 million cells, counting each instance once (four whole banks of 397,960 cells and the top-level units of the table above), and the banks hold about 65% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
@@ -286,7 +285,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | The whole message model did not finish | Every agent with two L1 requests and two lines was stopped after 12.35 million states (two L1s) and 8.02 million (three L1s), with no error in the states explored. The runs with victim entries in flight and with two I/O write IDs have one L1, because every run with two L1s passed five minutes. The architecture chapter lists the configurations that finished and what each leaves out. |
 | A `WRAP` read over several lines can return two versions of its first line | A burst that leaves its first line and comes back to it makes a second request for that line, and the two requests are separate reads (interface chapter, I/O slave). When a core writes the line between them, the first beats return the older value and the wrap-around beats the newer one, so a DMA engine that needs one value of a line must not wrap a burst over a line boundary. `dma_random_hot_lines_seed_503` and the two cases after it (`dma_seeds`) meet this case and check each request on its own. |
 | A control transfer in the first two cycles after reset waits | The register chapter (Transfers) gives the timing at the pins of `alq_top`. The block's reset ends two cycles after `rst_ni` rises, so a transfer set up in the first or second cycle takes two or one wait states and completes with correct data, as `registers_first_cycle_after_block_reset` checks. `registers_first_cycle_after_reset` keeps the chapter's earlier sentence, that a transfer in the first cycle after `rst_ni` rises has no wait states, and stays an expected failure. |
-| The protocol-error log of a port holds 15 reports | A port's req channel queues 15 reports, and each bank counts 15 dropped srsp messages per port. A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst, and a report queued behind the first carries the first one's line address into `ERR_ADDR_LO` and `ERR_ADDR_HI`, as the interface specification states (`protocol_log_overflow`, `dv/tests/top_unit`). |
+| The protocol-error logs hold 15 reports | A port's req channel queues 15 reports, each lookup pipe of a bank queues 15 reports of the requests it refuses, and each bank counts 15 dropped srsp messages per port. A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst (`protocol_log_overflow`, `dv/tests/top_unit`). A pipe's queue fills only while its bank's data path reports in most cycles or both pipes refuse in most cycles, because a bank sends one report a cycle. A report queued behind the first of a port's log carries the first one's line address, and one queued behind the first of a pipe's queue its line address and port, so a capture freed while a queue drains can name a refusal captured before. `queued_reports_name_their_refusal` (`dv/tests/bank`) asks for each report's own line and port and is an expected failure. |
 | The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The SymbiYosys proof of row 31 on the I/O send queue passes by k-induction in about a minute. |
 | The whole-bank proofs in CI are bounded | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads but no fill. `alq_bank:one_line` (40 cycles, both ports on line 0) passes the first snoop answer but chooses no victim. `alq_bank:evict` (36 cycles, three lines of one set) passes the first back-invalidation, and its victim's memory write and the refills are checked only by `alq_bank:evict_deep` (60 cycles, about 45 minutes) outside CI. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) showed no failure in its first 29 cycles and was stopped there. |
 | The tuned Verilator builds rely on a private method of cocotb's runner | `dv/sim_util.py` overrides `_build_command` of cocotb's Verilator runner to build the top with only its ports visible and to set the build's jobs and optimisation. A cocotb upgrade can break it. The ports-only build makes the top-level model several times faster. |
