@@ -2659,7 +2659,9 @@ control counters and error log, the memory interface's error responses and
 the port queues' age order and full bounds. The I/O port rows stay out of CI,
 because each rebuilds the I/O port model. Row 89 is killed by
 ``b_queue_full`` and row 100 by ``protocol_log_overflow``, which were
-written for them. These hand-placed rows come on top of the rows drawn by
+written for them. Rows 102 and 103 sit on the turn and the empty rule of the
+bank's report queues, and ``burst`` of the bank report tests kills both in
+CI. These hand-placed rows come on top of the rows drawn by
 ``dv/mutants/draw.sh``, which remain the random sample of the units.
 
 Row 30 is retired. Its line belonged to the read half's burst walker, which

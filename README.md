@@ -32,7 +32,7 @@ README were measured on commit 32336c6 unless a row names another commit, and
 | 480 MHz on ASAP7, every unit synthesized and timed at full size | worst setup slack +50.4 ps (whole bank) | yes |
 | `make pnr`: every net routed, no DRC error, no negative slack, gate-level tests | ten builds pass every check; the bank's data path as a whole misses setup by 103.0 ps after clock tree synthesis and did not route | no |
 | Coverage: 90% of lines and branches, every cover point | 100.0% of lines, 99.9% of branch arms, every bin but two listed gaps | yes |
-| Mutants: at least 30 one-line faults, survivors killed, proved equivalent or waived (two at most) | 98 rows: 93 killed, 3 equivalent, 1 waived, 1 retired | yes |
+| Mutants: at least 30 one-line faults, survivors killed, proved equivalent or waived (two at most) | 100 rows: 95 killed, 3 equivalent, 1 waived, 1 retired | yes |
 | Proofs of the bank and tracker at two ports, four sets, two ways and four trackers | tracker and bank decisions unbounded; whole bank bounded at 14, 40 and 36 cycles in CI | bounded |
 | Protocol model with rumur at three caches and two lines | stopped after 8.02 million states with no error | no |
 | CI within half an hour | 26 min | yes |
@@ -136,8 +136,8 @@ and 31, `make model` runs the rumur models of the protocol (the message
 model in seven configurations and the pipeline model), `make model-full` the
 longer message-model runs, `make profile` the use case 1 latency breakdown and
 the use case 2 tracker life on a build with the internal queues visible, and
-`make mutants` every mutant. The mutant table has 98 rows: 93 killed, 3
-equivalent, 1 waived and 1 retired. `make mutants-ci` runs the 77 killed
+`make mutants` every mutant. The mutant table has 100 rows: 95 killed, 3
+equivalent, 1 waived and 1 retired. `make mutants-ci` runs the 79 killed
 rows marked for CI, and `make mutants` also the 16 killed rows left out of
 CI.
 
