@@ -2311,7 +2311,7 @@ Unit figures
 
 Every row below was measured by the make target in its row, the control unit
 on the sources of 6432b65, the tracker on those of 10e57b3, the snoop engine
-and the bank on those of 463d150, and the other rows on those of f1e8d7e, at full size under the
+on those of 463d150, the bank on those of c32e1ef, and the other rows on those of f1e8d7e, at full size under the
 budgets between units above. Instances count the unit in the whole block.
 The bank parts are contained in the bank's row, and the victim buffer and the
 two atomic units of a bank in its data path's row.
@@ -2427,10 +2427,10 @@ two atomic units of a bank in its data path's row.
      - ``make synth SYNTH_BUILDS="alq_snoop_engine:alq_snoop_engine:"``
    * - bank
      - 4
-     - 397,960
-     - 57,341
+     - 400,402
+     - 57,393
      - 101
-     - +50.4
+     - +7.9
      - ``make synth SYNTH_BUILDS="alq_bank:alq_bank:"``
 
 
@@ -2440,7 +2440,7 @@ to the tail of that pipe's rsp queue. The maintenance take,
 which missed in an earlier run of the whole bank, now passes, because the
 room of the bank's maintenance queue comes from a count register.
 
-The units add up to about 2.47 million cells for the whole block by instance
+The units add up to about 2.48 million cells for the whole block by instance
 count (four banks, eight port ingresses, nine port egresses including the I/O
 port's, two memory interfaces, and one each of the I/O port, the prefetcher,
 the control unit and the maintenance engine), which is why ``make synth``

@@ -203,7 +203,7 @@ and ``make pnr``: the slang front end, the macro LEF and Liberty files of the
 platform as additional files, the slow (WC) and fast (BC) corners, and empty
 GDS allowed for the fake macros. The whole top has never been synthesized or
 placed. ``make synth`` runs the units one by one, because they add up to
-about 2.47 million cells by instance count (architecture chapter, Synthesis,
+about 2.48 million cells by instance count (architecture chapter, Synthesis,
 Unit figures).
 ``make elab`` reads the whole top from ``rtl/alq_syn.f`` into Yosys and
 checks it for latches, logic loops and undriven or multiply driven nets.

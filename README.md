@@ -29,7 +29,7 @@ README were measured on commit 32336c6 unless a row names another commit, and
 | Use case 4: a flag never seen before its data, DMA reads of lines modified in an L1 | passed | yes |
 | Use case 5: memory equals the model's image after a flush, a port confined to four ways evicts no other partition's line | passed | yes |
 | Use case 6: single-bit errors corrected and counted, double-bit errors poisoned and logged, AXI errors propagated, reset under traffic | passed | yes |
-| 480 MHz on ASAP7, every unit synthesized and timed at full size | worst setup slack +50.4 ps (whole bank) | yes |
+| 480 MHz on ASAP7, every unit synthesized and timed at full size | worst setup slack +7.9 ps (whole bank) | yes |
 | `make pnr`: every net routed, no DRC error, no negative slack, gate-level tests | ten builds pass every check; the bank's data path as a whole misses setup by 103.0 ps after clock tree synthesis and did not route | no |
 | Coverage: 90% of lines and branches, every cover point | 100.0% of lines, 99.9% of branch arms, every bin but two listed gaps | yes |
 | Mutants: at least 30 one-line faults, survivors killed, proved equivalent or waived (two at most) | 100 rows: 95 killed, 3 equivalent, 1 waived, 1 retired | yes |
@@ -145,7 +145,7 @@ CI.
 OpenROAD flow (port ingress, port egress, I/O port, memory interface, control,
 prefetcher, maintenance engine and bank, each at full size, and the bank's
 arbiter, lookup pipe, data path, victim buffer, atomic unit, tracker and snoop
-engine at the bank's parameters), because the whole top, about 2.47 million
+engine at the bank's parameters), because the whole top, about 2.48 million
 cells by the sum of its unit instances, is too large for the machines here. `make pnr` places and routes `alq_ctrl` whole,
 `alq_mem_if` at 16 trackers and 32 reads and writes outstanding, and the
 bank's parts at the parameters of a bank with 64 sets, 4 ways, 8 trackers and
@@ -237,8 +237,8 @@ The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 t
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
 The control unit was measured on 6432b65, the tracker on 10e57b3, the snoop
-engine and the whole bank on 463d150, and the other rows on f1e8d7e, each with the same
-synthesized files as 32336c6 for that unit. Cells exclude
+engine on 463d150, the whole bank on c32e1ef, and the other rows on f1e8d7e, each with the same
+synthesized files as the commit of this README for that unit. Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
@@ -253,7 +253,7 @@ No row has negative slack, so every total negative slack is 0.
 | Control | `alq_ctrl:alq_ctrl:` | 21,156 | 3,479 | 0 | +145.7 ps |
 | Prefetcher | `alq_prefetch:alq_prefetch:` | 25,568 | 3,589 | 0 | +305.1 ps |
 | Maintenance engine | `alq_maint:alq_maint:` | 20,124 | 3,589 | 0 | +23.6 ps |
-| Whole bank | `alq_bank:alq_bank:` | 397,960 | 57,341 | 101 | +50.4 ps |
+| Whole bank | `alq_bank:alq_bank:` | 400,402 | 57,393 | 101 | +7.9 ps |
 | Bank arbiter with its intake | `alq_bank_arb:alq_bank_arb:` | 23,935 | 3,610 | 0 | +45.9 ps |
 | Lookup pipe | `alq_bank_pipe:alq_bank_pipe:` | 35,743 | 4,701 | 13 | +249.7 ps |
 | Bank data path (sub-banks, slot store, victim buffer, two atomic units) | `alq_bank_data:alq_bank_data:` | 159,798 | 28,589 | 75 | +78.8 ps |
@@ -277,7 +277,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A maintenance operation also waits for unrelated victim writes | At the drain that ends an operation, every victim entry then valid or with a memory write open is held until its writes are answered, because the bank does not match lines against victim writes. Under write traffic this keeps `MAINT_STATUS` busy for up to one more memory write latency and the write beats of the held entries. The write-error bit of `MAINT_STATUS` is set by any memory write error while the operation is busy, on its own lines or not, so the longer wait also widens that window. |
 | An srsp message sent before the L1 has what it answers is taken | The bank takes an srsp message once the grant, `RspWriteBackGo` or snoop that it answers has left the bank (interface specification, Errors). A message sent with the right id from the right port before it has reached the L1 cannot be told from the real one, so it is taken, and the real message is then dropped and reported. An L1 that follows the interface never sends one. |
 | `make pnr` has not passed for the bank's data path | The data path at the reduced bank's size (`alq_bank_data_s64_w4_t8`, 146,856 cells: eight sub-banks, the slot store, the victim buffer and two atomic units) was placed in one layout run of 2 h 19 min on 37db2ad. After clock tree synthesis its worst setup slack at WC was -103.0 ps (total -139.9 ns), and its worst path runs from the tracker's I/O write port (`trk_data_io_wr_i`) through a line compare of 35 cell levels into the first stage of an atomic unit (`s1_info_q`), which met its budget after synthesis (+78.8 ps at full size). Global routing then stopped with 141 overflowing routing cells at 21% use of the routing resources. Its sub-bank, slot store, victim buffer and atomic unit pass every check when laid out on their own, but the data pipe's own logic around them (lanes, scrub, operand queues) and the data path's top level have no layout. The compare must be registered or split in the RTL before a second attempt. The whole reduced bank (about 18 GB to route) was not attempted, and unit runs do not cover clock skew between units. |
-| The block is large for its job | The units add up to about 2.47 million cells, counting each instance once (four whole banks of 397,960 cells and the top-level units of the table above), and the banks hold about 65% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
+| The block is large for its job | The units add up to about 2.48 million cells, counting each instance once (four whole banks of 400,402 cells and the top-level units of the table above), and the banks hold about 65% of them. The atomic operands have left the request queues and the sub-bank queues, which saved about 157,000 and 17,000 cells. No flip-flop array of the data path or the tracker over 4,096 bits allows one read and one write a cycle, so none moved into a register-file macro (architecture chapter, Flip-flops). The I/O port grew by about 53% from its in-order design with its per-line and per-ID state and its head and output registers. |
 | A request can replay at once again and again while a victim entry is held by a maintenance operation | A request that finds the only free victim entry offered to the other pipe replays without waiting, so that it takes the entry on the next turn. Free is judged here from the entries' valid bits, so an empty entry that the drain of a maintenance operation holds counts as free, and the request replays every few cycles until the operation releases it. Each replay takes an issue slot of its lookup pipe and counts in `BANK_REPLAY_NO_VICTIM`. |
 | A write of the I/O slave that waits for an older write of its line holds back every later write | Writes are sent to the banks one at a time in the order of their last W beats. The oldest is not sent while an older write of its line lies between its send and its commit, or while its bank has yet to accept the write sent to it before. This keeps the deadlock rules of the interface specification, but a rewrite of a line still in flight delays the commit and B response of every later write, on every AXI ID and line. |
 | Test-and-test&set and LR/SC locks are unfair | Neither orders its waiters, and the releasing port wins the lock again and again, so in use case 3 the longest wait of a port is 8,302 cycles under test-and-test&set and 3,696 under LR/SC, against 1,248 and 983 under the ticket and array locks. Every port still completes its acquisitions. The specification bounds the wait only for locks that order their waiters with one fetch-and-add. |
