@@ -237,8 +237,8 @@ The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 t
 Each row is one `make synth SYNTH_BUILDS="ENTRY"` run of the build entry
 named, at full size on ASAP7, timed at the slow corner before placement.
 The control unit was measured on 6432b65, the tracker on 10e57b3, the snoop
-engine on 463d150, the whole bank on c32e1ef, and the other rows on f1e8d7e, each with the same
-synthesized files as the commit of this README for that unit. Cells exclude
+engine on 463d150, the whole bank on c32e1ef and the other rows on f1e8d7e,
+and the files that each unit synthesizes have not changed since. Cells exclude
 macros. The top-level units are timed under the budgets between units of
 `syn/budgets.tcl`, and the bank's parts keep a quarter of the period at each
 port, because their paths between one another are timed in the whole bank.
