@@ -9,7 +9,7 @@ read_slang --keep-hierarchy --top alq_bank -G Ports=2 -G Sets=4 -G Ways=2 -G Tra
 [script]
 hierarchy -top alq_bank
 # units that never see srsp_data are boxed, and their inputs are still compared
-blackbox alq_bank_pipe* alq_bank_arb* alq_tracker* alq_snoop_engine* alq_data_pipe* alq_fifo$alq_bank.g_pipe*
+blackbox alq_bank_pipe* alq_bank_arb* alq_tracker* alq_snoop_engine* alq_data_pipe* alq_fifo_head$alq_bank.g_pipe*
 hierarchy -top alq_bank
 chformal -remove
 flatten
@@ -54,12 +54,12 @@ cd alq_bank
 rename g_pipe[1].u_arb box_cell_7
 chtype -set box_module_7 box_cell_7
 cd ..
-rename alq_fifo$alq_bank.g_pipe[0].u_rsp_queue box_module_8
+rename alq_fifo_head$alq_bank.g_pipe[0].u_rsp_queue box_module_8
 cd alq_bank
 rename g_pipe[0].u_rsp_queue box_cell_8
 chtype -set box_module_8 box_cell_8
 cd ..
-rename alq_fifo$alq_bank.g_pipe[1].u_rsp_queue box_module_9
+rename alq_fifo_head$alq_bank.g_pipe[1].u_rsp_queue box_module_9
 cd alq_bank
 rename g_pipe[1].u_rsp_queue box_cell_9
 chtype -set box_module_9 box_cell_9
