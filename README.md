@@ -286,7 +286,7 @@ two-entry queue at the bank's maintenance port and meets its budget.
 | A `WRAP` read over several lines can return two versions of its first line | A burst that leaves its first line and comes back to it makes a second request for that line, and the two requests are separate reads (interface chapter, I/O slave). When a core writes the line between them, the first beats return the older value and the wrap-around beats the newer one, so a DMA engine that needs one value of a line must not wrap a burst over a line boundary. `dma_random_hot_lines_seed_503` and the two cases after it (`dma_seeds`) meet this case and check each request on its own. |
 | A control transfer in the first two cycles after reset waits | The register chapter (Transfers) gives the timing at the pins of `alq_top`. The block's reset ends two cycles after `rst_ni` rises, so a transfer set up in the first or second cycle takes two or one wait states and completes with correct data, as `registers_first_cycle_after_block_reset` checks. `registers_first_cycle_after_reset` keeps the chapter's earlier sentence, that a transfer in the first cycle after `rst_ni` rises has no wait states, and stays an expected failure. |
 | The protocol-error logs hold 15 reports | A port's req channel queues 15 reports, each lookup pipe of a bank queues 15 reports of the requests it refuses, and each bank counts 15 dropped srsp messages per port. A report that arrives while 15 are waiting is lost, so `CNT_PROTOCOL_ERR` reads low after a burst (`protocol_log_overflow`, `dv/tests/top_unit`). A pipe's queue fills only while its bank's data path reports in most cycles or both pipes refuse in most cycles, because a bank sends one report a cycle. A report queued behind the first of a port's log carries the first one's line address, and one queued behind the first of a pipe's queue its line address and port, so a capture freed while a queue drains can name a refusal captured before. `queued_reports_name_their_refusal` (`dv/tests/bank`) asks for each report's own line and port and is an expected failure. |
-| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and took 38 minutes with three jobs on a loaded machine. The SymbiYosys proof of row 31 on the I/O send queue passes by k-induction in about a minute. |
+| The equivalence proofs of mutants 12 and 31 are outside CI | `make formal-mutants` runs them. The eqy proof of row 12 boxes the bank's two rsp queues, which never see srsp data, and passed in 17 minutes on 822404e beside a `.ci/run`. The SymbiYosys proof of row 31 on the I/O send queue passes by k-induction in about a minute. |
 | The whole-bank proof `alq_bank:bmc` failed once in CI and was not reproduced | One CI run of `.ci/run` on commit 39d599b reported `alq_bank:bmc` as FAIL after 286 s, and that run's trace and logs were not kept. The proof of the same commit then passed seven times on this machine, once inside a whole `.ci/run` with an empty HOME and the system PATH, and each run built the same AIG (identical checksums of the prepared design and of the AIG), so the cause is not known. `make formal` now prints the failing property and frame of a failed proof, so that a repeat shows where it fails. |
 | The whole-bank proofs in CI are bounded | `alq_bank:bmc` checks 14 cycles from reset with free request timing, which covers the first decisions and memory reads but no fill. `alq_bank:one_line` (40 cycles, both ports on line 0) passes the first snoop answer but chooses no victim. `alq_bank:evict` (36 cycles, three lines of one set) passes the first back-invalidation, and its victim's memory write and the refills are checked only by `alq_bank:evict_deep` (60 cycles, about 45 minutes) outside CI. `alq_bank:prompt` (every port requesting whenever it has none open, depth 40, outside CI) showed no failure in its first 29 cycles and was stopped there. |
 | The tuned Verilator builds rely on a private method of cocotb's runner | `dv/sim_util.py` overrides `_build_command` of cocotb's Verilator runner to build the top with only its ports visible and to set the build's jobs and optimisation. A cocotb upgrade can break it. The ports-only build makes the top-level model several times faster. |
