@@ -2623,7 +2623,7 @@ Results
 Each row below is one build of ``make pnr`` with every check of the list
 above. The control unit was routed on the sources of 62b0f62, the tracker
 on those of ad853f1, the snoop engine on those of 32336c6, and the other
-builds on those of da1140a, which are the same as those of 32336c6 for these
+builds on those of da1140a, which are the same as those of 822404e for these
 units.
 
 .. list-table:: Routed builds (``make pnr``), slow (WC) and fast (BC) corner

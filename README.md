@@ -18,8 +18,8 @@ requirements: eight coherent ports, four banks with the
 in-tag directory, snoop engine, 48 trackers, data array and victim buffer
 each, far atomics, the I/O-coherent AXI slave, two AXI memory masters, the
 prefetcher and the APB control unit with maintenance. The figures of this
-README were measured on commit 32336c6 unless a row names another commit, and
-`.ci/run` on a fresh clone of 32336c6 with an empty HOME passed in 26 min.
+README were measured on commit 822404e unless a row names another commit, and
+`.ci/run` on a fresh clone of 822404e with an empty HOME passed in 27 min.
 
 | Target | Figure | Met |
 |---|---|---|
@@ -35,7 +35,7 @@ README were measured on commit 32336c6 unless a row names another commit, and
 | Mutants: at least 30 one-line faults, survivors killed, proved equivalent or waived (two at most) | 100 rows: 95 killed, 3 equivalent, 1 waived, 1 retired | yes |
 | Proofs of the bank and tracker at two ports, four sets, two ways and four trackers | tracker and bank decisions unbounded; whole bank bounded at 14, 40 and 36 cycles in CI | bounded |
 | Protocol model with rumur at three caches and two lines | stopped after 8.02 million states with no error | no |
-| CI within half an hour | 26 min | yes |
+| CI within half an hour | 27 min | yes |
 
 A user of the block will meet these known issues first, all listed with their
 reasons at the end: a prefetcher that drops every prefetch near the tracker
@@ -169,7 +169,7 @@ requirements.
 
 ## Measured results
 
-Every figure of the first table was measured by `make test` on commit 32336c6, in the `.ci/run` of a fresh clone with an empty HOME, and read from the simulation logs (`build/top/<group>/sim.log`, and the run folders of the unit tests). The proofs and models were run on the commits named.
+Every figure of the first table was measured by `make test` on commit 822404e, in the `.ci/run` of a fresh clone with an empty HOME, and read from the simulation logs (`build/top/<group>/sim.log`, and the run folders of the unit tests). The proofs and models were run on the commits named.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -192,12 +192,12 @@ Every figure of the first table was measured by `make test` on commit 32336c6, i
 | Clean by address of a line modified in an L1, command to completion interrupt | none stated | 77 cycles | `make test` (`maint_done_interrupt`) |
 | Back-to-back atomics in one bank, per cycle: one word, one line alternating halves, 64 lines | none stated | 0.249, 0.171, 0.974 | `make test` (`dv/tests/bank_unit`, `atomic_rates`) |
 | One bank, use case 1 traffic, grants per cycle | 0.8 | 0.856 | `make test` (`dv/tests/bank_unit`, `test_bank_throughput`) |
-| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 100.0% of lines (3,929 of 3,929) and 99.9% of branch arms (3,940 of 3,944), every bin hit but the two listed gaps | `make coverage` |
-| CI, `.ci/run` on a fresh clone with an empty HOME: lint, elaboration, proofs, CI mutants, suite with coverage | half an hour | passed in 26 min on 8 cores, beside a layout run: lint 103 s, elaboration 251 s, proofs 1,053 s, mutants 763 s (77 of 77 killed), suite with coverage 1,582 s (387 passed, 2 expected failures) | `.ci/run` |
+| Line and branch coverage of the RTL, all units together, and the bank cover points | 90%, and every bin hit | 100.0% of lines (3,939 of 3,939) and 99.9% of branch arms (3,953 of 3,957), every bin hit but the two listed gaps | `make coverage` |
+| CI, `.ci/run` on a fresh clone with an empty HOME: lint, elaboration, proofs, CI mutants, suite with coverage | half an hour | passed in 27 min on 8 cores, beside the equivalence proof of mutant 12 for its first 15 min: lint 98 s, elaboration 275 s, proofs 1,090 s, mutants 767 s (79 of 79 killed), suite with coverage 1,612 s (395 passed, 4 expected failures) | `.ci/run` |
 
 ### Layout
 
-`make pnr` places and routes each build of `PNR_BUILDS` at 480 MHz on ASAP7 from the one config and SDC of `syn/`, at the slow (WC) and fast (BC) corners. The target of every row is every net routed, no router DRC error and no negative setup or hold slack at either corner, a routed netlist that leaves reset with every control output known when started from X in Icarus, and one case of the part's own testbench passing on the routed netlist. Every row below meets all of these, with the reset check as the architecture chapter (Layout) describes it, which lists the payload outputs of each top by name and checks every other output in every bit. The synthesized files of each build are the same at 32336c6 as on the commit it was routed on. Two or three layouts ran side by side, beside the tests, and the memory interface's detailed routing was resumed after the kernel stopped it for want of memory.
+`make pnr` places and routes each build of `PNR_BUILDS` at 480 MHz on ASAP7 from the one config and SDC of `syn/`, at the slow (WC) and fast (BC) corners. The target of every row is every net routed, no router DRC error and no negative setup or hold slack at either corner, a routed netlist that leaves reset with every control output known when started from X in Icarus, and one case of the part's own testbench passing on the routed netlist. Every row below meets all of these, with the reset check as the architecture chapter (Layout) describes it, which lists the payload outputs of each top by name and checks every other output in every bit. The synthesized files of each build are the same at 822404e as on the commit it was routed on. Two or three layouts ran side by side, beside the tests, and the memory interface's detailed routing was resumed after the kernel stopped it for want of memory.
 
 | Build | Cells | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Case on the routed netlist | Layout time | Sources |
 |---|---|---|---|---|---|---|
@@ -218,11 +218,11 @@ The bank's parts are built at the parameters of a bank with 64 sets, 4 ways, 8 t
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`), in `.ci/run` on 32336c6 |
-| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2, and again with an I/O write allocated with its memory write pending; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`), in `.ci/run` on 32336c6 |
-| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing (`alq_bank:bmc`), in 40 cycles with both ports requesting only line 0 (`alq_bank:one_line`), past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), and in 36 cycles with both ports requesting three lines of one set (`alq_bank:evict`), past the first back-invalidation of a line held in an L1 (33) | `make formal`, in `.ci/run` on 32336c6 |
+| Formal, bank decisions: directory rules and grants at two ports and two ways | proved | proved, unbounded | `make formal` (`alq_bank_decide`), in `.ci/run` on 822404e |
+| Formal, tracker at two ports and four trackers: one head per line, chain order, no entry lost or allocated twice, wake, re-entry and memory read bounds | proved | proved, unbounded, by k-induction at depth 2, and again with an I/O write allocated with its memory write pending; a chained request is covered at step 3 and its wake at step 5 | `make formal` (`alq_tracker`), in `.ci/run` on 822404e |
+| Formal, whole bank at two ports, four sets, two ways, four trackers, two victims, with the L1s, egress and memory answering at once and zero data: answers, directory rules and exclusive ownership at the ports | proved | no failure in 14 cycles from reset with free request timing (`alq_bank:bmc`), in 40 cycles with both ports requesting only line 0 (`alq_bank:one_line`), past the first fill (cycle 19), grant (24), snoop (35) and its answer (36), and in 36 cycles with both ports requesting three lines of one set (`alq_bank:evict`), past the first back-invalidation of a line held in an L1 (33) | `make formal`, in `.ci/run` on 822404e |
 | Formal, whole bank as above, three lines of one set, by hand | proved | no failure in 60 cycles, past the victim's memory write (40), a miss of the evicted line served from its victim entry (44) and a fill of an evicted line read from memory (54) | `make formal FORMAL_TASKS=alq_bank:evict_deep` and `alq_bank:evict_cover`, outside CI, on f507b25 (the bank's intake and lookup pipe have changed in two commits since, 4d476bf and 95c2483); on e4c8f09 `alq_bank:evict_deep` checked 57 of its 60 cycles with no failure in 45 minutes and was stopped there for time |
-| Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` on a54965d (the models are the same at 32336c6) |
+| Message model, two L1s, I/O agent, one request per L1 | completes | 3,185,453 states, no error | `make model` on a54965d (the models are the same at 822404e) |
 | Message model, two L1s, no I/O requests, no atomics | completes | 2,441,252 states, no error | `make model` on a54965d |
 | Message model, two L1s, atomics, one request per L1 | completes | 202,937 states, no error | `make model` on a54965d |
 | Message model, one line | completes | 14,270 states, no error | `make model` on a54965d |
