@@ -1,3 +1,5 @@
+import inspect
+
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from tb.bank_adapter import BankAdapter
@@ -101,6 +103,13 @@ class BankEnv:
 
     def replays(self, cause):
         return self.adapter.event_totals.get(("replay", cause), 0)
+
+
+async def started(dut, seed=1, **options):
+    """A started environment named after the calling test."""
+    env = BankEnv(dut, seed=seed, name=inspect.stack()[1].function, **options)
+    await env.start()
+    return env
 
 
 def needs(op):

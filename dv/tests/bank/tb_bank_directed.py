@@ -1,20 +1,12 @@
-import inspect
 import itertools
 
 import cocotb
 
-from tb.bank_env import BankEnv, needs, prepare
+from tb.bank_env import needs, prepare, started
 from tb.bank_pkg import PKG
 from tb.protocol import DatOp, ReqOp, RspOp, SnpOp, Status
 
 RS, RU, UP, WB, EV = (ReqOp.READ_SHARED, ReqOp.READ_UNIQUE, ReqOp.UPGRADE, ReqOp.WRITE_BACK, ReqOp.EVICT)
-
-
-async def started(dut, **options):
-    name = inspect.stack()[1].function
-    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
-    await env.start()
-    return env
 
 
 def store_if_owner(env, port, line):

@@ -1,4 +1,3 @@
-import inspect
 import json
 import random
 from pathlib import Path
@@ -6,20 +5,13 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tb.bank_env import BankEnv
+from tb.bank_env import started
 from tb.bank_pkg import PKG
 from tb.protocol import WORDS_PER_LINE, ReqOp, SnpOp, Status, addr_of
 
 RS, RU = ReqOp.READ_SHARED, ReqOp.READ_UNIQUE
 FULL = (1 << 64) - 1
 WORD_BYTES = 8
-
-
-async def started(dut, **options):
-    name = inspect.stack()[1].function
-    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
-    await env.start()
-    return env
 
 
 def merge(old, poison, strobe, words):

@@ -1,9 +1,7 @@
-import inspect
-
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from tb.bank_env import BankEnv, prepare
+from tb.bank_env import prepare, started
 from tb.bank_pkg import PKG
 from tb.protocol import ReqOp, SnpOp
 
@@ -17,13 +15,6 @@ TRIALS = 20
 
 # trk_phase_e of the bank package, which the package reader does not parse
 PHASE_CHAINED = 1
-
-
-async def started(dut, **options):
-    name = inspect.stack()[1].function
-    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
-    await env.start()
-    return env
 
 
 async def maintain(env, opcode, line=None, set_index=None, ways=None):

@@ -1,9 +1,7 @@
-import inspect
-
 import cocotb
 
 from tb.bank_adapter import pipe_of
-from tb.bank_env import BankEnv
+from tb.bank_env import started
 from tb.bank_pkg import PKG
 from tb.protocol import ReqOp
 
@@ -21,13 +19,6 @@ BEHIND_MAINT = PKG.ReplayBehindMaint
 
 # the install pass of a WriteBack re-enters the pipe a few cycles after its data is taken
 INSTALL_SETTLE = 20
-
-
-async def started(dut, **options):
-    name = inspect.stack()[1].function
-    env = BankEnv(dut, seed=options.pop("seed", 1), name=name, **options)
-    await env.start()
-    return env
 
 
 def watch_decisions(env):

@@ -1,10 +1,9 @@
-import inspect
 from collections import Counter
 
 import cocotb
 
 from tb.bank_adapter import RSP
-from tb.bank_env import BankEnv
+from tb.bank_env import started
 from tb.bank_pkg import PKG
 from tb.protocol import ReqOp, RspOp, Status, pipe_of
 
@@ -18,13 +17,6 @@ DATA_PATH = (PKG.ErrEccCorrected, PKG.ErrEccUncorrected)
 # because the port ingress drops it and the intake checker asserts that no port offers one
 MISALIGNED = [(3, 1, 1), (4, 1, 1), (12, 0, 1), (2, 1, 0), (7, 0, 0), (33, 3, 1), (62, 4, 0), (21, 8, 1)]
 UNKNOWN_OP = [(0, 10, 1), (8, 15, 0), (16, 11, 1), (40, 12, 0), (48, 13, 1), (56, 14, 1)]
-
-
-async def started(dut, **options):
-    name = inspect.stack()[1].function
-    env = BankEnv(dut, seed=options.pop("seed", 7), name=name, **options)
-    await env.start()
-    return env
 
 
 def shown(report):
@@ -270,7 +262,7 @@ def pipe_line(env, pipe, set_offset=0):
 @cocotb.test()
 async def both_pipes_one_cycle(dut):
     """Two misaligned atomics from two ports (not port 0), one to each pipe, refused in one cycle."""
-    env = await started(dut, ready_rate=1.0, srsp_rate=1.0)
+    env = await started(dut, seed=7, ready_rate=1.0, srsp_rate=1.0)
     ports = env.adapter.ports
     pairs = [(1, 2), (ports - 1, ports - 2)]
     together = []
@@ -334,7 +326,7 @@ async def burst_refusals(env):
 @cocotb.test()
 async def burst(dut):
     """A burst of refusals on both pipes, many of them in one cycle, against the report slot model."""
-    env = await started(dut)
+    env = await started(dut, seed=7)
     refusals, first = await burst_refusals(env)
 
     cycles = {id(request): refusals.p3(request) for request in refusals.sent}
@@ -358,7 +350,7 @@ async def burst(dut):
 @cocotb.test()
 async def queued_reports_name_their_refusal(dut):
     """The burst, with every protocol report naming the port and line of its own refusal."""
-    env = await started(dut)
+    env = await started(dut, seed=7)
     refusals, _ = await burst_refusals(env)
     refusals.check_named("burst")
 
@@ -384,7 +376,7 @@ def ecc_cycles(refusals, line):
 @cocotb.test()
 async def behind_data_report(dut):
     """Refusals in consecutive cycles while the data path reports a double-bit error of a grant read."""
-    env = await started(dut, ready_rate=1.0, srsp_rate=1.0)
+    env = await started(dut, seed=7, ready_rate=1.0, srsp_rate=1.0)
     ports = env.adapter.ports
     reader, first_port = ports - 1, 1
     refusals = Refusals(env)
