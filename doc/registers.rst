@@ -379,13 +379,14 @@ uncorrectable one first, and only counts the others of that cycle. A reported
 error is captured whether it was corrected or not. Writing one to bit 0 of
 ``ERR_INFO`` frees the capture, and a report in the same cycle is captured.
 
-An error whose report waits behind no other report is seen in
-``IRQ_STATUS``, in a free capture and in its count within 9 cycles of the
-transfer at the pins that shows it. That transfer is the req
-or srsp transfer, the last R beat of a failed line read, the B beat of a failed
-write, or the access phase of a refused mask or command write, and the 9
-cycles end at the first edge after which a read returns the new value
-(``error_log_latency`` in ``make test``).
+An error shown at the pins, whose report waits behind no other report, is
+seen in ``IRQ_STATUS``, in a free capture and in its count within 9 cycles of
+the transfer that shows it. That transfer is the req or srsp transfer, the
+last R beat of a failed line read, the B beat of a failed write, or the access
+phase of a refused mask or command write, and the 9 cycles end at the first
+edge after which a read returns the new value (``error_log_latency`` in
+``make test``). An ECC error is reported when the data array read finds it, at
+a time that is not bounded here.
 
 .. list-table:: ``ERR_INFO`` fields
    :header-rows: 1
